@@ -1,0 +1,1006 @@
+Pigeonhole-FH interface specification
+=====================================
+
+Pigeonhole-FH takes market-data packets from up to eight redundant line
+ports, keeps the first copy of every message sequence of each feed, holds
+packets that arrive ahead of sequence, asks host software for missing ones,
+and turns every message into one 64-byte normalized record. This document
+gives everything you can see at the ports and in the registers. It is the
+document the reference model and the tests are written from, and where the
+RTL and this document disagree, this document is right.
+
+The block runs on one clock (``clk``, 425 MHz) with one synchronous
+active-low reset (``rst_n``). Two builds are shipped from the same RTL.
+
+.. list-table:: Builds
+   :header-rows: 1
+
+   * - Parameter
+     - Large
+     - Small
+   * - ``NUM_LINES``
+     - 8
+     - 2
+   * - ``NUM_FEEDS``
+     - 4
+     - 1
+   * - ``NUM_ENGINES``
+     - 4
+     - 1
+   * - ``STORE_KIB`` (reorder store)
+     - 256
+     - 32
+   * - ``STORE_BANKS``
+     - 4
+     - 2
+
+Ports
+-----
+
+All streams follow AXI4-Stream rules. A transfer happens in a cycle where
+``tvalid`` and ``tready`` are both high, and a source holds its data stable
+from the cycle it raises ``tvalid`` until the transfer. Byte ``k`` of a beat
+is ``tdata[8k+7:8k]``, and the first byte of a frame or packet is byte 0 of
+its first beat.
+
+.. list-table:: Top-level ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Core clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_line_tdata``
+     - in
+     - ``NUM_LINES`` x 64
+     - Ethernet frame bytes of each line, without preamble and FCS
+   * - ``s_line_tkeep``
+     - in
+     - ``NUM_LINES`` x 8
+     - Valid bytes, contiguous from byte 0, all ones except on the last beat
+   * - ``s_line_tlast``
+     - in
+     - ``NUM_LINES``
+     - Last beat of a frame
+   * - ``s_line_tuser``
+     - in
+     - ``NUM_LINES``
+     - Frame error, read on the last beat only
+   * - ``s_line_tvalid``
+     - in
+     - ``NUM_LINES``
+     - Beat valid
+   * - ``s_line_tready``
+     - out
+     - ``NUM_LINES``
+     - High in every cycle outside reset
+   * - ``ptp_tod``
+     - in
+     - 64
+     - Time of day, sampled at the first beat of each frame
+   * - ``m_rec_tdata``
+     - out
+     - 512
+     - One normalized record per transfer
+   * - ``m_rec_tvalid``
+     - out
+     - 1
+     - Record valid
+   * - ``m_rec_tready``
+     - in
+     - 1
+     - Backpressure from the record consumer
+   * - ``m_req_tdata``
+     - out
+     - 64
+     - Recovery request beats
+   * - ``m_req_tlast``
+     - out
+     - 1
+     - Last beat of a request
+   * - ``m_req_tvalid``
+     - out
+     - 1
+     - Request beat valid
+   * - ``m_req_tready``
+     - in
+     - 1
+     - Backpressure from host software
+   * - ``s_rcv_tdata``
+     - in
+     - 64
+     - Recovered packet beats
+   * - ``s_rcv_tkeep``
+     - in
+     - 8
+     - Valid bytes, contiguous from byte 0, all ones except on the last beat
+   * - ``s_rcv_tlast``
+     - in
+     - 1
+     - Last beat of a recovered packet
+   * - ``s_rcv_tuser``
+     - in
+     - 1
+     - Packet error, read on the last beat only
+   * - ``s_rcv_tvalid``
+     - in
+     - 1
+     - Beat valid
+   * - ``s_rcv_tready``
+     - out
+     - 1
+     - Low while the recovery FIFO lacks room for the beat
+   * - ``s_axil_*``
+     - both
+     - 18-bit address, 32-bit data
+     - AXI4-Lite slave without ``AxPROT``
+
+Line ports are never backpressured. A frame that cannot be taken in whole is
+dropped and counted. The recovered-packet input and the record output use
+real backpressure, and the request output waits for ``m_req_tready``.
+
+Reset
+-----
+
+While ``rst_n`` is low, every ``tready``, ``tvalid``, ``awready``,
+``wready``, ``arready``, ``bvalid`` and ``rvalid`` of the block is low. In
+the first cycle after ``rst_n`` rises, the line ports, the recovered-packet
+input and the AXI4-Lite slave accept transfers.
+
+Reset clears all control state. It empties every FIFO and the reorder
+store, drops every packet and record in flight, invalidates every match
+table entry, disables every feed, sets every register to its reset value
+and clears the counters. RAM contents are not reset, so you must load the
+microcode, the jump tables and the feed registers before you enable a feed.
+A frame that is in progress on a line port when reset ends is dropped
+(counted as malformed, since its first beat was not seen). Records that were
+not accepted at ``m_rec_tdata`` before reset are lost.
+
+Line input and ingress filter
+-----------------------------
+
+Each line frame is parsed as Ethernet II with up to two VLAN tags (type
+``0x8100`` or ``0x88A8``), then IPv4, then UDP. The filter keeps a frame only
+if it passes every check below. The first failing check decides how the
+frame is counted.
+
+.. list-table:: Filter checks, in order
+   :header-rows: 1
+
+   * - Check
+     - Failing frame is counted as
+   * - The frame holds the Ethernet header, its tags and 20 bytes of IPv4 header
+     - malformed
+   * - The Ethertype after the tags is ``0x0800`` and the IP version is 4
+     - dropped
+   * - IHL is at least 5 and the frame holds ``IHL * 4`` header bytes
+     - malformed
+   * - The ones' complement sum of the IPv4 header is ``0xFFFF``
+     - malformed
+   * - The total length is at least ``IHL * 4 + 8`` and the frame holds it
+     - malformed
+   * - MF is clear and the fragment offset is zero
+     - dropped
+   * - The protocol is 17 (UDP)
+     - dropped
+   * - The UDP length is at least 8 and at most the total length less ``IHL * 4``
+     - malformed
+   * - The match table holds (destination address, destination port)
+     - dropped
+   * - The line FIFO has room for the whole UDP payload (``UDP length - 8`` bytes)
+     - dropped
+
+Bytes after the IPv4 total length (Ethernet padding) are ignored. The UDP
+checksum is not checked. A frame with the frame-error flag on its last beat
+that passes the checks is kept, and the flag travels with the packet.
+
+The match table has 64 entries. An entry holds an IPv4 destination address,
+a UDP destination port, a feed and a side (A or B). When several valid
+entries match, the lowest index wins. The side is reported in status only,
+and either line of a feed may carry either side.
+
+A kept frame becomes a packet whose payload is the UDP payload. Its
+ingress time is ``ptp_tod`` in the cycle its first beat was accepted. A
+packet whose payload is empty is kept and later dropped as malformed.
+
+Each line FIFO holds 4,096 payload bytes. A packet needs
+``8 * ceil(payload / 8)`` bytes of it, and is admitted only if that much is
+free when its UDP header has been parsed. The FIFO frees a packet's space
+once its last verdict has been carried out.
+
+Recovered-packet input
+----------------------
+
+Host software returns recovered packets on ``s_rcv``. Each packet starts
+with one prefix beat, whose bits 7:0 give the feed. The remaining bits are
+reserved and must be zero. The beats after it hold the packet's UDP payload
+exactly as it appeared on a line, application header included, with
+``tlast`` and ``tkeep`` on its last beat. The payload must not exceed 2,048
+bytes. The ingress time is ``ptp_tod`` in the cycle the prefix beat was
+accepted. ``tuser`` on the last beat marks the packet as errored, and an
+errored recovered packet is treated like a line frame with the frame-error
+flag. A prefix naming a feed that does not exist in the build is dropped
+with its packet and counted as malformed on the recovery input.
+
+Recovery requests
+-----------------
+
+A recovery request is four 64-bit beats with ``m_req_tlast`` on the last.
+
+.. list-table:: Recovery request
+   :header-rows: 1
+
+   * - Beat
+     - Contents
+   * - 0
+     - Bits 63:56 ``0xA5``, bits 55:48 the feed, the rest zero
+   * - 1
+     - Session ID of the feed (zero-extended from 32 bits)
+   * - 2
+     - First missing sequence, 64 bits
+   * - 3
+     - Number of missing sequences
+
+Requests of different feeds may interleave only at request boundaries and
+in any order. Requests of one feed leave in the order their gaps expired. A
+stalled request output delays only recovery, never the feed's other work.
+
+Application header
+------------------
+
+Every payload starts with an application header of ``HDR_LEN`` bytes,
+followed by the messages. Three header fields are described per feed: the
+session ID, the sequence number and the message count. Each field has an
+offset within the first 64 payload bytes, a width of 32 or 64 bits and a
+byte order. The session field can be marked absent, in which case the
+session ID is zero. Every field must lie inside the header.
+
+A packet is malformed, and dropped with the malformed counters of its
+source and feed incremented, when its payload is shorter than ``HDR_LEN``,
+when a 64-bit count exceeds ``2^32 - 1``, or when the count times the feed's
+minimum message length exceeds ``payload - HDR_LEN``. A malformed packet
+never moves the tracker.
+
+A 32-bit sequence is extended to 64 bits against the feed's next expected
+sequence ``P``: the extended value is ``P + d``, where ``d`` is the 32-bit
+difference ``seq - P[31:0]`` read as a signed number. A 64-bit sequence is
+used as it is. All sequence comparisons in this document are serial: ``a``
+precedes ``b`` when bit 63 of ``a - b`` is set.
+
+Per-message numbering
+  The header sequence is the sequence of the packet's first message, and
+  message ``i`` (counting from 0) has sequence ``seq + i``. A packet with a
+  count of zero is a heartbeat. It is counted as a packet and discarded.
+
+Per-packet numbering
+  The header sequence numbers packets, and each packet is one unit of
+  tracking. Every record of the packet carries the packet sequence and the
+  message index. A packet with a count of zero still takes its sequence and
+  produces no record.
+
+In the rest of this document a *unit* is one message sequence under
+per-message numbering and one packet sequence under per-packet numbering.
+A packet covers units ``[first, first + n)``, where ``n`` is its count, or 1
+under per-packet numbering.
+
+Sequencing
+----------
+
+Each feed has a tracker with a next expected unit ``P``, a session, a mode
+(direct or held) and a table of up to 16 gaps. The tracker decides the
+packets of its feed one at a time.
+
+Decision order
+~~~~~~~~~~~~~~
+
+A packet can be decided once its header is complete, that is once the
+payload byte ``HDR_LEN - 1`` (or the last byte of a shorter payload) has been
+accepted. Packets of one source are decided in the order they arrived, and a
+packet is never decided while an earlier packet of the same source is still
+undecided. Among sources, a feed's tracker takes packets in the order their
+headers completed. When headers of several sources complete in the same
+cycle, the lower line index goes first and the recovery input last.
+
+A decision looks at the units the packet covers and accepts the lowest
+contiguous run of useful units, that is units that are neither emitted nor
+inside an abandoned range. If useful units remain beyond that run, the
+packet is decided again for the next run, so one packet can contribute
+several ranges. Messages outside every accepted range are dropped.
+
+.. list-table:: Verdicts
+   :header-rows: 1
+
+   * - Verdict
+     - When
+     - Effect
+   * - Duplicate
+     - No useful unit, and the packet's session is current
+     - Dropped, duplicates counted
+   * - Late
+     - No useful unit because its units lie in an abandoned range, or the packet belongs to a closed session
+     - Dropped, late counted
+   * - Emit
+     - In direct mode the run starts at ``P``, or in any mode it starts at the start of the oldest gap while that gap is still open or requested
+     - Emitted in cut-through, ``P`` or the gap advances
+   * - Store
+     - The run is ahead of ``P``, the feed is held, or the run fills a gap that is not the oldest
+     - Held until its run can be emitted in order
+   * - Out-of-order emit
+     - The run fills part of a published gap
+     - Emitted at once with the out-of-order flag
+   * - Defer
+     - The run overlaps units of an emitted packet that has not yet ended
+     - Decided again when that packet ends
+
+A packet to be stored is decided when its last byte has arrived. If it
+carries the frame-error flag, it is treated as lost: it is dropped and
+nothing about it changes. A run that starts beyond ``P`` opens a gap for
+the units between ``P`` and the run. The recovered flag is set on every
+record of a packet taken from the recovery input, and the out-of-order flag
+on every record emitted out of order.
+
+Held mode and the reorder store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stored packet occupies ``ceil((32 + payload) / 64)`` blocks of 64 bytes.
+The store has 4,096 blocks in the large build and 512 in the small one.
+Each feed may hold at most ``QUOTA`` blocks, and the sum of the quotas must
+not exceed the store. The feed is in direct mode while no gap is open and
+nothing is held, and in held mode otherwise.
+
+When the oldest gap closes, the held run behind it up to the next gap is
+emitted in sequence order. Once the blocks left to drain fall below
+``DRAIN_THRESHOLD``, newly arriving in-order packets are emitted behind the
+drain, so the feed returns to cut-through and to direct mode within a few
+packets.
+
+When a store decision brings the feed's held blocks to within
+``HIGH_WATER`` blocks of its quota, the oldest gap that has held data
+behind it is declared at once with cause quota (a gap record under either
+policy), and the held run behind it drains. A packet that still does not fit
+is dropped and counted as dropped on its feed, and its units stay missing as
+if the packet had been lost.
+
+Gaps, timers and policies
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A gap opens when the packet beyond it is decided. It keeps two deadlines
+measured from that decision: the hold deadline after ``HOLD`` cycles (425 to
+425,000) and the abandon deadline after ``ABANDON`` cycles, which must be at
+least ``HOLD``. A gap that is split by a fill keeps the deadlines of the gap
+it came from. Each deadline acts between 0 and 64 cycles after it falls due,
+and a decision follows the header completion of its packet by at most 64
+cycles, so a test must keep every packet at least 128 cycles away from a
+deadline it wants to race.
+
+On the hold deadline a recovery request for the gap's units is queued.
+What follows depends on the feed's policy.
+
+.. list-table:: Gap policies
+   :header-rows: 1
+
+   * - Event
+     - Stall
+     - Publish-through
+   * - Hold deadline
+     - Request sent, the feed keeps holding
+     - Request sent, gap record (cause hold expiry) emitted, the held run behind the gap drains
+   * - Fill before the abandon deadline
+     - Emitted in order, the held run drains when the oldest gap closes
+     - Emitted at once with the out-of-order flag
+   * - Abandon deadline
+     - Gap record (cause abandon) for the units still missing, the held run drains
+     - Abandoned-gap record (cause abandon) for each part still missing
+   * - Copy after the abandon deadline
+     - Dropped as late
+     - Dropped as late
+
+A 17th gap first declares the feed's oldest gap with cause gap table full:
+a gap record if it was not yet published, or an abandoned-gap record if it
+was.
+
+End of an emitted packet
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every emitted or drained packet reports its end to the tracker. A packet
+that ends before its accepted run is complete (frame error, a framing error,
+or a count that disagrees with the lengths) gives the rest back:
+
+1. Every packet already queued behind it for the same feed, emitted or
+   drained, is discarded without records and gives its range back too.
+2. ``P`` returns to the first unit given back.
+3. The given-back units are then treated like units that were never seen.
+   A copy already waiting (deferred) or arriving later fills them in order,
+   otherwise they form an ordinary gap with fresh timers.
+
+So a frame error on the leading line never publishes a gap when the other
+line delivers the units within the hold time.
+
+A frame error can only be seen on the last beat. Records of messages that
+were complete before the last beat of the frame's payload, that is whose
+last byte lies within the first ``16 * floor((payload - 1) / 16)`` payload
+bytes, have already been released and stand. An error record with cause
+frame error follows them. Its body gives the first unit and the number of
+units that were released from the errored frame, so a consumer can treat
+them with suspicion. The rest of the packet is given back.
+
+Session change
+~~~~~~~~~~~~~~
+
+The first packet after a feed is enabled sets its session. ``P`` starts at
+``FIRST_SEQ``, or at the first packet's sequence when ``FIRST_SEEN`` is set,
+so a lost first packet is an ordinary gap.
+
+A packet with a different session ID starts a session change. The old
+session stays open for one ``HOLD`` time: its packets are still accepted and
+its gaps keep their timers, while packets of the new session are stored
+behind it. At the end of that time, or earlier once nothing of the old
+session is missing, the remaining gaps of the old session are declared
+with cause session, its held data drains, a session record is emitted and
+the new session follows, starting at ``FIRST_SEQ`` or at its first packet's
+sequence. If the new session's data reaches the high-water mark while
+nothing but the session boundary is left to declare, the old session ends
+at once in the same way. Packets of a closed session are dropped as late.
+Only one session change can be pending. A packet of a third session
+during it is dropped as late.
+
+Message framing
+---------------
+
+Messages follow the header back to back. The length of each message comes
+from a length field inside the message.
+
+.. list-table:: Length field
+   :header-rows: 1
+
+   * - ``LEN_WIDTH``
+     - Message length
+   * - 0
+     - Fixed, ``LEN_ADJUST`` read as unsigned
+   * - 1, 2, 3
+     - The 1-, 2- or 4-byte field at ``LEN_OFFSET`` in the message, in the feed's length byte order, plus ``LEN_ADJUST`` read as signed
+
+The framer walks every message of the packet from the header on and emits
+those inside the accepted range. The walk stops with an error record at the
+first of these faults.
+
+.. list-table:: Framing errors
+   :header-rows: 1
+
+   * - Fault
+     - Cause
+     - Effect
+   * - The length field or the message extends past the payload
+     - length past end
+     - Error record, rest of the range given back, next packet
+   * - A message length of zero
+     - zero length
+     - Error record, rest of the range given back, next packet
+   * - Fewer messages than the count, or bytes left after the counted messages
+     - count mismatch
+     - Error record, rest of the range given back, next packet
+   * - A message longer than 128 bytes
+     - oversize
+     - Error record for that message only, framing continues
+
+An error record found before or inside the accepted range carries the
+sequence and index of the message where the fault was found, and its body
+gives the first unit and the count of the range given back. A fault after
+the accepted range is complete is not reported.
+
+Extraction engines
+------------------
+
+Each framed message goes to one engine. The engine looks up the message's
+protocol slot (the feed's ``SLOT``) and the bank latched when the packet
+started, reads the type byte at the slot's ``TYPE_OFFSET``, and starts the
+program at the jump table entry for that byte. An invalid entry, or a type
+offset at or beyond the message length, gives an error record with cause
+unknown type.
+
+Microword
+~~~~~~~~~
+
+A microword is 128 bits. Software writes it as four 32-bit words, bits 31:0
+first.
+
+.. list-table:: Microword fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 17:0, 35:18, 53:36, 71:54
+     - extract slot 0 to 3
+     - See the slot table
+   * - 96:72
+     - converter
+     - See the converter table
+   * - 98:97
+     - ``SEQ_OP``
+     - 0 next, 1 end of message, 2 branch, 3 jump
+   * - 100:99
+     - ``COND``
+     - Branch: 0 equal, 1 not equal, 2 less than, 3 greater or equal, unsigned. Other ops: bit 99 writes ``IMM`` to the action code
+   * - 102:101
+     - ``CMP_SLOT``
+     - Slot whose value a branch compares
+   * - 110:103
+     - ``IMM``
+     - Compare value, zero-extended, or the action code
+   * - 119:111
+     - ``TARGET``
+     - Branch or jump target within the slot's program
+   * - 121:120
+     - ``ADV_KIND``
+     - 0 none, 1 bytes, 2 fields, 3 converted length
+   * - 127:122
+     - ``ADV_AMOUNT``
+     - Advance amount
+
+.. list-table:: Extract slot, bits relative to the slot
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 5:0
+     - ``DEST``
+     - Body byte the value is written to, 63 for none
+   * - 8:6
+     - ``WIDTH``
+     - Width in bytes less one
+   * - 9
+     - ``BIG_ENDIAN``
+     - Byte order of a byte-mode field
+   * - 10
+     - ``SIGN``
+     - Sign-extend the value
+   * - 11
+     - ``FIELD_MODE``
+     - 0 byte offset, 1 stop-bit field index
+   * - 17:12
+     - ``OFFSET``
+     - Byte offset or field index from the cursor
+
+.. list-table:: Converter slot, bits relative to bit 72
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 5:0
+     - ``DEST``
+     - Body byte of the 8-byte result, 63 for none
+   * - 10:6
+     - ``SCALE``
+     - Decimals of a binary or varint source
+   * - 15:11
+     - ``LEN``
+     - ASCII: most characters, 0 meaning 32. Binary: bits 2:0 width less one, bit 3 big-endian, bit 4 signed. Varint: bit 4 signed
+   * - 21:16
+     - ``OFFSET``
+     - Byte offset or field index from the cursor
+   * - 22
+     - ``FIELD_MODE``
+     - 0 byte offset, 1 stop-bit field index
+   * - 24:23
+     - ``OP``
+     - 0 none, 1 ASCII decimal, 2 stop-bit varint, 3 binary
+
+Execution
+~~~~~~~~~
+
+The engine runs one microword a cycle. It keeps a byte cursor ``C``, which
+is 0 when the message starts, and the program counter within the slot's 512
+microwords, which wraps. Every part of a microword reads the message with
+the cursor as it stood when the microword started.
+
+Byte mode
+  The field is ``WIDTH + 1`` bytes at message byte ``C + OFFSET``, in the
+  slot's byte order, zero- or sign-extended to 64 bits.
+
+Field mode
+  Stop-bit fields are counted from ``C``: field 0 starts at ``C``, and every
+  byte with bit 7 set ends a field. The slot reads field ``OFFSET`` as a
+  stop-bit integer: up to 9 bytes of 7 bits each, most significant group
+  first, and when ``SIGN`` is set, bit 6 of the first byte is the sign of a
+  two's complement number of ``7 * n`` bits.
+
+A slot with ``DEST`` below 40 writes the low ``WIDTH + 1`` bytes of its
+value, least significant first, at body byte ``DEST``, and bytes that would
+fall beyond body byte 39 are not written. A slot reading past the message
+end, or a stop-bit field without a stop bit within 9 bytes, has the value
+zero and sets the field-error flag of the record. Its write still happens.
+
+The converter reads its source the same way and produces a signed 64-bit
+value at 1e-8, ``v * 10^(8 - d)``. For ASCII, ``d`` is the number of digits
+after the decimal point. For binary and varint sources ``d`` is ``SCALE``.
+When ``d`` exceeds 8 the value is truncated toward zero. A result outside
+the signed 64-bit range saturates to the nearest limit and sets the
+field-error flag.
+
+An ASCII field has optional leading spaces, an optional ``+`` or ``-``, then
+digits with at most one decimal point, 18 digits at most. In byte mode it
+ends at the first character that does not fit this form or after ``LEN``
+characters. In field mode it is the whole stop-bit field with bit 7 of the
+last character cleared, and every character must fit. No digit, more than
+18 digits, or a character that does not fit in field mode sets the
+field-error flag with the value zero. The converted length is the number of
+characters consumed in byte mode, the number of field bytes in field mode,
+the number of varint bytes, or the binary width.
+
+The converter's result is written after every slot write of the message,
+so it wins where they overlap. Among slots, later microwords win over
+earlier ones, and a higher slot number wins within one microword.
+
+A branch compares the value of slot ``CMP_SLOT`` of the same microword with
+``IMM``. Next, jump and end may also write ``IMM`` to the record's action
+code. After the microword the cursor advances. Bytes add ``ADV_AMOUNT`` to
+``C``. Fields move ``C`` to the start of field ``ADV_AMOUNT``. Converted
+length adds the converter's length plus ``ADV_AMOUNT``, and this one takes
+effect one microword late: the microword right after it still sees the old
+cursor.
+
+A message whose program runs more than ``STEP_LIMIT`` microwords without
+reaching end gives an error record with cause step limit. An end microword
+completes the message after its own slots.
+
+Microcode banks
+~~~~~~~~~~~~~~~
+
+Each protocol slot has two banks of 512 microwords and a 256-entry jump
+table each. Software writes the shadow bank, which is the bank that is not
+active. A swap makes the shadow bank active for every packet whose first
+message is framed after the swap's write response, and messages keep the
+bank of their packet. The old bank is busy until its last message has
+completed, and a write to a busy bank, or a swap of a slot whose shadow bank
+is busy, is refused with SLVERR.
+
+Records
+-------
+
+Every record is 64 bytes. Bytes 0 to 23 are the header, and bytes 24 to 63
+are the body. Multi-byte fields are little-endian.
+
+.. list-table:: Record header
+   :header-rows: 1
+
+   * - Byte
+     - Field
+     - Meaning
+   * - 0
+     - kind
+     - 0 message, 1 gap, 2 abandoned gap, 3 session, 4 error
+   * - 1
+     - flags
+     - Bit 0 recovered, bit 1 out of order, bit 2 field error, bit 3 frame error
+   * - 2
+     - feed, source
+     - Bits 3:0 feed, bits 7:4 source line, ``0xE`` recovery input, ``0xF`` none
+   * - 3
+     - slot
+     - Bits 2:0 protocol slot of the feed
+   * - 4
+     - type
+     - Message type byte, or 0
+   * - 5
+     - action
+     - Action code written by microcode, or 0
+   * - 6, 7
+     - index or cause
+     - Message index in its packet, or the cause
+   * - 8 to 15
+     - sequence
+     - 64-bit unit
+   * - 16 to 23
+     - time
+     - Ingress time of the packet, or 0
+
+.. list-table:: Record kinds
+   :header-rows: 1
+
+   * - Kind
+     - Sequence
+     - Body
+   * - Message
+     - The message's unit
+     - Written by microcode, zero elsewhere
+   * - Gap, abandoned gap
+     - First missing unit
+     - Bytes 24 to 31 first missing unit, 32 to 39 number of units
+   * - Session
+     - First unit of the new session
+     - Bytes 24 to 31 old session ID, 32 to 39 new session ID
+   * - Error
+     - Unit of the faulty message
+     - Bytes 24 to 31 first unit given back or released, 32 to 39 their number
+
+Gap, abandoned-gap and session records have source ``0xF``, type, action
+and time zero. Error records found by the framer carry the packet's source
+and time. Error records found by an engine carry the message's header with
+a zero body.
+
+.. list-table:: Causes
+   :header-rows: 1
+
+   * - Value
+     - Cause
+   * - 1
+     - Hold expiry
+   * - 2
+     - Abandon deadline
+   * - 3
+     - Store quota
+   * - 4
+     - Gap table full
+   * - 5
+     - Session change
+   * - 6
+     - Short packet in the store
+   * - 16
+     - Length past end
+   * - 17
+     - Zero length
+   * - 18
+     - Count mismatch
+   * - 19
+     - Oversize message
+   * - 20
+     - Unknown type
+   * - 21
+     - Step limit
+   * - 22
+     - Frame error
+
+Ordering
+~~~~~~~~
+
+The records of one feed leave in the order of the feed's decisions: message
+records in unit order within each emitted run, inserted records where the
+tracker or the framer placed them. Live units of a feed strictly increase
+and each leaves at most once. Out-of-order records and records of a new
+session are the only exceptions to increasing order, and they never repeat
+a unit. Records of different feeds interleave in any order.
+
+Latency
+~~~~~~~
+
+Latency is counted from the cycle the line port accepts the beat holding a
+message's last byte to the first cycle its record is valid at
+``m_rec_tvalid``, with ``m_rec_tready`` held high and no gap. It must not
+exceed 40 cycles in either build at light load, which is one feed carrying
+packets of 32-byte messages with at least 64 idle cycles between packets.
+At full load (four feeds at 25 Gb/s on both lines with 32-byte messages on
+average) the same target applies to packets of uniform 32-byte messages.
+
+Registers
+---------
+
+The AXI4-Lite slave accepts one write and one read at a time. A write
+address and its data may arrive in either order or together. Accesses must
+be 32-bit and aligned. An access to an unmapped address, a refused write or
+a read of a write-only window returns SLVERR (``2``) and changes nothing.
+Writes and reads are handled in the order they were accepted on their own
+channel, and the block does not order a read against a write that is in
+progress on the other channel.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - ``0x00000``
+     - ``ID``
+     - RO
+     - ``0x50464801``
+   * - ``0x00004``
+     - ``BUILD``
+     - RO
+     - 3:0 lines, 7:4 feeds, 11:8 engines, 31:16 store KiB
+   * - ``0x0000C``
+     - ``STEP_LIMIT``
+     - RW
+     - 7:0 microwords per message, reset 64
+   * - ``0x00010``
+     - ``STORE_FREE``
+     - RO
+     - 12:0 free store blocks
+   * - ``0x00020``
+     - ``BANK_ACTIVE``
+     - RO
+     - Bit ``s`` active bank of slot ``s``, reset 0
+   * - ``0x00024``
+     - ``BANK_BUSY``
+     - RO
+     - Bit ``s`` shadow bank of slot ``s`` busy
+   * - ``0x00028``
+     - ``BANK_SWAP``
+     - WO
+     - Bit ``s`` swaps slot ``s``. Refused whole when any named slot is busy
+   * - ``0x00100 + 8s``
+     - ``SLOT_CFG``
+     - RW
+     - 6:0 type byte offset of slot ``s``
+   * - ``0x01000 + 16i``
+     - ``MATCH_GROUP``
+     - RW
+     - IPv4 destination address of entry ``i``, staged
+   * - ``0x01004 + 16i``
+     - ``MATCH_PORT``
+     - RW
+     - 15:0 UDP destination port, staged
+   * - ``0x01008 + 16i``
+     - ``MATCH_CTRL``
+     - RW
+     - 1:0 feed, 8 side B, 31 valid. Writing it commits the whole entry
+   * - ``0x02000 + 256f``
+     - ``FEED_CTRL``
+     - RW
+     - 0 enable, 1 publish-through policy, 2 per-packet numbering, 3 first seen
+   * - ``+0x04``, ``+0x08``, ``+0x0C``
+     - ``HDR_SESSION``, ``HDR_SEQ``, ``HDR_COUNT``
+     - RW
+     - 5:0 offset, 8 64-bit, 9 big-endian, 10 present (session only, the others are always present)
+   * - ``+0x10``
+     - ``FRAMING``
+     - RW
+     - 7:0 ``HDR_LEN``, 14:8 ``LEN_OFFSET``, 17:16 ``LEN_WIDTH``, 18 length big-endian, 31:24 ``LEN_ADJUST``
+   * - ``+0x14``
+     - ``MSG``
+     - RW
+     - 7:0 minimum message length, 10:8 ``SLOT``
+   * - ``+0x18``
+     - ``HOLD``
+     - RW
+     - 19:0 hold cycles
+   * - ``+0x1C``
+     - ``ABANDON``
+     - RW
+     - 23:0 abandon cycles
+   * - ``+0x20``
+     - ``QUOTA``
+     - RW
+     - 12:0 blocks, reset an equal share of the store
+   * - ``+0x24``
+     - ``DRAIN_THRESHOLD``
+     - RW
+     - 12:0 blocks, reset 32
+   * - ``+0x28``
+     - ``HIGH_WATER``
+     - RW
+     - 12:0 blocks, reset 48
+   * - ``+0x30``, ``+0x34``
+     - ``FIRST_SEQ``
+     - RW
+     - 64-bit first unit of a session, low word first
+   * - ``+0x40``, ``+0x44``
+     - ``NEXT_SEQ``
+     - RO
+     - Next expected unit ``P``. Reading the low word latches the high word
+   * - ``+0x48``, ``+0x4C``
+     - ``SESSION``
+     - RO
+     - Current session ID. Reading the low word latches the high word
+   * - ``+0x50``
+     - ``STATE``
+     - RO
+     - 0 direct mode, 12:8 open gaps
+   * - ``+0x54``
+     - ``HELD``
+     - RO
+     - 12:0 blocks held by the feed
+   * - ``0x04000 + 64s + 8k``
+     - source counters
+     - RO
+     - Counter ``k`` of source ``s`` (lines 0 to 7, recovery input 8), low word then high word
+   * - ``0x05000 + 64f + 8k``
+     - feed counters
+     - RO
+     - Counter ``k`` of feed ``f``
+   * - ``0x08000 + 1024s + 4t``
+     - jump table window
+     - WO
+     - 9 valid, 8:0 start of type ``t`` in slot ``s``, shadow bank
+   * - ``0x10000 + 8192s + 16p + 4w``
+     - microcode window
+     - WO
+     - Word ``w`` of microword ``p`` in slot ``s``, shadow bank. Writing word 3 commits the microword
+
+Registers of a feed, source or slot that does not exist in the build are
+unmapped. The feed registers from ``HDR_SESSION`` to ``FIRST_SEQ`` can be
+written only while the feed is disabled, and a write while it is enabled is
+refused. Reset values not listed are zero.
+
+Counters
+~~~~~~~~
+
+Every counter is 48 bits and counts from reset. Reading the low word
+latches the whole value, and the next read of the high word of the same
+counter returns the latched upper 16 bits. Events that coincide are all
+counted.
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - ``k``
+     - Name
+     - Source counter counts
+     - Feed counter counts
+   * - 0
+     - packets
+     - Packets admitted to the FIFO
+     - Packets decided
+   * - 1
+     - duplicates
+     - Packets dropped as duplicates
+     - Packets dropped as duplicates
+   * - 2
+     - gaps
+     - Not kept (reads 0)
+     - Gap and abandoned-gap records
+   * - 3
+     - recovered
+     - Not kept (reads 0)
+     - Packets from the recovery input with a useful range
+   * - 4
+     - late
+     - Packets dropped as late
+     - Packets dropped as late
+   * - 5
+     - dropped
+     - Frames dropped at the filter, other than malformed
+     - Packets dropped for lack of store room
+   * - 6
+     - malformed
+     - Frames dropped as malformed, and packets dropped as malformed by the tracker
+     - Packets dropped as malformed by the tracker
+   * - 7
+     - errors
+     - Not kept (reads 0)
+     - Error records
+
+Concurrent requests
+-------------------
+
+.. list-table:: Outcomes where requests meet
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Counter read and increment in the same cycle
+     - The latched value includes exactly the increments before the read. No increment is lost
+   * - Match entry commit and a lookup in the same cycle
+     - The lookup sees the whole old or the whole new entry. Lookups of frames that start after the write response see the new entry
+   * - Microcode or jump table write and a fetch
+     - The write takes one fetch cycle from each engine. Fetches from the active bank are never affected
+   * - Bank swap and a packet start
+     - Packets whose first message is framed after the swap's write response use the new bank. For a packet starting during the swap's write, the order is free, but all its messages use one bank
+   * - Feed register write and traffic
+     - Refused while the feed is enabled
+   * - Feed disable and traffic
+     - The feed's packets still queued are dropped as they reach the tracker, and records already framed still leave
+   * - Reset and traffic
+     - Everything in flight is lost, as described under Reset
+   * - Both lines present one unit in the same cycle
+     - The lower line index wins, the other copy is a duplicate
+
+Operating envelope
+------------------
+
+An equal quota in the large build (1,024 blocks) holds about 20 us of one
+feed at 25 Gb/s in 1,500-byte packets. The skew between the two lines of a
+feed, plus the hold time, must stay inside that for loss to be repaired
+without forced gap records. With one message per packet, a feed can have
+more than 16 gaps open under heavy loss, and the 17th gap then declares the
+oldest as described above.

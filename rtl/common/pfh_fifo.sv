@@ -1,0 +1,54 @@
+// Synchronous FIFO in flops
+
+module pfh_fifo #(
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned DEPTH = 4,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [WIDTH-1:0] in_data,
+
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [WIDTH-1:0] out_data,
+
+    output logic [COUNT_W-1:0] count
+);
+
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  logic [WIDTH-1:0] mem[DEPTH];
+  logic [PTR_W-1:0] wr_ptr;
+  logic [PTR_W-1:0] rd_ptr;
+  logic push;
+  logic pop;
+
+  assign in_ready = (count != COUNT_W'(DEPTH));
+  assign out_valid = (count != '0);
+  assign out_data = mem[rd_ptr];
+  assign push = in_valid && in_ready;
+  assign pop = out_valid && out_ready;
+
+  // Advance pointers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr <= '0;
+      rd_ptr <= '0;
+      count  <= '0;
+    end else begin
+      if (push) wr_ptr <= (wr_ptr == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr + 1'b1;
+      if (pop) rd_ptr <= (rd_ptr == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr + 1'b1;
+      count <= count + COUNT_W'(push) - COUNT_W'(pop);
+    end
+  end
+
+  // Store data
+  always_ff @(posedge clk) begin
+    if (push) mem[wr_ptr] <= in_data;
+  end
+
+endmodule

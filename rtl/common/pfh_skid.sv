@@ -1,0 +1,51 @@
+// Two-entry skid buffer with registered ready
+
+module pfh_skid #(
+    parameter int unsigned WIDTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [WIDTH-1:0] in_data,
+
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [WIDTH-1:0] out_data
+);
+
+  logic             skid_valid;
+  logic [WIDTH-1:0] skid_data;
+
+  assign in_ready = !skid_valid;
+
+  // Hold a beat that arrives while the output stalls
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid  <= 1'b0;
+      skid_valid <= 1'b0;
+    end else begin
+      if (out_ready || !out_valid) begin
+        if (skid_valid) begin
+          out_valid  <= 1'b1;
+          skid_valid <= 1'b0;
+        end else begin
+          out_valid <= in_valid;
+        end
+      end else if (in_valid && in_ready) begin
+        skid_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_ready || !out_valid) begin
+      out_data <= skid_valid ? skid_data : in_data;
+    end
+    if (in_valid && in_ready && out_valid && !out_ready) begin
+      skid_data <= in_data;
+    end
+  end
+
+endmodule

@@ -1,0 +1,18 @@
+// Line FIFO
+
+module pfh_line_fifo
+  import pfh_pkg::*;
+#(
+    parameter int unsigned NUM_SRC   = 9,
+    parameter int unsigned NUM_FEEDS = 4,
+    parameter int unsigned SRC_INDEX = 0
+) (
+    input logic         clk,
+    input logic         rst_n,
+    pfh_ingress_if.fifo in,
+    pfh_verdict_if.fifo verdict,
+    pfh_feedpath_if.fifo feedpath,
+    pfh_path_if.src     store_wr
+);
+
+endmodule

@@ -1,0 +1,22 @@
+// Recovered-packet input
+
+module pfh_rcv_ingress
+  import pfh_pkg::*;
+#(
+    parameter int unsigned NUM_SRC   = 9,
+    parameter int unsigned SRC_INDEX = 8
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic [LINE_DW-1:0] s_tdata,
+    input  logic [LINE_KW-1:0] s_tkeep,
+    input  logic               s_tlast,
+    input  logic               s_tuser,
+    input  logic               s_tvalid,
+    output logic               s_tready,
+    input  logic [ TIME_W-1:0] ptp_tod,
+    pfh_ingress_if.filter      out,
+    pfh_cnt_if.ingress         cnt
+);
+
+endmodule

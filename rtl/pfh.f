@@ -1,0 +1,41 @@
+rtl/pkg/pfh_pkg.sv
+rtl/if/pfh_cfg_if.sv
+rtl/if/pfh_cmd_if.sv
+rtl/if/pfh_cnt_if.sv
+rtl/if/pfh_desc_if.sv
+rtl/if/pfh_drain_if.sv
+rtl/if/pfh_end_if.sv
+rtl/if/pfh_feedpath_if.sv
+rtl/if/pfh_gap_if.sv
+rtl/if/pfh_ingress_if.sv
+rtl/if/pfh_ins_if.sv
+rtl/if/pfh_match_if.sv
+rtl/if/pfh_msg_if.sv
+rtl/if/pfh_path_if.sv
+rtl/if/pfh_req_if.sv
+rtl/if/pfh_res_if.sv
+rtl/if/pfh_status_if.sv
+rtl/if/pfh_store_ctl_if.sv
+rtl/if/pfh_ucode_if.sv
+rtl/if/pfh_verdict_if.sv
+rtl/common/pfh_fifo.sv
+rtl/common/pfh_skid.sv
+rtl/common/pfh_rr_arb.sv
+rtl/common/pfh_ram_1p.sv
+rtl/common/pfh_ram_1r1w.sv
+rtl/ingress/pfh_match_table.sv
+rtl/ingress/pfh_ingress_filter.sv
+rtl/ingress/pfh_rcv_ingress.sv
+rtl/ingress/pfh_line_fifo.sv
+rtl/ingress/pfh_hdr_decoder.sv
+rtl/seq/pfh_seq_tracker.sv
+rtl/seq/pfh_gap_ctrl.sv
+rtl/seq/pfh_req_out.sv
+rtl/store/pfh_reorder_store.sv
+rtl/store/pfh_feed_sched.sv
+rtl/out/pfh_msg_framer.sv
+rtl/out/pfh_engine_dispatch.sv
+rtl/out/pfh_record_seq.sv
+rtl/fx/pfh_fx_engine.sv
+rtl/csr/pfh_csr.sv
+rtl/top/pfh_top.sv

@@ -1,0 +1,16 @@
+// Gap and recovery controller
+
+module pfh_gap_ctrl
+  import pfh_pkg::*;
+#(
+    parameter int unsigned NUM_FEEDS  = 4,
+    parameter int unsigned FEED_INDEX = 0
+) (
+    input logic     clk,
+    input logic     rst_n,
+    pfh_cfg_if.unit cfg,
+    pfh_gap_if.gap  gap,
+    pfh_req_if.gap  req
+);
+
+endmodule

@@ -1,0 +1,377 @@
+// Pigeonhole-FH top level
+
+module pfh_top
+  import pfh_pkg::*;
+#(
+    parameter int unsigned NUM_LINES   = 8,
+    parameter int unsigned NUM_FEEDS   = 4,
+    parameter int unsigned NUM_ENGINES = 4,
+    parameter int unsigned STORE_KIB   = 256,
+    parameter int unsigned STORE_BANKS = 4,
+    parameter int unsigned AXIL_AW     = 18
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Line ports
+    input  logic [NUM_LINES-1:0][LINE_DW-1:0] s_line_tdata,
+    input  logic [NUM_LINES-1:0][LINE_KW-1:0] s_line_tkeep,
+    input  logic [NUM_LINES-1:0]              s_line_tlast,
+    input  logic [NUM_LINES-1:0]              s_line_tuser,
+    input  logic [NUM_LINES-1:0]              s_line_tvalid,
+    output logic [NUM_LINES-1:0]              s_line_tready,
+
+    // Time of day
+    input logic [TIME_W-1:0] ptp_tod,
+
+    // Normalized records
+    output logic [REC_W-1:0] m_rec_tdata,
+    output logic             m_rec_tvalid,
+    input  logic             m_rec_tready,
+
+    // Recovery requests
+    output logic [LINE_DW-1:0] m_req_tdata,
+    output logic               m_req_tlast,
+    output logic               m_req_tvalid,
+    input  logic               m_req_tready,
+
+    // Recovered packets
+    input  logic [LINE_DW-1:0] s_rcv_tdata,
+    input  logic [LINE_KW-1:0] s_rcv_tkeep,
+    input  logic               s_rcv_tlast,
+    input  logic               s_rcv_tuser,
+    input  logic               s_rcv_tvalid,
+    output logic               s_rcv_tready,
+
+    // Configuration and status
+    input  logic [AXIL_AW-1:0] s_axil_awaddr,
+    input  logic               s_axil_awvalid,
+    output logic               s_axil_awready,
+    input  logic [       31:0] s_axil_wdata,
+    input  logic [        3:0] s_axil_wstrb,
+    input  logic               s_axil_wvalid,
+    output logic               s_axil_wready,
+    output logic [        1:0] s_axil_bresp,
+    output logic               s_axil_bvalid,
+    input  logic               s_axil_bready,
+    input  logic [AXIL_AW-1:0] s_axil_araddr,
+    input  logic               s_axil_arvalid,
+    output logic               s_axil_arready,
+    output logic [       31:0] s_axil_rdata,
+    output logic [        1:0] s_axil_rresp,
+    output logic               s_axil_rvalid,
+    input  logic               s_axil_rready
+);
+
+  localparam int unsigned NUM_SRC = NUM_LINES + 1;
+  localparam int unsigned RCV_SRC = NUM_LINES;
+  localparam int unsigned STORE_BLOCKS = STORE_KIB * 1024 / BLOCK_BYTES;
+
+  // Shared buses
+  pfh_cfg_if #(.NUM_FEEDS(NUM_FEEDS)) cfg ();
+  pfh_ucode_if #(
+      .NUM_FEEDS  (NUM_FEEDS),
+      .NUM_ENGINES(NUM_ENGINES)
+  ) ucode ();
+  pfh_cnt_if #(
+      .NUM_SRC  (NUM_SRC),
+      .NUM_FEEDS(NUM_FEEDS)
+  ) cnt ();
+  pfh_status_if #(.NUM_FEEDS(NUM_FEEDS)) status ();
+  pfh_match_if #(.NUM_LINES(NUM_LINES)) match ();
+  pfh_desc_if #(
+      .NUM_SRC  (NUM_SRC),
+      .NUM_FEEDS(NUM_FEEDS)
+  ) desc ();
+  pfh_verdict_if #(
+      .NUM_SRC  (NUM_SRC),
+      .NUM_FEEDS(NUM_FEEDS)
+  ) verdict ();
+  pfh_feedpath_if #(
+      .NUM_SRC  (NUM_SRC),
+      .NUM_FEEDS(NUM_FEEDS)
+  ) feedpath ();
+
+  // Per-source links
+  pfh_ingress_if ingress[NUM_SRC] ();
+  pfh_path_if store_wr[NUM_SRC] ();
+
+  // Per-feed links
+  pfh_cmd_if cmd[NUM_FEEDS] ();
+  pfh_store_ctl_if store_ctl[NUM_FEEDS] ();
+  pfh_gap_if gap[NUM_FEEDS] ();
+  pfh_drain_if drain[NUM_FEEDS] ();
+  pfh_path_if drain_data[NUM_FEEDS] ();
+  pfh_path_if framer_in[NUM_FEEDS] ();
+  pfh_end_if end_rep[NUM_FEEDS] ();
+  pfh_msg_if framed[NUM_FEEDS] ();
+  pfh_ins_if inserted[NUM_FEEDS] ();
+  pfh_req_if recovery_req[NUM_FEEDS] ();
+
+  // Per-engine links
+  pfh_msg_if engine_msg[NUM_ENGINES] ();
+  pfh_res_if engine_res[NUM_ENGINES] ();
+
+  // Control and status
+  pfh_csr #(
+      .NUM_LINES   (NUM_LINES),
+      .NUM_FEEDS   (NUM_FEEDS),
+      .NUM_ENGINES (NUM_ENGINES),
+      .STORE_BLOCKS(STORE_BLOCKS),
+      .AXIL_AW     (AXIL_AW)
+  ) u_csr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .cfg           (cfg),
+      .ucode         (ucode),
+      .status        (status),
+      .cnt           (cnt)
+  );
+
+  pfh_match_table #(
+      .NUM_LINES(NUM_LINES)
+  ) u_match_table (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .match(match)
+  );
+
+  // Line front ends
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
+    pfh_ingress_filter #(
+        .NUM_LINES (NUM_LINES),
+        .LINE_INDEX(line)
+    ) u_filter (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .s_tdata (s_line_tdata[line]),
+        .s_tkeep (s_line_tkeep[line]),
+        .s_tlast (s_line_tlast[line]),
+        .s_tuser (s_line_tuser[line]),
+        .s_tvalid(s_line_tvalid[line]),
+        .s_tready(s_line_tready[line]),
+        .ptp_tod (ptp_tod),
+        .match   (match),
+        .out     (ingress[line]),
+        .cnt     (cnt)
+    );
+
+    pfh_line_fifo #(
+        .NUM_SRC  (NUM_SRC),
+        .NUM_FEEDS(NUM_FEEDS),
+        .SRC_INDEX(line)
+    ) u_fifo (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in      (ingress[line]),
+        .verdict (verdict),
+        .feedpath(feedpath),
+        .store_wr(store_wr[line])
+    );
+
+    pfh_hdr_decoder #(
+        .NUM_SRC  (NUM_SRC),
+        .NUM_FEEDS(NUM_FEEDS),
+        .SRC_INDEX(line),
+        .RECOVERY (1'b0)
+    ) u_decoder (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .in   (ingress[line]),
+        .cfg  (cfg),
+        .desc (desc)
+    );
+  end
+
+  // Recovery input
+  pfh_rcv_ingress #(
+      .NUM_SRC  (NUM_SRC),
+      .SRC_INDEX(RCV_SRC)
+  ) u_rcv_ingress (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_tdata (s_rcv_tdata),
+      .s_tkeep (s_rcv_tkeep),
+      .s_tlast (s_rcv_tlast),
+      .s_tuser (s_rcv_tuser),
+      .s_tvalid(s_rcv_tvalid),
+      .s_tready(s_rcv_tready),
+      .ptp_tod (ptp_tod),
+      .out     (ingress[RCV_SRC]),
+      .cnt     (cnt)
+  );
+
+  pfh_line_fifo #(
+      .NUM_SRC  (NUM_SRC),
+      .NUM_FEEDS(NUM_FEEDS),
+      .SRC_INDEX(RCV_SRC)
+  ) u_rcv_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in      (ingress[RCV_SRC]),
+      .verdict (verdict),
+      .feedpath(feedpath),
+      .store_wr(store_wr[RCV_SRC])
+  );
+
+  pfh_hdr_decoder #(
+      .NUM_SRC  (NUM_SRC),
+      .NUM_FEEDS(NUM_FEEDS),
+      .SRC_INDEX(RCV_SRC),
+      .RECOVERY (1'b1)
+  ) u_rcv_decoder (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (ingress[RCV_SRC]),
+      .cfg  (cfg),
+      .desc (desc)
+  );
+
+  // Sequencing core and feed path
+  for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_feed
+    pfh_seq_tracker #(
+        .NUM_SRC     (NUM_SRC),
+        .NUM_FEEDS   (NUM_FEEDS),
+        .FEED_INDEX  (feed),
+        .STORE_BLOCKS(STORE_BLOCKS)
+    ) u_tracker (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .cfg    (cfg),
+        .desc   (desc),
+        .verdict(verdict),
+        .cmd    (cmd[feed]),
+        .store  (store_ctl[feed]),
+        .end_rep(end_rep[feed]),
+        .gap    (gap[feed]),
+        .status (status),
+        .cnt    (cnt)
+    );
+
+    pfh_gap_ctrl #(
+        .NUM_FEEDS (NUM_FEEDS),
+        .FEED_INDEX(feed)
+    ) u_gap_ctrl (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .cfg  (cfg),
+        .gap  (gap[feed]),
+        .req  (recovery_req[feed])
+    );
+
+    pfh_feed_sched #(
+        .NUM_SRC   (NUM_SRC),
+        .NUM_FEEDS (NUM_FEEDS),
+        .FEED_INDEX(feed)
+    ) u_sched (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .cmd       (cmd[feed]),
+        .feedpath  (feedpath),
+        .drain     (drain[feed]),
+        .drain_data(drain_data[feed]),
+        .out       (framer_in[feed]),
+        .status    (status)
+    );
+
+    pfh_msg_framer #(
+        .NUM_FEEDS (NUM_FEEDS),
+        .FEED_INDEX(feed)
+    ) u_framer (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .cfg     (cfg),
+        .in      (framer_in[feed]),
+        .msg     (framed[feed]),
+        .ins     (inserted[feed]),
+        .end_rep (end_rep[feed]),
+        .ucode   (ucode),
+        .cnt     (cnt)
+    );
+  end
+
+  pfh_reorder_store #(
+      .NUM_SRC     (NUM_SRC),
+      .NUM_FEEDS   (NUM_FEEDS),
+      .STORE_BLOCKS(STORE_BLOCKS),
+      .STORE_BANKS (STORE_BANKS)
+  ) u_store (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr        (store_wr),
+      .ctl       (store_ctl),
+      .drain     (drain),
+      .drain_data(drain_data),
+      .status    (status)
+  );
+
+  pfh_req_out #(
+      .NUM_FEEDS(NUM_FEEDS)
+  ) u_req_out (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .req     (recovery_req),
+      .m_tdata (m_req_tdata),
+      .m_tlast (m_req_tlast),
+      .m_tvalid(m_req_tvalid),
+      .m_tready(m_req_tready)
+  );
+
+  // Extraction and output
+  pfh_engine_dispatch #(
+      .NUM_FEEDS  (NUM_FEEDS),
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_dispatch (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .in    (framed),
+      .out   (engine_msg),
+      .status(status)
+  );
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
+    pfh_fx_engine #(
+        .NUM_ENGINES (NUM_ENGINES),
+        .ENGINE_INDEX(engine)
+    ) u_engine (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .cfg  (cfg),
+        .ucode(ucode),
+        .msg  (engine_msg[engine]),
+        .res  (engine_res[engine])
+    );
+  end
+
+  pfh_record_seq #(
+      .NUM_FEEDS  (NUM_FEEDS),
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_record_seq (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .res     (engine_res),
+      .ins     (inserted),
+      .m_tdata (m_rec_tdata),
+      .m_tvalid(m_rec_tvalid),
+      .m_tready(m_rec_tready)
+  );
+
+endmodule

@@ -185,7 +185,7 @@ frame is counted.
      - malformed
    * - The ones' complement sum of the IPv4 header is ``0xFFFF``
      - malformed
-   * - The total length is at least ``IHL * 4 + 8`` and the frame holds it
+   * - The total length is at least ``IHL * 4 + 8``
      - malformed
    * - MF is clear and the fragment offset is zero
      - dropped
@@ -198,7 +198,10 @@ frame is counted.
    * - The line FIFO has room for the whole UDP payload (``UDP length - 8`` bytes)
      - dropped
 
-Bytes after the IPv4 total length (Ethernet padding) are ignored. The UDP
+A frame that ends before its UDP payload is complete, after the packet was
+admitted, is cut short there, carries the frame-error flag and is counted as
+malformed as well. Bytes after the IPv4 total length (Ethernet padding) are
+ignored. The UDP
 checksum is not checked. A frame with the frame-error flag on its last beat
 that passes the checks is kept, and the flag travels with the packet.
 

@@ -14,12 +14,16 @@ interface pfh_cnt_if #(
   cnt_evt_t src_tracker  [NUM_FEEDS];
   src_t     tracker_src  [NUM_FEEDS];
 
-  // Framer and record events per feed
+  // Framer events per feed
   cnt_evt_t feed_framer [NUM_FEEDS];
+
+  // Records leaving, per feed
+  cnt_evt_t feed_output [NUM_FEEDS];
 
   modport ingress(output src_ingress);
   modport tracker(output feed_tracker, output src_tracker, output tracker_src);
   modport framer(output feed_framer);
+  modport output_(output feed_output);
   modport counters(input src_ingress, input feed_tracker, input src_tracker, input tracker_src,
-                   input feed_framer);
+                   input feed_framer, input feed_output);
 endinterface

@@ -12,7 +12,8 @@ module pfh_record_seq
     pfh_ins_if.dst           ins      [NUM_FEEDS],
     output logic [REC_W-1:0] m_tdata,
     output logic             m_tvalid,
-    input  logic             m_tready
+    input  logic             m_tready,
+    pfh_cnt_if.output_       cnt
 );
 
 endmodule

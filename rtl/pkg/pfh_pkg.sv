@@ -237,6 +237,7 @@ package pfh_pkg;
     logic [COUNT_W-1:0] count;
     len_t       pay_len;
     time_t      ingress_time;
+    cyc_t       stamp;
     logic       malformed;
   } pkt_desc_t;
 

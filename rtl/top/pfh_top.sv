@@ -371,7 +371,8 @@ module pfh_top
       .ins     (inserted),
       .m_tdata (m_rec_tdata),
       .m_tvalid(m_rec_tvalid),
-      .m_tready(m_rec_tready)
+      .m_tready(m_rec_tready),
+      .cnt     (cnt)
   );
 
 endmodule

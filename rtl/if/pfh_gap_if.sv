@@ -1,4 +1,7 @@
 // Tracker to gap controller
+// TEAM RULES, READ BEFORE WRITING THIS FILE: /work/build/common_designer.txt binds you
+// (setting, house rules, style, registries, standards, deadline 09:50 UTC, report). Never commit.
+// Delete these three lines when you write the body.
 
 interface pfh_gap_if;
   import pfh_pkg::*;

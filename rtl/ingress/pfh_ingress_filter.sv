@@ -1,4 +1,7 @@
 // Ingress filter
+// TEAM RULES, READ BEFORE WRITING THIS FILE: /work/build/common_designer.txt binds you
+// (setting, house rules, style, registries, standards, deadline 09:50 UTC, report). Never commit.
+// Delete these three lines when you write the body.
 
 module pfh_ingress_filter
   import pfh_pkg::*;

@@ -250,7 +250,8 @@ package pfh_pkg;
 
   // Descriptor written at the front of a held packet, 32 bytes
   typedef struct packed {
-    logic [69:0] reserved;
+    logic [37:0] reserved;
+    logic [COUNT_W-1:0] count;
     logic [1:0]  session_tag;
     flags_t      flags;
     src_t        src;
@@ -289,6 +290,7 @@ package pfh_pkg;
   typedef struct packed {
     cmd_kind_e kind;
     src_t      src;
+    logic [COUNT_W-1:0] count;
     idx_t      first_idx;
     idx_t      last_idx;
     seq_t      seq;
@@ -306,6 +308,7 @@ package pfh_pkg;
     ins_rec_t ins;
     logic     from_store;
     src_t     src;
+    logic [COUNT_W-1:0] count;
     idx_t     first_idx;
     idx_t     last_idx;
     seq_t     seq;

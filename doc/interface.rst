@@ -331,7 +331,7 @@ several ranges. Messages outside every accepted range are dropped.
      - No useful unit because its units lie in an abandoned range, or the packet belongs to a closed session
      - Dropped, late counted
    * - Emit
-     - In direct mode the run starts at ``P``, or in any mode it starts at the start of the oldest gap while that gap is still open or requested
+     - In direct mode the run starts at ``P``, or in any mode it starts at the start of the oldest gap that is not published
      - Emitted in cut-through, ``P`` or the gap advances
    * - Store
      - The run is ahead of ``P``, the feed is held, or the run fills a gap that is not the oldest
@@ -356,8 +356,9 @@ Held mode and the reorder store
 A stored packet occupies ``ceil((32 + payload) / 64)`` blocks of 64 bytes.
 The store has 4,096 blocks in the large build and 512 in the small one.
 Each feed may hold at most ``QUOTA`` blocks, and the sum of the quotas must
-not exceed the store. The feed is in direct mode while no gap is open and
-nothing is held, and in held mode otherwise.
+not exceed the store. The feed is in direct mode while no gap is open or
+requested and nothing is held, and in held mode otherwise. A published gap
+does not hold the feed, so units beyond it are emitted in cut-through.
 
 When the oldest gap closes, the held run behind it up to the next gap is
 emitted in sequence order. Once the blocks left to drain fall below
@@ -368,7 +369,8 @@ packets.
 When a store decision brings the feed's held blocks to within
 ``HIGH_WATER`` blocks of its quota, the oldest gap that has held data
 behind it is declared at once with cause quota (a gap record under either
-policy), and the held run behind it drains. A packet that still does not fit
+policy), and the held run behind it drains, including the packet whose
+decision triggered it. A packet that still does not fit
 is dropped and counted as dropped on its feed, and its units stay missing as
 if the packet had been lost.
 
@@ -378,8 +380,10 @@ Gaps, timers and policies
 A gap opens when the packet beyond it is decided. It keeps two deadlines
 measured from that decision: the hold deadline after ``HOLD`` cycles (425 to
 425,000) and the abandon deadline after ``ABANDON`` cycles, which must be at
-least ``HOLD``. A gap that is split by a fill keeps the deadlines of the gap
-it came from. Each deadline acts between 0 and 64 cycles after it falls due,
+least ``HOLD``. A gap that is split by a fill keeps the state and the
+deadlines of the gap it came from. A gap whose in-order fill has been
+emitted but has not yet ended is marked as being filled, and its deadlines
+wait until the fill ends. Each deadline acts between 0 and 64 cycles after it falls due,
 and a decision follows the header completion of its packet by at most 64
 cycles, so a test must keep every packet at least 128 cycles away from a
 deadline it wants to race.
@@ -419,6 +423,8 @@ or a count that disagrees with the lengths) gives the rest back:
 
 1. Every packet already queued behind it for the same feed, emitted or
    drained, is discarded without records and gives its range back too.
+   The tracker marks the end of the discarded stretch with one fence per
+   short end, and the given-back reports of discarded packets add none.
 2. ``P`` returns to the first unit given back.
 3. The given-back units are then treated like units that were never seen.
    A copy already waiting (deferred) or arriving later fills them in order,
@@ -890,7 +896,7 @@ progress on the other channel.
    * - ``+0x40``, ``+0x44``
      - ``NEXT_SEQ``
      - RO
-     - Next expected unit ``P``. Reading the low word latches the high word
+     - Lowest unit that is neither committed for emission nor inside a gap record (equal to ``P`` in direct mode). Reading the low word latches the high word
    * - ``+0x48``, ``+0x4C``
      - ``SESSION``
      - RO

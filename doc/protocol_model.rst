@@ -1,0 +1,102 @@
+Protocol models
+===============
+
+The line arbitration, the gaps, recovery and the held list form the
+block's ordering and replay protocol. Two Murphi models check it at the
+smallest sizes where requests collide. You run them with ``make model``,
+which needs the Debian package ``rumur`` and compiles each generated
+verifier with ``-O2 -mcx16``. They are not part of CI. Each finishes in
+about a second.
+
+.. list-table:: Models
+   :header-rows: 1
+
+   * - Model
+     - Scope
+     - States (``make model``)
+   * - ``model/pfh_messages.m``
+     - One feed, line A with one unit a packet, line B with two, the
+       recovery input, both policies, two gap entries, a store of four
+       blocks with a high-water margin of one, a 16-value sequence space
+       that wraps, and a session change with packets parked behind the
+       boundary. Lines and the recovery server may lose any packet. Hold,
+       abandon and session deadlines fire at any time.
+     - 20,035
+   * - ``model/pfh_pipeline.m``
+     - Two lines of two-unit packets with FIFOs read in order, decisions of
+       line heads only, one decision or end report per tracker slot, a
+       command queue of three, a framer that emits one unit a step
+       concurrently with the tracker, a frame error on one packet, deferred
+       copies, end reports with give-back behind a fence, one gap with the
+       being-filled mark, and drains of the held run.
+     - 72,582
+
+Both models check that a unit leaves at most once, that live units leave in
+increasing order, and that every unit below the tracker's tail is emitted,
+committed, held, in an unresolved gap or in exactly one gap record. The
+message model also checks that held plus free blocks equal the total and
+that no held data is left when everything is resolved. The pipeline model
+also checks that a gap record is issued only when no line delivered a good
+copy, because the hold time covers the line skew. A state from which no
+rule leads anywhere counts as a deadlock, and both models restart once all
+traffic is resolved.
+
+Findings
+--------
+
+Each finding below was a counterexample of a first version of a model. The
+specification carries the resulting rule, and the test plan lists the
+directed test that repeats it at the top level.
+
+.. list-table:: Counterexamples
+   :header-rows: 1
+
+   * - Counterexample
+     - Rule taken into the specification
+   * - A store decision reaches the high-water mark, the oldest gap is
+       declared and drains, but the packet just stored lies beyond the drain
+       end and stays held with no gap in front of it.
+     - The tail moves before the declaration, so the drain includes the
+       triggering packet.
+   * - Under publish-through, a packet arrives in order behind a published
+       gap and is stored, and nothing ever drains it.
+     - A published gap does not hold the feed. Units beyond it are emitted
+       in cut-through.
+   * - A recovered unit splits a published gap, the upper part starts over
+       as an open gap, and its hold deadline issues a second gap record.
+     - A split gap keeps the state and the deadlines of its parent.
+   * - Under publish-through, a copy fills the oldest open gap behind an
+       older published gap, is stored instead of emitted, and is never
+       drained.
+     - The in-order fill rule applies to the oldest gap that is not
+       published.
+   * - The given-back report of a discarded packet is taken as a new short
+       end. No fence is pushed for the real short end, the framer keeps
+       discarding, and the other line's good copy ends in a gap record.
+     - The tracker pushes one fence per short end and none for given-back
+       reports of discarded packets.
+
+Planted faults
+--------------
+
+To show that the checks can fail, each model was run on copies with one
+deliberate fault. These copies are not kept. In the message model, filling a
+non-oldest gap in order, a split gap that restarts as open, a published gap
+that holds the feed, a run ahead of the tail that opens no gap, and
+dropping the emitted check of a useful unit were each reported. In the
+pipeline model, dropping instead of deferring a copy, a missing fence,
+deciding a packet behind a deferred head (the line FIFO deadlock) and a gap
+without the being-filled mark were each reported.
+
+What the models leave out
+-------------------------
+
+The models use unit indices and a 16-value sequence space, so the 64-bit
+extension of 32-bit sequences is not modeled. Message framing, the engines,
+records other than gap records, counters and the record sequencer are out
+of scope. The message model treats a decision and its output as one atomic
+step, and the pipeline model has one gap entry, the stall policy only, no
+recovery input and no session change. Timers are nondeterministic, so the
+models say nothing about latency. Quota declaration only affects how long
+data waits, so the models check that it loses nothing but not that it
+happens. Block counts are one block a unit.

@@ -1,8 +1,8 @@
 // One-read one-write RAM wrapper
 
 module pfh_ram_1r1w #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 256,
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 256,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -14,16 +14,234 @@ module pfh_ram_1r1w #(
     output logic [ WIDTH-1:0] rd_data
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  // Register file catalog
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam int unsigned MACRO_NONE = 0;
+  localparam int unsigned MACRO_RF_128X64 = 1;
+  localparam int unsigned MACRO_RF_64X64 = 2;
+  localparam int unsigned MACRO_RF_32X46 = 3;
+  localparam int unsigned MACRO_KINDS = 3;
 
-  // Write port
-  always_ff @(posedge clk) begin
-    if (wr_en) mem[wr_addr] <= wr_data;
-  end
+  function automatic int unsigned macro_width(int unsigned kind);
+    case (kind)
+      MACRO_RF_32X46: return 46;
+      default:        return 64;
+    endcase
+  endfunction
 
-  // Read port, old data on a same-address collision
-  always_ff @(posedge clk) begin
-    if (rd_en) rd_data <= mem[rd_addr];
+  function automatic int unsigned macro_depth(int unsigned kind);
+    case (kind)
+      MACRO_RF_128X64: return 128;
+      MACRO_RF_64X64:  return 64;
+      default:         return 32;
+    endcase
+  endfunction
+
+  // Area in 0.001 um2, from the macro libraries
+  function automatic longint unsigned macro_area(int unsigned kind);
+    case (kind)
+      MACRO_RF_128X64: return 64'd275188;
+      MACRO_RF_64X64:  return 64'd229324;
+      default:         return 64'd82413;
+    endcase
+  endfunction
+
+  // Narrow words share a macro word as write-masked lanes, a power of two of them
+  function automatic int unsigned macro_lanes(int unsigned kind);
+    int unsigned lanes;
+    lanes = 1;
+    while (2 * lanes * WIDTH <= macro_width(kind)) lanes = 2 * lanes;
+    return lanes;
+  endfunction
+
+  function automatic longint unsigned macro_tiles(int unsigned kind);
+    longint unsigned lanes;
+    longint unsigned words;
+    longint unsigned cols;
+    longint unsigned rows;
+    lanes = longint'(macro_lanes(kind));
+    words = (longint'(DEPTH) + lanes - 1) / lanes;
+    cols = (lanes * longint'(WIDTH) + longint'(macro_width(kind)) - 1) /
+        longint'(macro_width(kind));
+    rows = (words + longint'(macro_depth(kind)) - 1) / longint'(macro_depth(kind));
+    return cols * rows;
+  endfunction
+
+  // Pick the smallest tiling, and among tilings within 0.1 percent the fewest macros
+  function automatic int unsigned pick_macro();
+    int unsigned     best;
+    longint unsigned best_area;
+    longint unsigned best_tiles;
+    longint unsigned area;
+    best = MACRO_NONE;
+    best_area = 0;
+    best_tiles = 0;
+    if (WIDTH * DEPTH <= FLOP_MAX_BITS) return MACRO_NONE;
+    for (int unsigned kind = 1; kind <= MACRO_KINDS; kind++) begin
+      area = macro_tiles(kind) * macro_area(kind);
+      if (best == MACRO_NONE || area * 1000 < best_area * 999 ||
+          (area * 1000 <= best_area * 1001 && macro_tiles(
+              kind
+          ) < best_tiles)) begin
+        best = kind;
+        best_area = area;
+        best_tiles = macro_tiles(kind);
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int unsigned MACRO = pick_macro();
+
+  if (MACRO == MACRO_NONE) begin : g_flops
+
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    // Write port
+    always_ff @(posedge clk) begin
+      if (wr_en) mem[wr_addr] <= wr_data;
+    end
+
+    // Read port, old data on a same-address collision
+    always_ff @(posedge clk) begin
+      if (rd_en) rd_data <= mem[rd_addr];
+    end
+
+  end else begin : g_macros
+
+    localparam int unsigned MACRO_W = macro_width(MACRO);
+    localparam int unsigned MACRO_D = macro_depth(MACRO);
+    localparam int unsigned MACRO_AW = $clog2(MACRO_D);
+    localparam int unsigned LANES = macro_lanes(MACRO);
+    localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+    localparam int unsigned WORDS = (DEPTH + LANES - 1) / LANES;
+    localparam int unsigned WORD_AW = (WORDS > 1) ? $clog2(WORDS) : 1;
+    localparam int unsigned COLS = (LANES * WIDTH + MACRO_W - 1) / MACRO_W;
+    localparam int unsigned ROWS = (WORDS + MACRO_D - 1) / MACRO_D;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PAD_W = COLS * MACRO_W;
+
+    logic [ WORD_AW-1:0] wr_word;
+    logic [ WORD_AW-1:0] rd_word;
+    logic [  LANE_W-1:0] wr_lane;
+    logic [  LANE_W-1:0] read_lane;
+    logic [MACRO_AW-1:0] wr_macro_addr;
+    logic [MACRO_AW-1:0] rd_macro_addr;
+    logic [   ROW_W-1:0] wr_row;
+    logic [   ROW_W-1:0] rd_row;
+    logic [   ROW_W-1:0] read_row;
+    logic [    ROWS-1:0] row_wen;
+    logic [    ROWS-1:0] row_ren;
+    logic [   PAD_W-1:0] pad_wdata;
+    logic [   PAD_W-1:0] pad_wmask;
+    logic [   PAD_W-1:0] word_rdata;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Padding columns of the last macro are never read
+    logic [   PAD_W-1:0] row_rdata     [ROWS];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Split the address into word and lane, and remember the lane of the last read
+    if (LANES > 1) begin : g_lanes
+      assign wr_word = wr_addr[ADDR_W-1:LANE_W];
+      assign rd_word = rd_addr[ADDR_W-1:LANE_W];
+      assign wr_lane = wr_addr[LANE_W-1:0];
+      always_ff @(posedge clk) begin
+        if (rd_en) read_lane <= rd_addr[LANE_W-1:0];
+      end
+    end else begin : g_one_lane
+      assign wr_word   = wr_addr;
+      assign rd_word   = rd_addr;
+      assign wr_lane   = '0;
+      assign read_lane = '0;
+    end
+
+    // Split the word address into a macro row and a macro address
+    if (ROWS > 1) begin : g_rows
+      assign wr_row = wr_word[WORD_AW-1:MACRO_AW];
+      assign rd_row = rd_word[WORD_AW-1:MACRO_AW];
+      assign wr_macro_addr = wr_word[MACRO_AW-1:0];
+      assign rd_macro_addr = rd_word[MACRO_AW-1:0];
+    end else begin : g_one_row
+      assign wr_row = '0;
+      assign rd_row = '0;
+      assign wr_macro_addr = MACRO_AW'(wr_word);
+      assign rd_macro_addr = MACRO_AW'(rd_word);
+    end
+
+    // Place the word in its lane
+    always_comb begin
+      pad_wdata = '0;
+      pad_wmask = '0;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        pad_wdata[lane*WIDTH+:WIDTH] = wr_data;
+        if (wr_lane == LANE_W'(lane)) pad_wmask[lane*WIDTH+:WIDTH] = '1;
+      end
+    end
+
+    // Enable only the addressed rows
+    always_comb begin
+      row_wen = '0;
+      row_ren = '0;
+      row_wen[wr_row] = wr_en;
+      row_ren[rd_row] = rd_en;
+    end
+
+    // Remember the row of the last read
+    if (ROWS > 1) begin : g_read_row
+      always_ff @(posedge clk) begin
+        if (rd_en) read_row <= rd_row;
+      end
+    end else begin : g_no_read_row
+      assign read_row = '0;
+    end
+
+    // Select the read word and lane. The macros hold rdata_out between reads.
+    assign word_rdata = row_rdata[read_row];
+    assign rd_data = word_rdata[read_lane*WIDTH+:WIDTH];
+
+    // Tile the macros
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        if (MACRO == MACRO_RF_128X64) begin : g_m
+          fakeregfile_128x64 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_wen[r]),
+              .waddr_in (wr_macro_addr),
+              .wdata_in (pad_wdata[c*MACRO_W+:MACRO_W]),
+              .wmask_in (pad_wmask[c*MACRO_W+:MACRO_W]),
+              .rclk     (clk),
+              .ren_in   (row_ren[r]),
+              .raddr_in (rd_macro_addr),
+              .rdata_out(row_rdata[r][c*MACRO_W+:MACRO_W])
+          );
+        end else if (MACRO == MACRO_RF_64X64) begin : g_m
+          fakeregfile_64x64 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_wen[r]),
+              .waddr_in (wr_macro_addr),
+              .wdata_in (pad_wdata[c*MACRO_W+:MACRO_W]),
+              .wmask_in (pad_wmask[c*MACRO_W+:MACRO_W]),
+              .rclk     (clk),
+              .ren_in   (row_ren[r]),
+              .raddr_in (rd_macro_addr),
+              .rdata_out(row_rdata[r][c*MACRO_W+:MACRO_W])
+          );
+        end else begin : g_m
+          fakeregfile_32x46 u_macro (
+              .wclk     (clk),
+              .wen_in   (row_wen[r]),
+              .waddr_in (wr_macro_addr),
+              .wdata_in (pad_wdata[c*MACRO_W+:MACRO_W]),
+              .wmask_in (pad_wmask[c*MACRO_W+:MACRO_W]),
+              .rclk     (clk),
+              .ren_in   (row_ren[r]),
+              .raddr_in (rd_macro_addr),
+              .rdata_out(row_rdata[r][c*MACRO_W+:MACRO_W])
+          );
+        end
+      end
+    end
+
   end
 
 endmodule

@@ -1,0 +1,11 @@
+dv/models/fakeram7_128x64.v
+dv/models/fakeram7_2048x39.v
+dv/models/fakeram7_256x256.v
+dv/models/fakeram7_256x32.v
+dv/models/fakeram7_64x256.v
+dv/models/fakeram_256x128.v
+dv/models/fakeram_256x64.v
+dv/models/fakeram_512x8.v
+dv/models/fakeregfile_128x64.v
+dv/models/fakeregfile_32x46.v
+dv/models/fakeregfile_64x64.v

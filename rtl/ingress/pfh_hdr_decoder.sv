@@ -1,21 +1,333 @@
 // Application header decoder
-// TEAM RULES, READ BEFORE WRITING THIS FILE: /work/build/common_designer.txt binds you
-// (setting, house rules, style, registries, standards, deadline 09:50 UTC, report). Never commit.
-// Delete these three lines when you write the body.
 
 module pfh_hdr_decoder
   import pfh_pkg::*;
 #(
+    // Kept for the common instance signature
+    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned NUM_SRC   = 9,
+    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned NUM_FEEDS = 4,
     parameter int unsigned SRC_INDEX = 0,
     parameter logic        RECOVERY  = 1'b0
 ) (
-    input logic          clk,
-    input logic          rst_n,
-    pfh_ingress_if.snoop in,
-    pfh_cfg_if.unit      cfg,
-    pfh_desc_if.decoder  desc
+    input logic                clk,
+    input logic                rst_n,
+          pfh_ingress_if.snoop in,
+          pfh_cfg_if.unit      cfg,
+          pfh_desc_if.decoder  desc
 );
+
+  localparam int unsigned QDEPTH = 16;
+  localparam int unsigned Q_W = $clog2(QDEPTH);
+  localparam int unsigned BEAT_MAX = 15;
+  localparam int unsigned BYTES_W = LEN_W + 1;
+  localparam int unsigned SAT_W = LEN_W + 1;
+  localparam int unsigned PROD_W = SAT_W + 8;
+
+  // Arrange the captured field bytes by width and byte order
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The present bit is decided by the caller, and the offset was used at capture
+  function automatic logic [63:0] field_value(logic [63:0] raw, hdr_field_t field);
+    logic [63:0] value;
+    value = '0;
+    for (int i = 0; i < 8; i++) begin
+      if (field.wide) begin
+        value[8*i+:8] = field.big_endian ? raw[8*(7-i)+:8] : raw[8*i+:8];
+      end else if (i < 4) begin
+        value[8*i+:8] = field.big_endian ? raw[8*(3-i)+:8] : raw[8*i+:8];
+      end
+    end
+    return value;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pick the bytes of a field out of one payload beat
+  function automatic logic [63:0] field_bytes(logic [63:0] raw, logic [5:0] offset,
+                                              logic [3:0] beat, logic [LINE_DW-1:0] data);
+    logic [63:0] bytes;
+    logic [ 6:0] position;
+    bytes = raw;
+    for (int i = 0; i < 8; i++) begin
+      position = 7'(offset) + 7'(i);
+      if (position[6:3] == beat) bytes[8*i+:8] = data[8*position[2:0]+:8];
+    end
+    return bytes;
+  endfunction
+
+  // Count cycles for the completion stamp
+  cyc_t cycle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cycle <= '0;
+    else cycle <= cycle + cyc_t'(1);
+  end
+
+  // Descriptor queue
+  pkt_desc_t               q_desc             [QDEPTH];
+  logic      [ QDEPTH-1:0] q_hdr;
+  logic      [ QDEPTH-1:0] q_tail;
+  logic      [ QDEPTH-1:0] q_err;
+  logic      [    Q_W-1:0] q_wr;
+  logic      [    Q_W-1:0] q_rd;
+  logic      [      Q_W:0] q_count;
+  logic                    pop;
+
+  // Packet being received
+  logic                    pk_hdr_done;
+  logic      [    Q_W-1:0] pk_idx;
+  feed_t                   pk_feed;
+  logic                    pk_side_b;
+  len_t                    pk_len;
+  time_t                   pk_time;
+  logic      [BYTES_W-1:0] pk_bytes;
+  logic      [        3:0] pk_beat;
+  logic      [       63:0] raw_session;
+  logic      [       63:0] raw_seq;
+  logic      [       63:0] raw_count;
+  logic      [        5:0] cur_session_offset;
+  logic      [        5:0] cur_seq_offset;
+  logic      [        5:0] cur_count_offset;
+
+  logic                    start;
+  logic                    beat;
+  logic      [    Q_W-1:0] cur_idx;
+  feed_t                   cur_feed;
+  logic      [BYTES_W-1:0] cur_bytes;
+  logic      [        3:0] cur_beat;
+  logic                    cur_hdr_done;
+  logic      [BYTES_W-1:0] bytes_after;
+  logic      [        7:0] cur_hdr_len;
+  logic                    complete;
+  logic      [    Q_W-1:0] tail_rel;
+  logic                    tail_in_queue;
+
+  assign start = in.start_valid;
+  assign beat = in.beat_valid && in.beat_ready;
+  assign cur_idx = start ? q_wr : pk_idx;
+  assign cur_feed = start ? in.start.feed : pk_feed;
+  assign cur_bytes = start ? '0 : pk_bytes;
+  assign cur_beat = start ? '0 : pk_beat;
+  assign cur_hdr_done = start ? 1'b0 : pk_hdr_done;
+  assign bytes_after = cur_bytes + BYTES_W'(in.beat_bytes);
+  // Select the feed's settings, feed 0 for a feed outside the build
+  always_comb begin
+    cur_hdr_len = cfg.feed[0].hdr_len;
+    cur_session_offset = cfg.feed[0].session.offset;
+    cur_seq_offset = cfg.feed[0].seq.offset;
+    cur_count_offset = cfg.feed[0].count.offset;
+    for (int f = 1; f < NUM_FEEDS; f++) begin
+      if (cur_feed == FEED_W'(f)) begin
+        cur_hdr_len = cfg.feed[f].hdr_len;
+        cur_session_offset = cfg.feed[f].session.offset;
+        cur_seq_offset = cfg.feed[f].seq.offset;
+        cur_count_offset = cfg.feed[f].count.offset;
+      end
+    end
+  end
+
+  // The recovery input learns its length only at the tail, so its header completes there
+  assign complete = beat && !cur_hdr_done
+      && (in.beat_last || (!RECOVERY && (bytes_after >= BYTES_W'(cur_hdr_len))));
+
+  assign tail_rel = cur_idx - q_rd;
+  assign tail_in_queue = (Q_W + 1)'(tail_rel) < q_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pk_hdr_done <= 1'b0;
+      pk_idx      <= '0;
+      pk_bytes    <= '0;
+      pk_beat     <= '0;
+    end else begin
+      if (start) pk_idx <= q_wr;
+      if (start || beat) begin
+        pk_hdr_done <= cur_hdr_done || complete;
+        pk_bytes    <= beat ? bytes_after : cur_bytes;
+        pk_beat     <= (beat && (cur_beat != 4'(BEAT_MAX))) ? cur_beat + 4'd1 : cur_beat;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      pk_feed   <= in.start.feed;
+      pk_side_b <= in.start.side_b;
+      pk_len    <= in.start.pay_len;
+      pk_time   <= in.start.ingress_time;
+    end
+    // Capture the header fields as their bytes pass
+    if (beat) begin
+      raw_session <= field_bytes(raw_session, cur_session_offset, cur_beat, in.beat_data);
+      raw_seq     <= field_bytes(raw_seq, cur_seq_offset, cur_beat, in.beat_data);
+      raw_count   <= field_bytes(raw_count, cur_count_offset, cur_beat, in.beat_data);
+    end
+  end
+
+  // Launch the extraction
+  logic            x_valid;
+  logic  [Q_W-1:0] x_idx;
+  logic            x_short;
+  feed_t           x_feed;
+  logic            x_side_b;
+  len_t            x_len;
+  time_t           x_time;
+  cyc_t            x_stamp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) x_valid <= 1'b0;
+    else x_valid <= complete;
+  end
+
+  always_ff @(posedge clk) begin
+    if (complete) begin
+      x_idx    <= cur_idx;
+      x_short  <= bytes_after < BYTES_W'(cur_hdr_len);
+      x_feed   <= cur_feed;
+      x_side_b <= start ? in.start.side_b : pk_side_b;
+      x_len    <= RECOVERY ? len_t'(bytes_after) : (start ? in.start.pay_len : pk_len);
+      x_time   <= start ? in.start.ingress_time : pk_time;
+      x_stamp  <= cycle;
+    end
+  end
+
+  // Extract the fields
+  hdr_field_t           x_session_field;
+  hdr_field_t           x_seq_field;
+  hdr_field_t           x_count_field;
+  logic                 y_valid;
+  logic       [Q_W-1:0] y_idx;
+  logic                 y_short;
+  feed_t                y_feed;
+  logic                 y_side_b;
+  len_t                 y_len;
+  time_t                y_time;
+  cyc_t                 y_stamp;
+  logic       [   63:0] y_session;
+  logic       [   63:0] y_seq;
+  logic       [   63:0] y_count;
+
+  always_comb begin
+    x_session_field = cfg.feed[0].session;
+    x_seq_field = cfg.feed[0].seq;
+    x_count_field = cfg.feed[0].count;
+    for (int f = 1; f < NUM_FEEDS; f++) begin
+      if (x_feed == FEED_W'(f)) begin
+        x_session_field = cfg.feed[f].session;
+        x_seq_field = cfg.feed[f].seq;
+        x_count_field = cfg.feed[f].count;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) y_valid <= 1'b0;
+    else y_valid <= x_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (x_valid) begin
+      y_idx     <= x_idx;
+      y_short   <= x_short;
+      y_feed    <= x_feed;
+      y_side_b  <= x_side_b;
+      y_len     <= x_len;
+      y_time    <= x_time;
+      y_stamp   <= x_stamp;
+      y_session <= x_session_field.present ? field_value(raw_session, x_session_field) : '0;
+      y_seq     <= field_value(raw_seq, x_seq_field);
+      y_count   <= field_value(raw_count, x_count_field);
+    end
+  end
+
+  // Check the count against the payload
+  // The count saturates past the payload size first, so a narrow multiplier is enough.
+  logic                   y_seq_wide;
+  logic                   y_count_wide;
+  logic      [       7:0] y_hdr_len;
+  logic      [       7:0] y_min_len;
+  logic      [ SAT_W-1:0] count_sat;
+  logic      [PROD_W-1:0] needed;
+  logic      [ LEN_W-1:0] room;
+  logic                   count_wide_bad;
+  pkt_desc_t              y_desc;
+
+  always_comb begin
+    y_seq_wide = cfg.feed[0].seq.wide;
+    y_count_wide = cfg.feed[0].count.wide;
+    y_hdr_len = cfg.feed[0].hdr_len;
+    y_min_len = cfg.feed[0].min_msg_len;
+    for (int f = 1; f < NUM_FEEDS; f++) begin
+      if (y_feed == FEED_W'(f)) begin
+        y_seq_wide = cfg.feed[f].seq.wide;
+        y_count_wide = cfg.feed[f].count.wide;
+        y_hdr_len = cfg.feed[f].hdr_len;
+        y_min_len = cfg.feed[f].min_msg_len;
+      end
+    end
+    count_wide_bad = y_count_wide && (y_count[63:32] != '0);
+    count_sat = (y_count[31:LEN_W] != '0) ? SAT_W'(1 << LEN_W) : SAT_W'(y_count[LEN_W-1:0]);
+    needed = PROD_W'(count_sat) * PROD_W'(y_min_len);
+    room = y_len - LEN_W'(y_hdr_len);
+
+    y_desc = '0;
+    y_desc.feed = y_feed;
+    y_desc.side_b = y_side_b;
+    y_desc.recovery = RECOVERY;
+    y_desc.session = y_session;
+    y_desc.seq = y_seq;
+    y_desc.seq_wide = y_seq_wide;
+    y_desc.count = y_count[COUNT_W-1:0];
+    y_desc.pay_len = y_len;
+    y_desc.ingress_time = y_time;
+    y_desc.stamp = y_stamp;
+    y_desc.malformed = y_short || (y_len < LEN_W'(y_hdr_len)) || count_wide_bad
+        || (needed > PROD_W'(room));
+  end
+
+  // Keep the queue
+  always_comb begin
+    pop = 1'b0;
+    for (int f = 0; f < NUM_FEEDS; f++) begin
+      if (desc.pop_valid[f] && (desc.pop_src[f] == SRC_W'(SRC_INDEX))) pop = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      q_wr    <= '0;
+      q_rd    <= '0;
+      q_count <= '0;
+      q_hdr   <= '0;
+      q_tail  <= '0;
+      q_err   <= '0;
+    end else begin
+      if (start) begin
+        q_wr <= q_wr + Q_W'(1);
+        q_hdr[q_wr] <= 1'b0;
+        q_tail[q_wr] <= 1'b0;
+        q_err[q_wr] <= 1'b0;
+      end
+      if (pop) q_rd <= q_rd + Q_W'(1);
+      q_count <= q_count + (Q_W + 1)'(start) - (Q_W + 1)'(pop);
+      if (beat && in.beat_last && (start || tail_in_queue)) begin
+        q_tail[cur_idx] <= 1'b1;
+        q_err[cur_idx]  <= in.beat_error;
+      end
+      if (y_valid) q_hdr[y_idx] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (y_valid) q_desc[y_idx] <= y_desc;
+  end
+
+  assign in.desc_room = (q_count < (Q_W + 1)'(QDEPTH));
+
+  // Show the oldest packet
+  assign desc.head_valid[SRC_INDEX] = (q_count != '0) && q_hdr[q_rd];
+  assign desc.head[SRC_INDEX] = q_desc[q_rd];
+  assign desc.tail_done[SRC_INDEX] = q_tail[q_rd];
+  assign desc.frame_error[SRC_INDEX] = q_err[q_rd];
 
 endmodule

@@ -1,21 +1,327 @@
 // Line FIFO
-// TEAM RULES, READ BEFORE WRITING THIS FILE: /work/build/common_designer.txt binds you
-// (setting, house rules, style, registries, standards, deadline 09:50 UTC, report). Never commit.
-// Delete these three lines when you write the body.
 
 module pfh_line_fifo
   import pfh_pkg::*;
 #(
+    // Kept for the common instance signature
+    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned NUM_SRC   = 9,
+    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned NUM_FEEDS = 4,
     parameter int unsigned SRC_INDEX = 0
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    pfh_ingress_if.fifo in,
-    pfh_verdict_if.fifo verdict,
-    pfh_feedpath_if.fifo feedpath,
-    pfh_path_if.src     store_wr
+    input logic                clk,
+    input logic                rst_n,
+          pfh_ingress_if.fifo  in,
+          pfh_verdict_if.fifo  verdict,
+          pfh_feedpath_if.fifo feedpath,
+          pfh_path_if.src      store_wr
 );
+
+  localparam int unsigned WORD_BYTES = LINE_DW / 8;
+  localparam int unsigned FIFO_WORDS = FIFO_BYTES / WORD_BYTES;
+  localparam int unsigned ROWS = FIFO_WORDS / 2;
+  localparam int unsigned WADDR_W = $clog2(FIFO_WORDS);
+  localparam int unsigned ROW_W = WADDR_W - 1;
+  localparam int unsigned AVAIL_W = WADDR_W + 1;
+  localparam int unsigned BYTES_W = LEN_W + 1;
+  localparam int unsigned BEAT_W = BYTES_W - 4;
+  localparam int unsigned PKT_DEPTH = 32;
+  localparam int unsigned PKT_W = $clog2(PKT_DEPTH);
+  localparam int unsigned VQ_DEPTH = 4;
+
+  // Packet boundaries
+  logic [WADDR_W-1:0] pkt_start[PKT_DEPTH];
+  logic [BYTES_W-1:0] pkt_bytes[PKT_DEPTH];
+  logic [PKT_DEPTH-1:0] pkt_done;
+  logic [PKT_DEPTH-1:0] pkt_error;
+  logic [PKT_W-1:0] pkt_wr_idx;
+  logic [PKT_W-1:0] pkt_rd_idx;
+  logic [PKT_W-1:0] fill_idx;
+  logic [PKT_W:0] pkt_count;
+
+  // Space accounting in 8-byte words
+  logic [AVAIL_W-1:0] avail;
+  logic [AVAIL_W-1:0] reserve;
+  logic [WADDR_W-1:0] wr_word;
+
+  logic start;
+  logic beat_fire;
+  logic word_write;
+  logic [PKT_W-1:0] beat_entry;
+  logic [AVAIL_W-1:0] start_words;
+  logic [AVAIL_W-1:0] res_base;
+  logic [AVAIL_W-1:0] res_after;
+  logic unreserved;
+  logic release_pkt;
+  logic [AVAIL_W-1:0] release_words;
+
+  assign start = in.start_valid;
+  assign beat_fire = in.beat_valid && in.beat_ready;
+  assign word_write = beat_fire && (in.beat_bytes != '0);
+  assign beat_entry = start ? pkt_wr_idx : fill_idx;
+  assign start_words = AVAIL_W'((BYTES_W'(in.start.pay_len) + BYTES_W'(WORD_BYTES - 1)) >> 3);
+  assign res_base = start ? start_words : reserve;
+  assign unreserved = word_write && (res_base == '0);
+  assign res_after = (word_write && (res_base != '0)) ? res_base - AVAIL_W'(1) : res_base;
+
+  // Offer space to the filter
+  assign in.beat_ready = (reserve != '0) || (avail != '0);
+  assign in.free_bytes = (pkt_count >= (PKT_W + 1)'(PKT_DEPTH - 1)) ? '0 : {avail, 3'b000};
+
+  // Write payload words and boundaries
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      avail      <= AVAIL_W'(FIFO_WORDS);
+      reserve    <= '0;
+      wr_word    <= '0;
+      pkt_wr_idx <= '0;
+      pkt_rd_idx <= '0;
+      fill_idx   <= '0;
+      pkt_count  <= '0;
+    end else begin
+      avail <= avail - (start ? start_words : '0) - AVAIL_W'(unreserved)
+          + ((beat_fire && in.beat_last) ? res_after : '0)
+          + (release_pkt ? release_words : '0);
+      reserve <= (beat_fire && in.beat_last) ? '0 : res_after;
+      if (word_write) wr_word <= wr_word + WADDR_W'(1);
+      if (start) begin
+        pkt_wr_idx <= pkt_wr_idx + PKT_W'(1);
+        fill_idx   <= pkt_wr_idx;
+      end
+      if (release_pkt) pkt_rd_idx <= pkt_rd_idx + PKT_W'(1);
+      pkt_count <= pkt_count + (PKT_W + 1)'(start) - (PKT_W + 1)'(release_pkt);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pkt_done <= '0;
+    end else begin
+      if (start) pkt_done[pkt_wr_idx] <= 1'b0;
+      if (beat_fire && in.beat_last) pkt_done[beat_entry] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      pkt_start[pkt_wr_idx] <= wr_word;
+      pkt_bytes[pkt_wr_idx] <= '0;
+      pkt_error[pkt_wr_idx] <= 1'b0;
+    end
+    if (beat_fire) begin
+      pkt_bytes[beat_entry] <= (start ? '0 : pkt_bytes[beat_entry]) + BYTES_W'(in.beat_bytes);
+      if (in.beat_last) pkt_error[beat_entry] <= in.beat_error;
+    end
+  end
+
+  // Queue verdicts
+  verdict_t vq_in;
+  logic vq_push;
+  logic vq_ready;
+  logic vq_valid;
+  logic vq_pop;
+  verdict_t head;
+  logic [$clog2(VQ_DEPTH + 1)-1:0] vq_count;
+
+  logic [NUM_FEEDS-1:0] verdict_hits;
+
+  // Take the verdict addressed to this source, at most one a cycle
+  always_comb begin
+    vq_in = verdict.verdict[0];
+    for (int f = NUM_FEEDS - 1; f >= 0; f--) begin
+      verdict_hits[f] = verdict.valid[f] && (verdict.src[f] == SRC_W'(SRC_INDEX));
+      if (verdict_hits[f]) vq_in = verdict.verdict[f];
+    end
+  end
+
+  assign vq_push = (verdict_hits != '0);
+
+  pfh_fifo #(
+      .WIDTH($bits(verdict_t)),
+      .DEPTH(VQ_DEPTH)
+  ) u_verdicts (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (vq_push),
+      .in_ready (vq_ready),
+      .in_data  (vq_in),
+      .out_valid(vq_valid),
+      .out_ready(vq_pop),
+      .out_data (head),
+      .count    (vq_count)
+  );
+
+  assign verdict.room[SRC_INDEX] = vq_ready;
+
+  // Head packet
+  logic hp_valid;
+  logic [WADDR_W-1:0] hp_start;
+  logic [BYTES_W-1:0] hp_bytes;
+  logic hp_done;
+  logic hp_error;
+
+  assign hp_valid = (pkt_count != '0);
+  assign hp_start = pkt_start[pkt_rd_idx];
+  assign hp_bytes = pkt_bytes[pkt_rd_idx];
+  assign hp_done = pkt_done[pkt_rd_idx];
+  assign hp_error = pkt_error[pkt_rd_idx];
+  assign release_words = AVAIL_W'((hp_bytes + BYTES_W'(WORD_BYTES - 1)) >> 3);
+
+  // Read engine
+  logic [BEAT_W-1:0] beat_k;
+  logic issued_last;
+  logic out_valid;
+  logic out_first;
+  logic out_last;
+  logic out_error;
+  logic out_odd;
+  logic [PATH_NB_W-1:0] out_nbytes;
+  logic out_ready;
+  logic out_fire;
+  logic to_store;
+  logic to_feed;
+  logic feed_ok;
+  logic stream_act;
+  logic [BYTES_W-1:0] beat_base;
+  logic [BYTES_W-1:0] beat_end;
+  logic is_last;
+  logic beat_in;
+  logic issue;
+  logic drop_done;
+  logic [WADDR_W-1:0] rd_word;
+  logic [LINE_DW-1:0] even_q;
+  logic [LINE_DW-1:0] odd_q;
+  logic [PATH_DW-1:0] out_data;
+
+  assign to_store = (head.action == ACT_STORE);
+  assign to_feed = (head.action == ACT_FEED);
+  assign stream_act = vq_valid && hp_valid && (to_store || to_feed);
+  assign beat_base = {beat_k, 4'b0000};
+  assign beat_end = beat_base + BYTES_W'(PATH_BYTES);
+  assign is_last = hp_done && (hp_bytes <= beat_end);
+  assign beat_in = is_last || (hp_bytes >= beat_end);
+
+  always_comb begin
+    feed_ok = 1'b0;
+    for (int f = 0; f < NUM_FEEDS; f++) begin
+      if (head.feed == FEED_W'(f)) begin
+        feed_ok = feedpath.sel_valid[f] && (feedpath.sel_src[f] == SRC_W'(SRC_INDEX))
+            && feedpath.ready[f];
+      end
+    end
+  end
+
+  assign out_ready = to_store ? store_wr.ready : feed_ok;
+  assign out_fire = out_valid && out_ready;
+
+  // A stored packet is copied only once its tail is in; a feed read may run behind the writer
+  assign issue = stream_act && !issued_last && beat_in && (!to_store || hp_done)
+      && (!out_valid || out_fire);
+
+  // Drops free nothing until the tail is written, as the writer still owns the space
+  assign drop_done = vq_valid && !(to_store || to_feed) && (!head.last || (hp_valid && hp_done));
+
+  assign vq_pop = drop_done || (out_fire && out_last);
+  assign release_pkt = vq_pop && head.last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_k      <= '0;
+      issued_last <= 1'b0;
+      out_valid   <= 1'b0;
+    end else begin
+      if (issue) begin
+        beat_k      <= beat_k + BEAT_W'(1);
+        issued_last <= is_last;
+        out_valid   <= 1'b1;
+      end else if (out_fire) begin
+        out_valid <= 1'b0;
+      end
+      if (out_fire && out_last) begin
+        beat_k      <= '0;
+        issued_last <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      out_first  <= (beat_k == '0);
+      out_last   <= is_last;
+      out_error  <= is_last && hp_error;
+      out_odd    <= rd_word[0];
+      out_nbytes <= is_last ? PATH_NB_W'(hp_bytes - beat_base) : PATH_NB_W'(PATH_BYTES);
+    end
+  end
+
+  // Payload banks of even and odd words
+  assign rd_word = hp_start + WADDR_W'({beat_k, 1'b0});
+
+  pfh_ram_1r1w #(
+      .WIDTH(LINE_DW),
+      .DEPTH(ROWS)
+  ) u_even (
+      .clk    (clk),
+      .wr_en  (word_write && !wr_word[0]),
+      .wr_addr(wr_word[WADDR_W-1:1]),
+      .wr_data(in.beat_data),
+      .rd_en  (issue),
+      .rd_addr(rd_word[0] ? ROW_W'(rd_word[WADDR_W-1:1] + ROW_W'(1)) : rd_word[WADDR_W-1:1]),
+      .rd_data(even_q)
+  );
+
+  pfh_ram_1r1w #(
+      .WIDTH(LINE_DW),
+      .DEPTH(ROWS)
+  ) u_odd (
+      .clk    (clk),
+      .wr_en  (word_write && wr_word[0]),
+      .wr_addr(wr_word[WADDR_W-1:1]),
+      .wr_data(in.beat_data),
+      .rd_en  (issue),
+      .rd_addr(rd_word[WADDR_W-1:1]),
+      .rd_data(odd_q)
+  );
+
+  assign out_data = out_odd ? {even_q, odd_q} : {odd_q, even_q};
+
+  // Store writer port
+  always_comb begin
+    store_wr.valid = out_valid && to_store;
+    store_wr.data = out_data;
+    store_wr.nbytes = out_nbytes;
+    store_wr.first = out_first;
+    store_wr.last = out_last;
+    store_wr.error = out_error;
+    store_wr.meta = '0;
+    store_wr.meta.from_store = 1'b0;
+    store_wr.meta.src = SRC_W'(SRC_INDEX);
+    store_wr.meta.first_idx = head.desc.first_idx;
+    store_wr.meta.last_idx = head.desc.last_idx;
+    store_wr.meta.seq = head.desc.seq;
+    store_wr.meta.ingress_time = head.desc.ingress_time;
+    store_wr.meta.flags = head.desc.flags;
+    store_wr.meta.handle = head.handle;
+    store_wr.meta.pay_len = head.desc.pay_len;
+    store_wr.meta.count = head.desc.count;
+  end
+
+  // Feed read port
+  always_comb begin
+    feedpath.valid[SRC_INDEX]  = out_valid && to_feed;
+    feedpath.dest[SRC_INDEX]   = head.feed;
+    feedpath.data[SRC_INDEX]   = out_data;
+    feedpath.nbytes[SRC_INDEX] = out_nbytes;
+    feedpath.first[SRC_INDEX]  = out_first;
+    feedpath.last[SRC_INDEX]   = out_last;
+    feedpath.error[SRC_INDEX]  = out_error;
+  end
+
+  // Fields of the verdict that the FIFO does not use
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_fields;
+  assign unused_fields = ^{head.blocks, head.desc.reserved, head.desc.session_tag, head.desc.src, vq_count};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,25 +1,156 @@
 // Recovered-packet input
-// TEAM RULES, READ BEFORE WRITING THIS FILE: /work/build/common_designer.txt binds you
-// (setting, house rules, style, registries, standards, deadline 09:50 UTC, report). Never commit.
-// Delete these three lines when you write the body.
 
 module pfh_rcv_ingress
   import pfh_pkg::*;
 #(
+    // Kept for the common instance signature
+    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned NUM_SRC   = 9,
-    parameter int unsigned SRC_INDEX = 8
+    /* verilator lint_on UNUSEDPARAM */
+    parameter int unsigned SRC_INDEX = 8,
+    parameter int unsigned NUM_FEEDS = FEEDS_MAX
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic [LINE_DW-1:0] s_tdata,
-    input  logic [LINE_KW-1:0] s_tkeep,
-    input  logic               s_tlast,
-    input  logic               s_tuser,
-    input  logic               s_tvalid,
-    output logic               s_tready,
-    input  logic [ TIME_W-1:0] ptp_tod,
-    pfh_ingress_if.filter      out,
-    pfh_cnt_if.ingress         cnt
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                 [LINE_DW-1:0] s_tdata,
+    input  logic                 [LINE_KW-1:0] s_tkeep,
+    input  logic                               s_tlast,
+    input  logic                               s_tuser,
+    input  logic                               s_tvalid,
+    output logic                               s_tready,
+    input  logic                 [ TIME_W-1:0] ptp_tod,
+           pfh_ingress_if.filter               out,
+           pfh_cnt_if.ingress                  cnt
 );
+
+  localparam int unsigned RCV_MAX_BYTES = 2048;
+  localparam int unsigned SENT_W = $clog2(RCV_MAX_BYTES + 1);
+
+  typedef enum logic [1:0] {
+    RCV_PREFIX  = 2'd0,
+    RCV_PAYLOAD = 2'd1,
+    RCV_DISCARD = 2'd2
+  } rcv_state_e;
+
+  rcv_state_e              state;
+  logic       [SENT_W-1:0] sent;
+  logic                    start_q;
+  pkt_start_t              start_data_q;
+  logic                    empty_q;
+  logic                    empty_error_q;
+  cnt_evt_t                cnt_q;
+
+  logic                    admit_ok;
+  logic                    feed_ok;
+  logic                    fire;
+  logic                    prefix_fire;
+  logic                    full;
+  logic       [       3:0] keep_count;
+
+  // Take a packet only with room for the largest one, so it never waits for space midway
+  assign admit_ok = (out.free_bytes >= (LEN_W + 1)'(RCV_MAX_BYTES)) && out.desc_room && !empty_q;
+  assign feed_ok = (int'(s_tdata[7:0]) < NUM_FEEDS);
+  assign full = (sent == SENT_W'(RCV_MAX_BYTES));
+
+  always_comb begin
+    keep_count = '0;
+    for (int i = 0; i < LINE_KW; i++) begin
+      keep_count = keep_count + 4'(s_tkeep[i]);
+    end
+  end
+
+  // Input handshake
+  always_comb begin
+    s_tready = 1'b0;
+    if (rst_n) begin
+      case (state)
+        RCV_PREFIX:  s_tready = admit_ok;
+        RCV_PAYLOAD: s_tready = out.beat_ready || (full && !s_tlast);
+        default:     s_tready = 1'b1;
+      endcase
+    end
+  end
+
+  assign fire = s_tvalid && s_tready;
+  assign prefix_fire = fire && (state == RCV_PREFIX);
+
+  // Follow the packet
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state         <= RCV_PREFIX;
+      sent          <= '0;
+      start_q       <= 1'b0;
+      empty_q       <= 1'b0;
+      empty_error_q <= 1'b0;
+      cnt_q         <= '0;
+    end else begin
+      start_q <= prefix_fire && feed_ok;
+      cnt_q <= '0;
+      cnt_q[CNT_PACKETS] <= prefix_fire && feed_ok;
+      cnt_q[CNT_MALFORMED] <= prefix_fire && !feed_ok;
+      if (empty_q && out.beat_ready) empty_q <= 1'b0;
+
+      case (state)
+        RCV_PREFIX: begin
+          if (prefix_fire) begin
+            sent <= '0;
+            if (!feed_ok) begin
+              state <= s_tlast ? RCV_PREFIX : RCV_DISCARD;
+            end else if (s_tlast) begin
+              // Send an empty packet as one zero-byte last beat
+              empty_q <= 1'b1;
+              empty_error_q <= s_tuser;
+            end else begin
+              state <= RCV_PAYLOAD;
+            end
+          end
+        end
+        RCV_PAYLOAD: begin
+          if (fire) begin
+            if (!full) sent <= sent + SENT_W'(s_tlast ? keep_count : 4'd8);
+            if (s_tlast) state <= RCV_PREFIX;
+          end
+        end
+        default: begin
+          if (fire && s_tlast) state <= RCV_PREFIX;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prefix_fire) begin
+      start_data_q.feed <= s_tdata[FEED_W-1:0];
+      start_data_q.side_b <= 1'b0;
+      start_data_q.pay_len <= '0;
+      start_data_q.ingress_time <= ptp_tod;
+    end
+  end
+
+  // Forward payload beats
+  // Bytes past the payload limit are dropped and the packet ends with the error flag.
+  always_comb begin
+    out.start_valid = start_q;
+    out.start = start_data_q;
+    out.beat_valid = 1'b0;
+    out.beat_data = s_tdata;
+    out.beat_bytes = s_tlast ? keep_count : 4'd8;
+    out.beat_last = s_tlast;
+    out.beat_error = s_tlast && s_tuser;
+    if (empty_q) begin
+      out.beat_valid = 1'b1;
+      out.beat_bytes = '0;
+      out.beat_last  = 1'b1;
+      out.beat_error = empty_error_q;
+    end else if (rst_n && (state == RCV_PAYLOAD)) begin
+      out.beat_valid = s_tvalid && (!full || s_tlast);
+      if (full) begin
+        out.beat_bytes = '0;
+        out.beat_error = 1'b1;
+      end
+    end
+  end
+
+  assign cnt.src_ingress[SRC_INDEX] = cnt_q;
 
 endmodule

@@ -1,0 +1,99 @@
+// Header decoder checker
+
+module pfh_hdr_decoder_chk
+  import pfh_pkg::*;
+#(
+    parameter int unsigned QDEPTH = 16,
+    parameter int unsigned Q_W    = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Snooped stream
+    input logic start,
+    input logic beat,
+    input logic beat_last,
+
+    // Descriptor queue
+    input logic           desc_room,
+    input logic [  Q_W:0] q_count,
+    input logic           head_valid,
+    input cyc_t           head_stamp,
+    input logic           pop,
+    input logic           y_valid,
+    input logic [Q_W-1:0] y_idx
+);
+
+  // Follow the stream and the order in which headers complete
+  logic           in_packet;
+  logic [Q_W-1:0] next_done;
+  logic           popped;
+  cyc_t           last_stamp;
+  cyc_t           stamp_step;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet <= 1'b0;
+      next_done <= '0;
+      popped    <= 1'b0;
+    end else begin
+      if (start) in_packet <= 1'b1;
+      if (beat && beat_last) in_packet <= 1'b0;
+      if (y_valid) next_done <= next_done + Q_W'(1);
+      if (pop) popped <= 1'b1;
+    end
+    if (pop) last_stamp <= head_stamp;
+  end
+
+  assign stamp_step = head_stamp - last_stamp;
+
+  // The queue never overflows or underflows
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) q_count <= (Q_W + 1)'(QDEPTH));
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> q_count < (Q_W + 1)'(QDEPTH));
+
+  a_room_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_room == (q_count < (Q_W + 1)'(QDEPTH)));
+
+  a_pop_head :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+
+  // Beats belong to a started packet
+  a_beat_in_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) beat |-> in_packet || start);
+
+  a_start_between_packets :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !in_packet);
+
+  // Headers complete in arrival order, and heads leave in that order
+  a_done_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) y_valid |-> y_idx == next_done);
+
+  a_head_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid && popped |-> !stamp_step[CYC_W-1]);
+
+  a_head_in_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> q_count != '0);
+
+endmodule
+
+bind pfh_hdr_decoder pfh_hdr_decoder_chk #(
+    .QDEPTH(QDEPTH),
+    .Q_W   (Q_W)
+) u_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (start),
+    .beat      (beat),
+    .beat_last (in.beat_last),
+    .desc_room (in.desc_room),
+    .q_count   (q_count),
+    .head_valid(desc.head_valid[SRC_INDEX]),
+    .head_stamp(desc.head[SRC_INDEX].stamp),
+    .pop       (pop),
+    .y_valid   (y_valid),
+    .y_idx     (y_idx)
+);

@@ -6,12 +6,602 @@ module pfh_fx_engine
     parameter int unsigned NUM_ENGINES  = 4,
     parameter int unsigned ENGINE_INDEX = 0
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    pfh_cfg_if.unit     cfg,
-    pfh_ucode_if.engine ucode,
-    pfh_msg_if.dst      msg,
-    pfh_res_if.src      res
+    input logic               clk,
+    input logic               rst_n,
+          pfh_cfg_if.unit     cfg,
+          pfh_ucode_if.engine ucode,
+          pfh_msg_if.dst      msg,
+          pfh_res_if.src      res
 );
+
+  localparam int unsigned BUFFERS = 2;
+  localparam int unsigned CONTEXTS = 4;
+  localparam int unsigned CTX_W = $clog2(CONTEXTS);
+  localparam int unsigned WINDOW = 32;
+  localparam int unsigned FIELD_BYTES = 9;
+  localparam int unsigned POS_W = MSG_LEN_W;
+  localparam int unsigned ADDR_W = MSG_LEN_W + 1;
+  localparam logic [POS_W-1:0] POS_MAX = '1;
+
+  if (ENGINE_INDEX >= NUM_ENGINES) begin : g_index_check
+    $error("ENGINE_INDEX must be below NUM_ENGINES");
+  end
+
+  // Message buffers
+  logic      [      BUFFERS-1:0]                               buf_full;
+  logic      [      BUFFERS-1:0][       MSG_DW-1:0]            buf_data;
+  logic      [      BUFFERS-1:0][MSG_MAX_BYTES-1:0]            buf_in_msg;
+  msg_meta_t                                                   buf_meta       [BUFFERS];
+  logic      [      BUFFERS-1:0][              7:0]            buf_type;
+  logic      [      BUFFERS-1:0]                               buf_type_ok;
+  logic      [      BUFFERS-1:0]                               buf_known;
+  logic      [      BUFFERS-1:0]                               buf_unknown;
+  upc_t                                                        buf_start      [BUFFERS];
+  logic      [      BUFFERS-1:0][MSG_MAX_BYTES-1:0][      6:0] buf_before;
+  logic      [      BUFFERS-1:0][        POS_W-1:0]            buf_total;
+  logic      [      BUFFERS-1:0][MSG_MAX_BYTES-1:0][POS_W-1:0] buf_starts;
+
+  logic                                                        load_ptr;
+  logic                                                        start_ptr;
+  logic                                                        run_ptr;
+  logic                                                        accept;
+
+  // Load side
+  logic      [              6:0]                               type_offset;
+  logic      [              7:0]                               in_type;
+  logic                                                        in_type_ok;
+  logic      [MSG_MAX_BYTES-1:0]                               in_in_msg;
+  logic      [MSG_MAX_BYTES-1:0]                               in_stops;
+  logic      [MSG_MAX_BYTES-1:0][              6:0]            in_before;
+  logic      [        POS_W-1:0]                               in_total;
+
+  // Jump table lookup of the message being accepted
+  logic                                                        lookup_pending;
+  logic                                                        lookup_ptr;
+  jt_entry_t                                                   lookup_data;
+
+  // Microcode fetch
+  logic                                                        fetch_en;
+  logic      [      UADDR_W-1:0]                               fetch_addr;
+  uword_t                                                      uw;
+  logic                                                        fetch_stolen;
+
+  pfh_fx_ucode_store #(
+      .ENGINE_INDEX(ENGINE_INDEX)
+  ) u_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ucode       (ucode),
+      .fetch_en    (fetch_en),
+      .fetch_addr  (fetch_addr),
+      .fetch_data  (uw),
+      .fetch_stolen(fetch_stolen),
+      .lookup_en   (accept),
+      .lookup_addr ({msg.meta.bank, msg.meta.slot, in_type}),
+      .lookup_data (lookup_data)
+  );
+
+  // Take a message into the free buffer, never during reset
+  assign msg.ready = rst_n && !buf_full[load_ptr];
+  assign accept = msg.valid && msg.ready;
+
+  // Find the type byte and the stop bytes as the message arrives
+  always_comb begin
+    type_offset = cfg.slot[msg.meta.slot].type_offset;
+    in_type_ok = ({1'b0, type_offset} < msg.meta.len);
+    in_type = in_type_ok ? msg.data[8*type_offset+:8] : 8'd0;
+    for (int i = 0; i < MSG_MAX_BYTES; i++) begin
+      in_in_msg[i] = (POS_W'(i) < msg.meta.len);
+      in_stops[i]  = in_in_msg[i] && msg.data[8*i+7];
+    end
+  end
+
+  pfh_fx_stop_prefix u_prefix (
+      .stops       (in_stops),
+      .stops_before(in_before),
+      .total       (in_total)
+  );
+
+  // Field starts of the buffer loaded last cycle
+  logic [MSG_MAX_BYTES-1:0] lookup_stops;
+  logic [MSG_MAX_BYTES-1:0][POS_W-1:0] lookup_starts;
+
+  always_comb begin
+    for (int i = 0; i < MSG_MAX_BYTES; i++) begin
+      lookup_stops[i] = buf_in_msg[lookup_ptr][i] && buf_data[lookup_ptr][8*i+7];
+    end
+  end
+
+  pfh_fx_field_starts u_starts (
+      .stops       (lookup_stops),
+      .stops_before(buf_before[lookup_ptr]),
+      .starts      (lookup_starts)
+  );
+
+  // Execution state
+  logic                                           running;
+  logic     [       CTX_W-1:0]                    run_ctx;
+  logic                                           run_bank;
+  slot_t                                          run_slot;
+  logic     [       POS_W-1:0]                    cursor;
+  logic     [       POS_W-1:0]                    field_count;
+  logic                                           pend_valid;
+  logic     [       POS_W-1:0]                    pend_amount;
+  logic     [STEP_LIMIT_W-1:0]                    step;
+  logic                                           next_valid;
+  upc_t                                           next_pc;
+
+  // First execute stage
+  logic                                           e1_valid;
+  upc_t                                           e1_pc;
+
+  // Second execute stage
+  logic                                           e2_valid;
+  logic                                           e2_last;
+  logic                                           e2_step_error;
+  logic     [       CTX_W-1:0]                    e2_ctx;
+  xslot_t                                         e2_slot            [XSLOTS];
+  logic     [      XSLOTS-1:0][FIELD_BYTES*8-1:0] e2_field;
+  logic     [      XSLOTS-1:0][  FIELD_BYTES-1:0] e2_field_in_msg;
+  conv_op_e                                       e2_conv_op;
+  logic                                           e2_conv_field_mode;
+  logic     [             4:0]                    e2_conv_len;
+  logic     [             4:0]                    e2_conv_scale;
+  logic     [             5:0]                    e2_conv_dest;
+  logic     [    WINDOW*8-1:0]                    e2_window;
+  logic     [      WINDOW-1:0]                    e2_window_in_msg;
+  seq_op_e                                        e2_seq_op;
+  cond_e                                          e2_cond;
+  logic     [             1:0]                    e2_cmp_slot;
+  logic     [             7:0]                    e2_imm;
+  upc_t                                           e2_target;
+  adv_e                                           e2_adv_kind;
+  logic     [             5:0]                    e2_adv_amount;
+
+  // Start and fetch control
+  logic                                           alloc_ready;
+  logic     [       CTX_W-1:0]                    alloc_ctx;
+  logic                                           alloc_valid;
+  logic                                           taken;
+  logic                                           e1_live;
+  logic                                           e1_last;
+  logic                                           e1_step_error;
+  logic                                           start_ready;
+  logic                                           start_unknown;
+  upc_t                                           start_pc;
+  logic                                           start_go;
+  logic                                           start_fetch;
+  logic                                           start_error;
+  logic                                           cur_fetch;
+  upc_t                                           cur_pc;
+  logic     [             5:0]                    conv_length;
+
+  // Cursor advance
+  logic                                           conv_pending_now;
+  logic     [       POS_W-1:0]                    conv_advance;
+  logic     [       POS_W-1:0]                    late_fixed;
+  logic     [       POS_W-1:0]                    base_pos;
+  logic     [             5:0]                    step_bytes;
+  logic                                           direct_count;
+  logic     [         POS_W:0]                    early;
+  logic     [         POS_W:0]                    moved;
+  logic     [       POS_W-1:0]                    next_cursor;
+  logic     [       POS_W-1:0]                    next_count;
+  logic     [         POS_W:0]                    field_target;
+
+  // Decide what the next fetch is. A branch resolves in the second stage and discards the
+  // microword behind it, and a stolen cycle parks the fetch address until the next cycle.
+  always_comb begin
+    e1_live = e1_valid && !taken;
+    e1_last = e1_live && ((uw.seq_op == SEQ_END) ||
+                          ({1'b0, step} + 1'b1 >= {1'b0, cfg.step_limit}));
+    e1_step_error = e1_last && (uw.seq_op != SEQ_END);
+
+    if (buf_known[start_ptr]) begin
+      start_ready   = buf_full[start_ptr];
+      start_unknown = buf_unknown[start_ptr];
+      start_pc      = buf_start[start_ptr];
+    end else begin
+      start_ready   = buf_full[start_ptr] && lookup_pending && (lookup_ptr == start_ptr);
+      start_unknown = !lookup_data.valid || !buf_type_ok[start_ptr];
+      start_pc      = lookup_data.start;
+    end
+    start_go = (!running || e1_last) && start_ready && alloc_ready &&
+               (start_unknown || !fetch_stolen);
+    start_fetch = start_go && !start_unknown;
+    start_error = start_go && start_unknown;
+
+    cur_fetch = 1'b0;
+    cur_pc = next_pc;
+    if (taken) begin
+      cur_fetch = 1'b1;
+      cur_pc = e2_target;
+    end else if (e1_live && !e1_last) begin
+      cur_fetch = 1'b1;
+      cur_pc = (uw.seq_op == SEQ_JUMP) ? uw.target : e1_pc + 1'b1;
+    end else if (running && !e1_valid && next_valid) begin
+      cur_fetch = 1'b1;
+    end
+
+    fetch_en = (cur_fetch || start_fetch) && !fetch_stolen;
+    if (start_fetch) begin
+      fetch_addr = {buf_meta[start_ptr].bank, buf_meta[start_ptr].slot, start_pc};
+    end else begin
+      fetch_addr = {run_bank, run_slot, cur_pc};
+    end
+  end
+
+  assign alloc_valid = start_go;
+
+  // Track buffers, fetch and the running message
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buf_full <= '0;
+      buf_known <= '0;
+      load_ptr <= 1'b0;
+      start_ptr <= 1'b0;
+      run_ptr <= 1'b0;
+      lookup_pending <= 1'b0;
+      lookup_ptr <= 1'b0;
+      running <= 1'b0;
+      e1_valid <= 1'b0;
+      e2_valid <= 1'b0;
+      next_valid <= 1'b0;
+      pend_valid <= 1'b0;
+      step <= '0;
+    end else begin
+      lookup_pending <= accept;
+      if (accept) begin
+        buf_full[load_ptr] <= 1'b1;
+        buf_known[load_ptr] <= 1'b0;
+        load_ptr <= !load_ptr;
+        lookup_ptr <= load_ptr;
+      end
+      if (lookup_pending) begin
+        buf_known[lookup_ptr] <= 1'b1;
+      end
+      if (start_go) begin
+        start_ptr <= !start_ptr;
+      end
+      if (start_error) begin
+        buf_full[start_ptr] <= 1'b0;
+      end
+      if (e1_last) begin
+        buf_full[run_ptr] <= 1'b0;
+      end
+      if (start_fetch) begin
+        run_ptr <= start_ptr;
+        running <= 1'b1;
+      end else if (e1_last) begin
+        running <= 1'b0;
+      end
+
+      e1_valid <= fetch_en;
+      e2_valid <= e1_live;
+
+      if (cur_fetch && fetch_stolen) begin
+        next_valid <= 1'b1;
+      end else if (cur_fetch) begin
+        next_valid <= 1'b0;
+      end
+
+      if (e1_last) begin
+        step <= '0;
+        pend_valid <= 1'b0;
+      end else if (e1_live) begin
+        step <= step + 1'b1;
+        pend_valid <= 1'b0;
+      end else if (conv_pending_now) begin
+        pend_valid <= 1'b1;
+      end
+    end
+  end
+
+  // Load data, tables and the start of each program
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      buf_data[load_ptr] <= msg.data;
+      buf_meta[load_ptr] <= msg.meta;
+      buf_in_msg[load_ptr] <= in_in_msg;
+      buf_type[load_ptr] <= in_type;
+      buf_type_ok[load_ptr] <= in_type_ok;
+      buf_before[load_ptr] <= in_before;
+      buf_total[load_ptr] <= in_total;
+    end
+    if (lookup_pending) begin
+      buf_start[lookup_ptr]   <= lookup_data.start;
+      buf_unknown[lookup_ptr] <= !lookup_data.valid || !buf_type_ok[lookup_ptr];
+      buf_starts[lookup_ptr]  <= lookup_starts;
+    end
+    if (start_fetch) begin
+      run_bank <= buf_meta[start_ptr].bank;
+      run_slot <= buf_meta[start_ptr].slot;
+      run_ctx  <= alloc_ctx;
+    end
+    if (cur_fetch) begin
+      next_pc <= cur_pc;
+    end
+    if (fetch_en) begin
+      e1_pc <= start_fetch ? start_pc : cur_pc;
+    end
+  end
+
+  // Table lookups of the running message
+  function automatic logic [POS_W-1:0] field_start(logic [ADDR_W-1:0] index);
+    if (index >= ADDR_W'(MSG_MAX_BYTES)) return POS_MAX;
+    return buf_starts[run_ptr][index[6:0]];
+  endfunction
+
+  function automatic logic [POS_W-1:0] stops_before_pos(logic [POS_W-1:0] pos);
+    if (pos >= POS_W'(MSG_MAX_BYTES)) return buf_total[run_ptr];
+    return POS_W'(buf_before[run_ptr][pos[6:0]]);
+  endfunction
+
+  // Read address of a slot or of the converter
+  function automatic logic [ADDR_W-1:0] read_addr(logic field_mode, logic [5:0] offset);
+    if (!field_mode) return ADDR_W'(cursor) + ADDR_W'(offset);
+    if (offset == '0) return ADDR_W'(cursor);
+    return ADDR_W'(field_start(ADDR_W'(field_count) + ADDR_W'(offset) - 1'b1));
+  endfunction
+
+  // Gather each slot's bytes and the converter window
+  logic [XSLOTS-1:0][FIELD_BYTES*8-1:0] e1_field;
+  logic [XSLOTS-1:0][FIELD_BYTES-1:0] e1_field_in_msg;
+  logic [XSLOTS-1:0][ADDR_W-1:0] e1_slot_addr;
+  logic [ADDR_W-1:0] e1_conv_addr;
+  logic [WINDOW*8-1:0] e1_window;
+  logic [WINDOW-1:0] e1_window_in_msg;
+
+  always_comb begin
+    for (int s = 0; s < XSLOTS; s++) begin
+      e1_slot_addr[s] = read_addr(uw.slot[s].field_mode, uw.slot[s].offset);
+    end
+    e1_conv_addr = read_addr(uw.conv.field_mode, uw.conv.offset);
+  end
+
+  for (genvar s = 0; s < XSLOTS; s++) begin : g_gather
+    pfh_fx_gather #(
+        .OUT_BYTES(FIELD_BYTES)
+    ) u_gather (
+        .data      (buf_data[run_ptr]),
+        .in_msg    (buf_in_msg[run_ptr]),
+        .addr      (e1_slot_addr[s]),
+        .out_data  (e1_field[s]),
+        .out_in_msg(e1_field_in_msg[s])
+    );
+  end
+
+  pfh_fx_gather #(
+      .OUT_BYTES(WINDOW)
+  ) u_conv_gather (
+      .data      (buf_data[run_ptr]),
+      .in_msg    (buf_in_msg[run_ptr]),
+      .addr      (e1_conv_addr),
+      .out_data  (e1_window),
+      .out_in_msg(e1_window_in_msg)
+  );
+
+  // Advance the cursor. A converted-length advance lands after the next microword.
+  always_comb begin
+    conv_pending_now = e2_valid && !e2_last && (e2_adv_kind == ADV_CONV);
+    conv_advance = POS_W'(conv_length) + POS_W'(e2_adv_amount);
+    if (conv_pending_now) begin
+      late_fixed = POS_W'(e2_adv_amount);
+    end else if (pend_valid) begin
+      late_fixed = pend_amount;
+    end else begin
+      late_fixed = '0;
+    end
+
+    field_target = {1'b0, field_count} + (POS_W + 1)'(uw.adv_amount);
+    base_pos = cursor;
+    step_bytes = '0;
+    direct_count = 1'b0;
+    if (uw.adv_kind == ADV_BYTES) begin
+      step_bytes = uw.adv_amount;
+    end else if (uw.adv_kind == ADV_FIELDS && uw.adv_amount != '0) begin
+      base_pos = field_start(field_target - 1'b1);
+      direct_count = !conv_pending_now && (late_fixed == '0);
+    end
+
+    // Add the converted length last, as it settles late in the cycle
+    early = {1'b0, base_pos} + {1'b0, late_fixed} + (POS_W + 1)'(step_bytes);
+    moved = early + (conv_pending_now ? (POS_W + 1)'(conv_length) : '0);
+    next_cursor = moved[POS_W] ? POS_MAX : moved[POS_W-1:0];
+    if (direct_count) begin
+      next_count = field_target[POS_W] ? POS_MAX : field_target[POS_W-1:0];
+    end else begin
+      next_count = stops_before_pos(next_cursor);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cursor <= '0;
+      field_count <= '0;
+    end else if (e1_last) begin
+      cursor <= '0;
+      field_count <= '0;
+    end else if (e1_live) begin
+      cursor <= next_cursor;
+      field_count <= next_count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (conv_pending_now && !e1_live) begin
+      pend_amount <= conv_advance;
+    end
+  end
+
+  // Pass the microword to the second stage
+  always_ff @(posedge clk) begin
+    e2_last <= e1_last;
+    e2_step_error <= e1_step_error;
+    e2_ctx <= run_ctx;
+    for (int s = 0; s < XSLOTS; s++) begin
+      e2_slot[s] <= uw.slot[s];
+    end
+    e2_field <= e1_field;
+    e2_field_in_msg <= e1_field_in_msg;
+    e2_conv_op <= uw.conv.op;
+    e2_conv_field_mode <= uw.conv.field_mode;
+    e2_conv_len <= uw.conv.len;
+    e2_conv_scale <= uw.conv.scale;
+    e2_conv_dest <= uw.conv.dest;
+    e2_window <= e1_window;
+    e2_window_in_msg <= e1_window_in_msg;
+    e2_seq_op <= uw.seq_op;
+    e2_cond <= uw.cond;
+    e2_cmp_slot <= uw.cmp_slot;
+    e2_imm <= uw.imm;
+    e2_target <= uw.target;
+    e2_adv_kind <= uw.adv_kind;
+    e2_adv_amount <= uw.adv_amount;
+  end
+
+  // Decode each slot
+  logic [XSLOTS-1:0][63:0] byte_value;
+  logic [XSLOTS-1:0]       byte_error;
+  logic [XSLOTS-1:0][63:0] stop_value;
+  logic [XSLOTS-1:0]       stop_error;
+  logic [XSLOTS-1:0][63:0] slot_value;
+  logic [XSLOTS-1:0]       slot_error;
+
+  for (genvar s = 0; s < XSLOTS; s++) begin : g_slot
+    /* verilator lint_off PINCONNECTEMPTY */
+    // Slot values keep their sign only through the extension
+    pfh_fx_bytes u_bytes (
+        .bytes     (e2_field[s][63:0]),
+        .in_msg    (e2_field_in_msg[s][7:0]),
+        .width_m1  (e2_slot[s].width_m1),
+        .big_endian(e2_slot[s].big_endian),
+        .sign      (e2_slot[s].sign),
+        .value     (byte_value[s]),
+        .negative  (),
+        .error     (byte_error[s])
+    );
+
+    pfh_fx_stopbit u_stopbit (
+        .bytes   (e2_field[s]),
+        .in_msg  (e2_field_in_msg[s]),
+        .sign    (e2_slot[s].sign),
+        .value   (stop_value[s]),
+        .negative(),
+        .count   (),
+        .error   (stop_error[s])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign slot_value[s] = e2_slot[s].field_mode ? stop_value[s] : byte_value[s];
+    // Flag only slots that write the body or feed a branch compare
+    assign slot_error[s] = (e2_slot[s].field_mode ? stop_error[s] : byte_error[s]) &&
+        (e2_slot[s].dest < 6'(BODY_BYTES) ||
+         (e2_seq_op == SEQ_BRANCH && e2_cmp_slot == 2'(s)));
+  end
+
+  // Resolve a branch
+  logic [63:0] compare_value;
+  logic        compare_high;
+  logic        condition;
+
+  always_comb begin
+    compare_value = slot_value[e2_cmp_slot];
+    compare_high  = (compare_value[63:8] != '0);
+    case (e2_cond)
+      COND_EQ: condition = !compare_high && (compare_value[7:0] == e2_imm);
+      COND_NE: condition = compare_high || (compare_value[7:0] != e2_imm);
+      COND_LT: condition = !compare_high && (compare_value[7:0] < e2_imm);
+      default: condition = compare_high || (compare_value[7:0] >= e2_imm);
+    endcase
+    taken = e2_valid && !e2_last && (e2_seq_op == SEQ_BRANCH) && condition;
+  end
+
+  // Place slot values in the body, higher slots last
+  logic [    BODY_W-1:0] word_bytes;
+  logic [BODY_BYTES-1:0] word_enable;
+
+  always_comb begin
+    word_bytes  = '0;
+    word_enable = '0;
+    for (int s = 0; s < XSLOTS; s++) begin
+      for (int j = 0; j < BODY_BYTES; j++) begin
+        for (int k = 0; k < 8; k++) begin
+          if (k <= int'(e2_slot[s].width_m1) && int'(e2_slot[s].dest) + k == j) begin
+            word_bytes[8*j+:8] = slot_value[s][8*k+:8];
+            word_enable[j] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Converter
+  logic             conv_out_valid;
+  logic [     63:0] conv_out_value;
+  logic             conv_out_error;
+  logic [CTX_W+5:0] conv_out_tag;
+
+  pfh_fx_converter #(
+      .TAG_W (CTX_W + 6),
+      .WINDOW(WINDOW)
+  ) u_converter (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (e2_valid),
+      .in_op        (e2_conv_op),
+      .in_field_mode(e2_conv_field_mode),
+      .in_len       (e2_conv_len),
+      .in_scale     (e2_conv_scale),
+      .in_window    (e2_window),
+      .in_in_msg    (e2_window_in_msg),
+      .in_tag       ({e2_ctx, e2_conv_dest}),
+      .length       (conv_length),
+      .out_valid    (conv_out_valid),
+      .out_value    (conv_out_value),
+      .out_error    (conv_out_error),
+      .out_tag      (conv_out_tag)
+  );
+
+  // Result contexts
+  logic  done_valid;
+  slot_t done_slot;
+  logic  done_bank;
+
+  pfh_fx_results #(
+      .CONTEXTS(CONTEXTS)
+  ) u_results (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_ready      (alloc_ready),
+      .alloc_ctx        (alloc_ctx),
+      .alloc_valid      (alloc_valid),
+      .alloc_unknown    (start_error),
+      .alloc_meta       (buf_meta[start_ptr]),
+      .alloc_type       (buf_type[start_ptr]),
+      .word_valid       (e2_valid),
+      .word_ctx         (e2_ctx),
+      .word_bytes       (word_bytes),
+      .word_enable      (word_enable),
+      .word_field_error (slot_error != '0),
+      .word_action_valid(e2_seq_op != SEQ_BRANCH && e2_cond[0]),
+      .word_action      (e2_imm),
+      .word_last        (e2_last),
+      .word_step_error  (e2_step_error),
+      .word_conv        (e2_conv_op != CONV_NONE),
+      .conv_valid       (conv_out_valid),
+      .conv_ctx         (conv_out_tag[CTX_W+5:6]),
+      .conv_dest        (conv_out_tag[5:0]),
+      .conv_value       (conv_out_value),
+      .conv_error       (conv_out_error),
+      .res              (res),
+      .done_valid       (done_valid),
+      .done_slot        (done_slot),
+      .done_bank        (done_bank)
+  );
+
+  assign ucode.done_valid[ENGINE_INDEX] = done_valid;
+  assign ucode.done_slot[ENGINE_INDEX]  = done_slot;
+  assign ucode.done_bank[ENGINE_INDEX]  = done_bank;
 
 endmodule

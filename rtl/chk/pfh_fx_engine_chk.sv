@@ -1,0 +1,182 @@
+// Field-extraction engine checks
+
+module pfh_fx_engine_chk
+  import pfh_pkg::*;
+#(
+    parameter int unsigned DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Message input
+    input logic                   msg_valid,
+    input logic                   msg_ready,
+    input msg_meta_t              msg_meta,
+    input logic      [MSG_DW-1:0] msg_data,
+
+    // Result output
+    input logic        res_valid,
+    input logic        res_ready,
+    input eng_result_t res_result,
+
+    // CSR writes
+    input logic uc_valid,
+    input logic jt_valid,
+    input logic wr_done,
+
+    // Buffers and execution
+    input logic [             1:0] buf_full,
+    input logic                    load_ptr,
+    input logic                    run_ptr,
+    input logic                    running,
+    input logic                    e1_live,
+    input logic                    e1_last,
+    input logic [STEP_LIMIT_W-1:0] step_limit
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  logic accept;
+  logic release_result;
+
+  assign accept = msg_valid && msg_ready;
+  assign release_result = res_valid && res_ready;
+
+  // Handshakes hold until taken
+  msg_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    msg_valid && !msg_ready |=> msg_valid && $stable(
+      msg_meta
+  ) && $stable(
+      msg_data
+  ));
+
+  res_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid && !res_ready |=> res_valid && $stable(
+      res_result
+  ));
+
+  res_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid |-> (res_result.kind == REC_MESSAGE && res_result.cause == CAUSE_NONE) ||
+                  (res_result.kind == REC_ERROR && (res_result.cause == CAUSE_UNKNOWN_TYPE ||
+                                                    res_result.cause == CAUSE_STEP_LIMIT)));
+
+  // Results leave in the order messages arrived
+  msg_meta_t             order     [DEPTH];
+  logic      [PTR_W-1:0] order_in;
+  logic      [PTR_W-1:0] order_out;
+  logic      [  PTR_W:0] in_flight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_in  <= '0;
+      order_out <= '0;
+      in_flight <= '0;
+    end else begin
+      if (accept) order_in <= order_in + 1'b1;
+      if (release_result) order_out <= order_out + 1'b1;
+      in_flight <= in_flight + (PTR_W + 1)'(accept) - (PTR_W + 1)'(release_result);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) order[order_in] <= msg_meta;
+  end
+
+  res_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_result |-> in_flight != '0 && res_result.meta == order[order_out]);
+
+  res_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= (PTR_W + 1)'(6));
+
+  // A message runs at most the step limit, counted here independently
+  logic [STEP_LIMIT_W:0] steps;
+  logic                  limit_moved;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      steps <= '0;
+      limit_moved <= 1'b0;
+    end else if (e1_last) begin
+      steps <= '0;
+      limit_moved <= 1'b0;
+    end else begin
+      if (e1_live) steps <= steps + 1'b1;
+      if (step_limit != $past(step_limit)) limit_moved <= 1'b1;
+    end
+  end
+
+  step_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    e1_live && !limit_moved |-> steps == '0 || steps < {1'b0, step_limit});
+
+  // Buffer ownership
+  load_into_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !buf_full[load_ptr]);
+
+  run_owns_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> buf_full[run_ptr]);
+
+  load_not_running :
+  assert property (@(posedge clk) disable iff (!rst_n) accept && running |-> load_ptr != run_ptr);
+
+  execute_while_running :
+  assert property (@(posedge clk) disable iff (!rst_n) e1_live |-> running);
+
+  // One CSR write at a time, each answered once
+  logic write_request;
+  logic write_open;
+  logic uc_seen;
+  logic jt_seen;
+
+  assign write_request = (uc_valid && !uc_seen) || (jt_valid && !jt_seen);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      uc_seen <= 1'b0;
+      jt_seen <= 1'b0;
+      write_open <= 1'b0;
+    end else begin
+      uc_seen <= uc_valid;
+      jt_seen <= jt_valid;
+      if (write_request) begin
+        write_open <= 1'b1;
+      end else if (wr_done) begin
+        write_open <= 1'b0;
+      end
+    end
+  end
+
+  csr_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_request |-> !write_open && !(uc_valid && jt_valid));
+
+  csr_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_done |-> write_open);
+
+endmodule
+
+bind pfh_fx_engine pfh_fx_engine_chk u_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .msg_valid (msg.valid),
+    .msg_ready (msg.ready),
+    .msg_meta  (msg.meta),
+    .msg_data  (msg.data),
+    .res_valid (res.valid),
+    .res_ready (res.ready),
+    .res_result(res.result),
+    .uc_valid  (ucode.uc_valid),
+    .jt_valid  (ucode.jt_valid),
+    .wr_done   (ucode.wr_done[ENGINE_INDEX]),
+    .buf_full  (buf_full),
+    .load_ptr  (load_ptr),
+    .run_ptr   (run_ptr),
+    .running   (running),
+    .e1_live   (e1_live),
+    .e1_last   (e1_last),
+    .step_limit(cfg.step_limit)
+);

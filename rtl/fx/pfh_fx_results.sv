@@ -1,0 +1,192 @@
+// Result contexts of one engine, released in message order
+
+module pfh_fx_results
+  import pfh_pkg::*;
+#(
+    parameter int unsigned CONTEXTS = 4,
+    localparam int unsigned CTX_W = $clog2(CONTEXTS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Context allocation at message start
+    output logic                  alloc_ready,
+    output logic      [CTX_W-1:0] alloc_ctx,
+    input  logic                  alloc_valid,
+    input  logic                  alloc_unknown,
+    input  msg_meta_t             alloc_meta,
+    input  logic      [      7:0] alloc_type,
+
+    // Slot writes and control of one microword
+    input logic                  word_valid,
+    input logic [     CTX_W-1:0] word_ctx,
+    input logic [    BODY_W-1:0] word_bytes,
+    input logic [BODY_BYTES-1:0] word_enable,
+    input logic                  word_field_error,
+    input logic                  word_action_valid,
+    input logic [           7:0] word_action,
+    input logic                  word_last,
+    input logic                  word_step_error,
+    input logic                  word_conv,
+
+    // Converter results
+    input logic             conv_valid,
+    input logic [CTX_W-1:0] conv_ctx,
+    input logic [      5:0] conv_dest,
+    input logic [     63:0] conv_value,
+    input logic             conv_error,
+
+    // Finished records
+    pfh_res_if.src res,
+    output logic done_valid,
+    output slot_t done_slot,
+    output logic done_bank
+);
+
+  localparam int unsigned INFLIGHT_W = 3;
+
+  logic      [CONTEXTS-1:0]                 ctx_valid;
+  logic      [CONTEXTS-1:0]                 ctx_ended;
+  logic      [CONTEXTS-1:0]                 ctx_error;
+  logic      [CONTEXTS-1:0][          15:0] ctx_cause;
+  logic      [CONTEXTS-1:0][INFLIGHT_W-1:0] ctx_inflight;
+  msg_meta_t                                ctx_meta        [CONTEXTS];
+  logic      [CONTEXTS-1:0][           7:0] ctx_type;
+  logic      [CONTEXTS-1:0][           7:0] ctx_action;
+  logic      [CONTEXTS-1:0]                 ctx_field_error;
+  logic      [CONTEXTS-1:0][    BODY_W-1:0] ctx_body;
+  logic      [CONTEXTS-1:0][    BODY_W-1:0] ctx_conv_body;
+  logic      [CONTEXTS-1:0][BODY_BYTES-1:0] ctx_conv_mask;
+
+  logic      [   CTX_W-1:0]                 head;
+  logic                                     head_done;
+  logic                                     release_head;
+
+  assign alloc_ready  = !ctx_valid[alloc_ctx];
+  assign head_done    = ctx_valid[head] && ctx_ended[head] && (ctx_inflight[head] == '0);
+  assign release_head = res.valid && res.ready;
+
+  // Place the converter result at its destination
+  logic [    BODY_W-1:0] conv_bytes;
+  logic [BODY_BYTES-1:0] conv_enable;
+
+  always_comb begin
+    conv_bytes  = '0;
+    conv_enable = '0;
+    for (int j = 0; j < BODY_BYTES; j++) begin
+      for (int k = 0; k < 8; k++) begin
+        if (int'(conv_dest) + k == j) begin
+          conv_bytes[8*j+:8] = conv_value[8*k+:8];
+          conv_enable[j] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Track context state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_valid <= '0;
+      ctx_ended <= '0;
+      ctx_inflight <= '0;
+      alloc_ctx <= '0;
+      head <= '0;
+    end else begin
+      if (alloc_valid) begin
+        ctx_valid[alloc_ctx] <= 1'b1;
+        ctx_ended[alloc_ctx] <= alloc_unknown;
+        alloc_ctx <= alloc_ctx + 1'b1;
+      end
+      if (word_valid && word_last) begin
+        ctx_ended[word_ctx] <= 1'b1;
+      end
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (alloc_valid && alloc_ctx == CTX_W'(c)) begin
+          ctx_inflight[c] <= '0;
+        end else begin
+          ctx_inflight[c] <= ctx_inflight[c]
+              + INFLIGHT_W'(word_valid && word_conv && word_ctx == CTX_W'(c))
+              - INFLIGHT_W'(conv_valid && conv_ctx == CTX_W'(c));
+        end
+      end
+      if (release_head) begin
+        ctx_valid[head] <= 1'b0;
+        head <= head + 1'b1;
+      end
+    end
+  end
+
+  // Record contents
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (alloc_valid && alloc_ctx == CTX_W'(c)) begin
+        ctx_meta[c] <= alloc_meta;
+        ctx_type[c] <= alloc_type;
+        ctx_error[c] <= alloc_unknown;
+        ctx_cause[c] <= alloc_unknown ? CAUSE_UNKNOWN_TYPE : CAUSE_NONE;
+        ctx_action[c] <= '0;
+        ctx_field_error[c] <= 1'b0;
+        ctx_body[c] <= '0;
+        ctx_conv_mask[c] <= '0;
+      end else begin
+        if (word_valid && word_ctx == CTX_W'(c)) begin
+          for (int j = 0; j < BODY_BYTES; j++) begin
+            if (word_enable[j]) ctx_body[c][8*j+:8] <= word_bytes[8*j+:8];
+          end
+          if (word_field_error) ctx_field_error[c] <= 1'b1;
+          if (word_action_valid) ctx_action[c] <= word_action;
+          if (word_step_error) begin
+            ctx_error[c] <= 1'b1;
+            ctx_cause[c] <= CAUSE_STEP_LIMIT;
+          end
+        end
+        if (conv_valid && conv_ctx == CTX_W'(c)) begin
+          for (int j = 0; j < BODY_BYTES; j++) begin
+            if (conv_enable[j]) begin
+              ctx_conv_body[c][8*j+:8] <= conv_bytes[8*j+:8];
+              ctx_conv_mask[c][j] <= 1'b1;
+            end
+          end
+          if (conv_error) ctx_field_error[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Drive the oldest record, converter bytes over slot bytes
+  always_comb begin
+    res.valid = rst_n && head_done;
+    res.result.meta = ctx_meta[head];
+    res.result.msg_type = ctx_type[head];
+    res.result.cause = ctx_cause[head];
+    if (ctx_error[head]) begin
+      res.result.kind = REC_ERROR;
+      res.result.action = '0;
+      res.result.field_error = 1'b0;
+      res.result.body = '0;
+    end else begin
+      res.result.kind = REC_MESSAGE;
+      res.result.action = ctx_action[head];
+      res.result.field_error = ctx_field_error[head];
+      for (int j = 0; j < BODY_BYTES; j++) begin
+        res.result.body[8*j+:8] = ctx_conv_mask[head][j] ? ctx_conv_body[head][8*j+:8]
+                                                         : ctx_body[head][8*j+:8];
+      end
+    end
+  end
+
+  // Report the bank use of each finished message
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid <= 1'b0;
+    end else begin
+      done_valid <= release_head;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    done_slot <= ctx_meta[head].slot;
+    done_bank <= ctx_meta[head].bank;
+  end
+
+endmodule

@@ -1,0 +1,1783 @@
+// Pigeonhole-FH transaction-level model
+
+#include <algorithm>
+#include <cstdio>
+#include <limits>
+#include <map>
+#include <queue>
+#include <set>
+#include <stdexcept>
+
+#include "pfh_choices.h"
+#include "pfh_model.h"
+
+namespace pfh {
+
+namespace {
+
+constexpr unsigned kMaxGaps = 16;
+constexpr unsigned kStoreHeaderBytes = 32;
+constexpr unsigned kBlockBytes = 64;
+constexpr unsigned kMaxMessageBytes = 128;
+constexpr unsigned kReleaseGrain = 16;
+constexpr unsigned kFeedBlockBytes = 256;
+constexpr unsigned kMaxRecoveredPayload = 2048;
+constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
+
+// Serial order of 64-bit units
+bool before(uint64_t a, uint64_t b) { return int64_t(a - b) < 0; }
+uint64_t serial_min(uint64_t a, uint64_t b) { return before(a, b) ? a : b; }
+uint64_t serial_max(uint64_t a, uint64_t b) { return before(a, b) ? b : a; }
+
+struct SerialLess {
+  bool operator()(uint64_t a, uint64_t b) const { return before(a, b); }
+};
+
+uint64_t read_field(const std::vector<uint8_t>& data, size_t offset, unsigned width,
+                    bool big_endian) {
+  uint64_t value = 0;
+  for (unsigned i = 0; i < width; ++i) {
+    unsigned shift = big_endian ? 8 * (width - 1 - i) : 8 * i;
+    value |= uint64_t(data[offset + i]) << shift;
+  }
+  return value;
+}
+
+unsigned read_be16(const std::vector<uint8_t>& frame, size_t offset) {
+  return (unsigned(frame[offset]) << 8) | frame[offset + 1];
+}
+
+// Register field masks
+constexpr uint32_t kMaskHdrSession = 0x73Fu;
+constexpr uint32_t kMaskHdrOther = 0x33Fu;
+constexpr uint32_t kMaskFraming = 0xFF077FFFu;
+constexpr uint32_t kMaskMsg = 0x7FFu;
+constexpr uint32_t kMaskHold = 0xFFFFFu;
+constexpr uint32_t kMaskAbandon = 0xFFFFFFu;
+constexpr uint32_t kMaskBlocks = 0x1FFFu;
+constexpr uint32_t kMaskFeedCtrl = 0xFu;
+constexpr uint32_t kMaskMatchCtrl = 0x80000103u;
+
+// Feed register offsets inside the feed block
+enum FeedOffset : uint32_t {
+  kFeedCtrl = 0x00,
+  kHdrSession = 0x04,
+  kHdrSeq = 0x08,
+  kHdrCount = 0x0C,
+  kFraming = 0x10,
+  kMsg = 0x14,
+  kHold = 0x18,
+  kAbandon = 0x1C,
+  kQuota = 0x20,
+  kDrainThreshold = 0x24,
+  kHighWater = 0x28,
+  kFirstSeqLo = 0x30,
+  kFirstSeqHi = 0x34,
+  kNextSeqLo = 0x40,
+  kNextSeqHi = 0x44,
+  kSessionLo = 0x48,
+  kSessionHi = 0x4C,
+  kState = 0x50,
+  kHeld = 0x54,
+};
+
+}  // namespace
+
+// Packet in flight
+struct Packet {
+  uint64_t id = 0;
+  unsigned source = 0;
+  unsigned feed = 0;
+  std::vector<uint8_t> payload;
+  bool frame_error = false;
+  uint64_t tod = 0;
+  uint64_t header_cycle = 0;
+  uint64_t last_cycle = 0;
+
+  bool decoded = false;
+  bool malformed = false;
+  uint64_t session_id = 0;
+  uint64_t raw_sequence = 0;
+  bool wide_sequence = false;
+  uint64_t count = 0;
+
+  bool counted = false;
+  bool extended = false;
+  bool accepted = false;
+  bool deferred = false;
+  uint64_t first = 0;
+  uint64_t units = 0;
+  uint64_t resume = 0;
+  unsigned blocks = 0;
+  unsigned held_runs = 0;
+  bool holds_blocks = false;
+};
+using PacketPtr = std::shared_ptr<Packet>;
+
+struct Gap {
+  uint64_t start = 0;
+  uint64_t end = 0;
+  bool requested = false;
+  bool published = false;
+  uint64_t hold_at = 0;
+  uint64_t abandon_at = 0;
+  uint64_t order = 0;
+};
+
+struct HeldRun {
+  uint64_t end = 0;
+  PacketPtr packet;
+};
+
+// Entry of the feed output order
+struct OutItem {
+  bool is_packet = false;
+  Record record;
+  PacketPtr packet;
+  uint64_t first = 0;
+  uint64_t end = 0;
+  bool out_of_order = false;
+  unsigned slot = 0;
+  unsigned bank = 0;
+  uint64_t ready = 0;
+};
+
+struct FeedRegs {
+  uint32_t ctrl = 0;
+  uint32_t hdr_session = 0;
+  uint32_t hdr_seq = 0;
+  uint32_t hdr_count = 0;
+  uint32_t framing = 0;
+  uint32_t msg = 0;
+  uint32_t hold = 0;
+  uint32_t abandon = 0;
+  uint32_t quota = 0;
+  uint32_t drain_threshold = PFH_DRAIN_THRESHOLD_RESET;
+  uint32_t high_water = PFH_HIGH_WATER_RESET;
+  uint32_t first_lo = 0;
+  uint32_t first_hi = 0;
+  uint32_t next_hi_latch = 0;
+  uint32_t session_hi_latch = 0;
+  bool loaded_since_reset = true;
+
+  bool enabled() const { return ctrl & PFH_FEED_CTRL_ENABLE; }
+  bool publish() const { return ctrl & PFH_FEED_CTRL_PUBLISH; }
+  bool per_packet() const { return ctrl & PFH_FEED_CTRL_PER_PACKET; }
+  bool first_seen() const { return ctrl & PFH_FEED_CTRL_FIRST_SEEN; }
+  uint64_t first_sequence() const { return (uint64_t(first_hi) << 32) | first_lo; }
+  unsigned hdr_len() const { return framing & 0xFFu; }
+  unsigned len_offset() const { return (framing >> 8) & 0x7Fu; }
+  unsigned len_width() const { return (framing >> 16) & 0x3u; }
+  bool len_big_endian() const { return (framing >> 18) & 1u; }
+  unsigned len_adjust() const { return framing >> 24; }
+  unsigned min_message() const { return msg & 0xFFu; }
+  unsigned slot() const { return (msg >> 8) & 0x7u; }
+};
+
+struct FeedState {
+  bool session_valid = false;
+  uint64_t session = 0;
+  bool changing = false;
+  uint64_t new_session = 0;
+  uint64_t new_start = 0;
+  uint64_t change_deadline = 0;
+  std::vector<PacketPtr> pending_new;
+  unsigned pending_blocks = 0;
+  std::set<uint64_t> closed;
+
+  uint64_t next = 0;
+  std::vector<Gap> gaps;
+  std::map<uint64_t, HeldRun, SerialLess> held;
+  std::map<uint64_t, uint64_t, SerialLess> abandoned;
+  unsigned held_blocks = 0;
+  uint64_t gap_order = 0;
+
+  std::deque<OutItem> out;
+  std::vector<PacketPtr> deferred;
+  uint64_t last_deadline = kNever;
+
+  // Packets waiting for their last byte hold up the packets behind them
+  std::set<uint64_t> blockers;
+  std::deque<PacketPtr> waiting;
+};
+
+struct MatchEntry {
+  uint32_t group = 0;
+  uint32_t port = 0;
+  uint32_t ctrl = 0;
+  uint32_t staged_group = 0;
+  uint32_t staged_port = 0;
+};
+
+struct DecisionEvent {
+  uint64_t cycle;
+  unsigned source;
+  uint64_t id;
+  bool last_byte;
+  PacketPtr packet;
+
+  bool operator>(const DecisionEvent& other) const {
+    if (cycle != other.cycle) return cycle > other.cycle;
+    if (source != other.source) return source > other.source;
+    if (id != other.id) return id > other.id;
+    return last_byte > other.last_byte;
+  }
+};
+
+// Segment of units with one state
+struct Segment {
+  enum Kind { none, held, gap, abandoned } kind = none;
+  int gap_index = -1;
+  uint64_t end = 0;
+};
+
+struct Run {
+  bool found = false;
+  uint64_t start = 0;
+  uint64_t end = 0;
+  int gap_index = -1;
+  bool saw_abandoned = false;
+};
+
+struct Model::Impl {
+  Model& model;
+  const Build build;
+
+  uint32_t step_limit = PFH_STEP_LIMIT_RESET;
+  uint32_t bank_active = 0;
+  std::array<uint32_t, PFH_PROTO_SLOTS> slot_cfg{};
+  std::array<MatchEntry, PFH_MATCH_ENTRIES> match{};
+  std::vector<FeedRegs> regs;
+  std::array<uint32_t, 3> uc_stage{};
+  std::vector<std::array<uint32_t, 3>> uc_stage_slot;
+
+  std::vector<FeedState> feeds;
+  std::vector<std::deque<Record>> records;
+  std::vector<std::deque<Request>> requests;
+  std::array<Counters, kSources> source_counts{};
+  std::vector<Counters> feed_counts;
+  std::map<uint32_t, uint32_t> counter_latch;
+
+  std::priority_queue<DecisionEvent, std::vector<DecisionEvent>, std::greater<DecisionEvent>>
+      events;
+  uint64_t next_packet_id = 0;
+  uint64_t reset_cycle = 0;
+
+  Impl(Model& owner, const Build& b)
+      : model(owner),
+        build(b),
+        regs(b.feeds),
+        uc_stage_slot(PFH_PROTO_SLOTS),
+        feeds(b.feeds),
+        records(b.feeds),
+        requests(b.feeds),
+        feed_counts(b.feeds) {
+    reset();
+    reset_cycle = 0;
+    for (FeedRegs& r : regs) r.loaded_since_reset = true;
+  }
+
+  uint64_t now() const { return model.now_; }
+
+  void warn(const std::string& text) {
+    model.warnings_.push_back("cycle " + std::to_string(now()) + ": " + text);
+  }
+
+  // Reset control state
+  void reset() {
+    step_limit = PFH_STEP_LIMIT_RESET;
+    bank_active = 0;
+    slot_cfg.fill(0);
+    match.fill(MatchEntry{});
+    uc_stage.fill(0);
+    for (auto& stage : uc_stage_slot) stage.fill(0);
+    for (FeedRegs& r : regs) {
+      r.ctrl = 0;
+      r.quota = build.store_blocks / build.feeds - 1;
+      r.drain_threshold = PFH_DRAIN_THRESHOLD_RESET;
+      r.high_water = PFH_HIGH_WATER_RESET;
+      r.next_hi_latch = 0;
+      r.session_hi_latch = 0;
+      r.loaded_since_reset = false;
+    }
+    // Released records and requests stay queued for the testbench, the rest is lost
+    for (unsigned f = 0; f < build.feeds; ++f) {
+      feeds[f] = FeedState{};
+      feed_counts[f] = Counters{};
+    }
+    source_counts.fill(Counters{});
+    counter_latch.clear();
+    events = decltype(events)();
+    reset_cycle = now() + 1;
+  }
+
+  // Stamp inserted records
+  Record inserted_record(unsigned f, unsigned kind, unsigned cause, uint64_t sequence,
+                         uint64_t word0, uint64_t word1) {
+    Record record;
+    record.set_kind(kind);
+    record.set_feed_source(f, PFH_SOURCE_NONE);
+    if (choice::kInsertedRecordsCarrySlot) record.set_slot(regs[f].slot());
+    record.set_index(cause);
+    record.set_sequence(sequence);
+    record.set_body_word(0, word0);
+    record.set_body_word(1, word1);
+    return record;
+  }
+
+  void insert(unsigned f, const Record& record) {
+    OutItem item;
+    item.record = record;
+    feeds[f].out.push_back(item);
+    if (record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON)
+      ++feed_counts[f][PFH_CNT_GAPS];
+    if (record.kind() == PFH_KIND_ERROR) ++feed_counts[f][PFH_CNT_ERRORS];
+  }
+
+  void gap_record(unsigned f, const Gap& gap, unsigned cause) {
+    unsigned kind = gap.published ? PFH_KIND_ABANDON : PFH_KIND_GAP;
+    insert(f, inserted_record(f, kind, cause, gap.start, gap.start, gap.end - gap.start));
+  }
+
+  void flush(unsigned f) {
+    FeedState& fs = feeds[f];
+    while (!fs.out.empty() && !fs.out.front().is_packet) {
+      records[f].push_back(fs.out.front().record);
+      fs.out.pop_front();
+    }
+  }
+
+  // Classify units
+  Segment segment(const FeedState& fs, uint64_t unit) const {
+    Segment seg;
+    uint64_t end = unit + (uint64_t(1) << 62);
+
+    auto abandoned = fs.abandoned.upper_bound(unit);
+    if (abandoned != fs.abandoned.begin()) {
+      auto previous = std::prev(abandoned);
+      if (before(unit, previous->second)) {
+        seg.kind = Segment::abandoned;
+        seg.end = previous->second;
+        return seg;
+      }
+    }
+    if (abandoned != fs.abandoned.end()) end = serial_min(end, abandoned->first);
+
+    for (size_t i = 0; i < fs.gaps.size(); ++i) {
+      const Gap& gap = fs.gaps[i];
+      if (!before(unit, gap.start) && before(unit, gap.end)) {
+        seg.kind = Segment::gap;
+        seg.gap_index = int(i);
+        seg.end = serial_min(gap.end, end);
+        return seg;
+      }
+      if (before(unit, gap.start)) end = serial_min(end, gap.start);
+    }
+
+    auto held = fs.held.upper_bound(unit);
+    if (held != fs.held.begin()) {
+      auto previous = std::prev(held);
+      if (before(unit, previous->second.end)) {
+        seg.kind = Segment::held;
+        seg.end = previous->second.end;
+        return seg;
+      }
+    }
+    if (held != fs.held.end()) end = serial_min(end, held->first);
+
+    if (before(unit, fs.next)) end = serial_min(end, fs.next);
+    seg.end = end;
+    return seg;
+  }
+
+  bool useful(const FeedState& fs, uint64_t unit, const Segment& seg) const {
+    if (seg.kind == Segment::gap) return true;
+    return seg.kind == Segment::none && !before(unit, fs.next);
+  }
+
+  Run find_run(const FeedState& fs, uint64_t from, uint64_t limit) const {
+    Run run;
+    uint64_t unit = from;
+    while (before(unit, limit)) {
+      Segment seg = segment(fs, unit);
+      if (seg.kind == Segment::abandoned) run.saw_abandoned = true;
+      if (useful(fs, unit, seg)) {
+        run.found = true;
+        run.start = unit;
+        run.end = serial_min(seg.end, limit);
+        run.gap_index = seg.gap_index;
+        return run;
+      }
+      unit = seg.end;
+    }
+    return run;
+  }
+
+  // Merge abandoned ranges
+  void abandon_units(FeedState& fs, uint64_t start, uint64_t end) {
+    if (!before(start, end)) return;
+    fs.abandoned[start] = end;
+    auto it = fs.abandoned.find(start);
+    if (it != fs.abandoned.begin()) {
+      auto previous = std::prev(it);
+      if (!before(previous->second, start)) {
+        previous->second = serial_max(previous->second, it->second);
+        fs.abandoned.erase(it);
+        it = previous;
+      }
+    }
+    auto following = std::next(it);
+    while (following != fs.abandoned.end() && !before(it->second, following->first)) {
+      it->second = serial_max(it->second, following->second);
+      following = fs.abandoned.erase(following);
+    }
+  }
+
+  // Keep the gap table
+  void sort_gaps(FeedState& fs) {
+    std::sort(fs.gaps.begin(), fs.gaps.end(),
+              [](const Gap& a, const Gap& b) { return before(a.start, b.start); });
+  }
+
+  void add_gap(unsigned f, uint64_t start, uint64_t end, bool published) {
+    FeedState& fs = feeds[f];
+    Gap gap;
+    gap.start = start;
+    gap.end = end;
+    gap.published = published;
+    gap.hold_at = now() + regs[f].hold;
+    gap.abandon_at = now() + regs[f].abandon;
+    gap.order = ++fs.gap_order;
+    fs.gaps.push_back(gap);
+    sort_gaps(fs);
+    enforce_table(f);
+  }
+
+  void enforce_table(unsigned f) {
+    FeedState& fs = feeds[f];
+    while (fs.gaps.size() > kMaxGaps) {
+      size_t oldest = 0;
+      for (size_t i = 1; i < fs.gaps.size(); ++i) {
+        if (fs.gaps[i].order < fs.gaps[oldest].order) oldest = i;
+      }
+      Gap gap = fs.gaps[oldest];
+      gap_record(f, gap, PFH_CAUSE_TABLE_FULL);
+      abandon_units(fs, gap.start, gap.end);
+      fs.gaps.erase(fs.gaps.begin() + long(oldest));
+      settle(f);
+    }
+  }
+
+  void split_gap(unsigned f, int index, uint64_t start, uint64_t end) {
+    FeedState& fs = feeds[f];
+    Gap gap = fs.gaps[size_t(index)];
+    bool left = before(gap.start, start);
+    bool right = before(end, gap.end);
+    if (!left && !right) {
+      fs.gaps.erase(fs.gaps.begin() + index);
+    } else if (left && !right) {
+      fs.gaps[size_t(index)].end = start;
+    } else if (!left && right) {
+      fs.gaps[size_t(index)].start = end;
+    } else {
+      fs.gaps[size_t(index)].end = start;
+      Gap upper = gap;
+      upper.start = end;
+      fs.gaps.push_back(upper);
+      sort_gaps(fs);
+      enforce_table(f);
+    }
+  }
+
+  // Open a gap for every missing stretch between from and to that no gap covers
+  void open_missing_gaps(unsigned f, uint64_t from, uint64_t to) {
+    FeedState& fs = feeds[f];
+    std::vector<std::pair<uint64_t, uint64_t>> stretches;
+    uint64_t unit = from;
+    while (before(unit, to)) {
+      Segment seg = segment(fs, unit);
+      uint64_t end = serial_min(seg.end, to);
+      if (seg.kind == Segment::none && !before(unit, fs.next)) stretches.push_back({unit, end});
+      unit = end;
+    }
+    for (const auto& stretch : stretches) add_gap(f, stretch.first, stretch.second, false);
+  }
+
+  // Drain what lies in order at P
+  void settle(unsigned f) {
+    FeedState& fs = feeds[f];
+    for (;;) {
+      auto held = fs.held.find(fs.next);
+      if (held != fs.held.end()) {
+        PacketPtr packet = held->second.packet;
+        uint64_t end = held->second.end;
+        fs.held.erase(held);
+        release_run(fs, packet);
+        emit_item(f, packet, fs.next, end, false, now());
+        fs.next = end;
+        continue;
+      }
+      bool moved = false;
+      for (const Gap& gap : fs.gaps) {
+        if (gap.published && gap.start == fs.next) {
+          fs.next = gap.end;
+          moved = true;
+          break;
+        }
+      }
+      if (moved) continue;
+      auto abandoned = fs.abandoned.upper_bound(fs.next);
+      if (abandoned != fs.abandoned.begin()) {
+        auto previous = std::prev(abandoned);
+        if (before(fs.next, previous->second)) {
+          fs.next = previous->second;
+          continue;
+        }
+      }
+      break;
+    }
+  }
+
+  void release_run(FeedState& fs, const PacketPtr& packet) {
+    if (--packet->held_runs == 0 && packet->holds_blocks) {
+      fs.held_blocks -= packet->blocks;
+      packet->holds_blocks = false;
+    }
+  }
+
+  void emit_item(unsigned f, const PacketPtr& packet, uint64_t first, uint64_t end,
+                 bool out_of_order, uint64_t ready) {
+    OutItem item;
+    item.is_packet = true;
+    item.packet = packet;
+    item.first = first;
+    item.end = end;
+    item.out_of_order = out_of_order;
+    item.slot = regs[f].slot();
+    item.bank = (bank_active >> item.slot) & 1u;
+    item.ready = std::max(ready, now());
+    feeds[f].out.push_back(item);
+  }
+
+  bool bank_busy(unsigned slot, unsigned bank) const {
+    for (const FeedState& fs : feeds) {
+      for (const OutItem& item : fs.out) {
+        if (item.is_packet && item.slot == slot && item.bank == bank) return true;
+      }
+    }
+    return false;
+  }
+
+  uint32_t busy_mask() const {
+    uint32_t mask = 0;
+    for (unsigned s = 0; s < PFH_PROTO_SLOTS; ++s) {
+      if (bank_busy(s, ((bank_active >> s) & 1u) ^ 1u)) mask |= 1u << s;
+    }
+    return mask;
+  }
+
+  // Decode the application header
+  void decode(unsigned f, Packet& packet) {
+    const FeedRegs& r = regs[f];
+    const std::vector<uint8_t>& payload = packet.payload;
+    packet.decoded = true;
+    unsigned hdr_len = r.hdr_len();
+    if (payload.empty() || payload.size() < hdr_len) {
+      packet.malformed = true;
+      return;
+    }
+    auto field = [&](uint32_t reg, uint64_t& value, bool& wide) {
+      unsigned offset = reg & 0x3Fu;
+      wide = (reg >> 8) & 1u;
+      unsigned width = wide ? 8 : 4;
+      if (offset + width > payload.size()) return false;
+      value = read_field(payload, offset, width, (reg >> 9) & 1u);
+      return true;
+    };
+    bool wide = false;
+    if ((r.hdr_session >> 10) & 1u) {
+      if (!field(r.hdr_session, packet.session_id, wide)) packet.malformed = true;
+      if (choice::kSessionIdIs32Bits) packet.session_id &= 0xFFFFFFFFu;
+    }
+    if (!field(r.hdr_seq, packet.raw_sequence, packet.wide_sequence)) packet.malformed = true;
+    if (!field(r.hdr_count, packet.count, wide)) packet.malformed = true;
+    if (packet.malformed) return;
+    if (packet.count > 0xFFFFFFFFull) {
+      packet.malformed = true;
+      return;
+    }
+    uint64_t room = payload.size() - hdr_len;
+    if (packet.count * r.min_message() > room) {
+      packet.malformed = true;
+      return;
+    }
+    packet.blocks = unsigned((kStoreHeaderBytes + payload.size() + kBlockBytes - 1) / kBlockBytes);
+  }
+
+  // First unit of a session when FIRST_SEEN is set
+  uint64_t first_seen_unit(const Packet& packet, const FeedRegs& r) const {
+    if (packet.wide_sequence || choice::kFirstSeenExtendsAgainstFirstSeq)
+      return extend(packet, r.first_sequence());
+    return packet.raw_sequence & 0xFFFFFFFFu;
+  }
+
+  uint64_t extend(const Packet& packet, uint64_t reference) const {
+    if (packet.wide_sequence) return packet.raw_sequence;
+    int32_t delta = int32_t(uint32_t(packet.raw_sequence) - uint32_t(reference));
+    return reference + uint64_t(int64_t(delta));
+  }
+
+  // Count events
+  void count(unsigned f, const Packet& packet, unsigned k) {
+    ++feed_counts[f][k];
+    ++source_counts[packet.source][k];
+  }
+
+  void accept(unsigned f, Packet& packet) {
+    if (packet.accepted) return;
+    packet.accepted = true;
+    if (packet.source == kSourceRecovery) ++feed_counts[f][PFH_CNT_RECOVERED];
+  }
+
+  bool overlaps_unresolved(const FeedState& fs, const Packet& packet) const {
+    uint64_t end = packet.first + packet.units;
+    for (const OutItem& item : fs.out) {
+      if (!item.is_packet || item.packet.get() == &packet) continue;
+      if (before(item.first, end) && before(packet.first, item.end)) return true;
+    }
+    return false;
+  }
+
+  bool within_high_water(unsigned f, unsigned held) const {
+    const FeedRegs& r = regs[f];
+    uint64_t total = uint64_t(held) + r.high_water;
+    return choice::kHighWaterInclusive ? total >= r.quota : total > r.quota;
+  }
+
+  void schedule(const PacketPtr& packet, uint64_t cycle, bool last_byte) {
+    events.push(DecisionEvent{cycle, packet->source, packet->id, last_byte, packet});
+    if (last_byte && packet->feed < build.feeds) feeds[packet->feed].blockers.insert(packet->id);
+  }
+
+  // Decide in header order, one packet at a time
+  void take_decision(const DecisionEvent& event) {
+    unsigned f = event.packet->feed;
+    FeedState& fs = feeds[f];
+    if (!event.last_byte) {
+      if (!fs.blockers.empty()) {
+        fs.waiting.push_back(event.packet);
+        return;
+      }
+      warn_if_racing(f, *event.packet);
+      decide(f, event.packet, false);
+      return;
+    }
+    fs.blockers.erase(event.packet->id);
+    warn_if_racing(f, *event.packet);
+    decide(f, event.packet, true);
+    while (fs.blockers.empty() && !fs.waiting.empty()) {
+      PacketPtr packet = fs.waiting.front();
+      fs.waiting.pop_front();
+      decide(f, packet, false);
+    }
+  }
+
+  // Declare the oldest gap with held data behind it, cause quota
+  bool declare_for_quota(unsigned f) {
+    FeedState& fs = feeds[f];
+    for (Gap& gap : fs.gaps) {
+      if (gap.published) continue;
+      auto held = fs.held.lower_bound(gap.end);
+      if (held == fs.held.end()) continue;
+      gap_record(f, gap, PFH_CAUSE_QUOTA);
+      gap.published = true;
+      settle(f);
+      return true;
+    }
+    return false;
+  }
+
+  // Change session
+  void complete_change(unsigned f, uint64_t new_session, uint64_t new_start) {
+    FeedState& fs = feeds[f];
+    uint64_t old_session = fs.session;
+
+    // Declare what the old session still misses
+    while (!fs.gaps.empty()) {
+      Gap gap = fs.gaps.front();
+      gap_record(f, gap, PFH_CAUSE_SESSION);
+      abandon_units(fs, gap.start, gap.end);
+      fs.gaps.erase(fs.gaps.begin());
+      settle(f);
+    }
+    while (!fs.held.empty()) {
+      fs.next = fs.held.begin()->first;
+      settle(f);
+    }
+
+    insert(f, inserted_record(f, PFH_KIND_SESSION, PFH_CAUSE_SESSION, new_start, old_session,
+                              new_session));
+
+    // Start the new session
+    fs.closed.insert(old_session);
+    fs.session = new_session;
+    fs.next = new_start;
+    fs.abandoned.clear();
+    fs.changing = false;
+    std::vector<PacketPtr> pending;
+    pending.swap(fs.pending_new);
+    fs.pending_blocks = 0;
+    for (const PacketPtr& packet : pending) decide(f, packet, true);
+  }
+
+  void new_session_packet(unsigned f, const PacketPtr& packet, bool last_byte) {
+    FeedState& fs = feeds[f];
+    if (!last_byte && before(now(), packet->last_cycle)) {
+      schedule(packet, packet->last_cycle, true);
+      return;
+    }
+    if (packet->frame_error) return;
+
+    // The new session's data lies behind every old gap, so the quota rule
+    // declares the oldest unpublished one, and with none left the old session ends
+    if (within_high_water(f, fs.held_blocks + fs.pending_blocks + packet->blocks)) {
+      bool declared = false;
+      for (Gap& gap : fs.gaps) {
+        if (gap.published) continue;
+        gap_record(f, gap, PFH_CAUSE_QUOTA);
+        gap.published = true;
+        declared = true;
+        break;
+      }
+      settle(f);
+      bool unpublished = false;
+      for (const Gap& gap : fs.gaps) unpublished = unpublished || !gap.published;
+      if (!declared || !unpublished) {
+        complete_change(f, fs.new_session, fs.new_start);
+        decide(f, packet, true);
+        return;
+      }
+    }
+    if (fs.held_blocks + fs.pending_blocks + packet->blocks > regs[f].quota) {
+      ++feed_counts[f][PFH_CNT_DROPPED];
+      return;
+    }
+    fs.pending_new.push_back(packet);
+    fs.pending_blocks += packet->blocks;
+  }
+
+  void check_session(unsigned f) {
+    FeedState& fs = feeds[f];
+    if (fs.changing && fs.gaps.empty()) complete_change(f, fs.new_session, fs.new_start);
+  }
+
+  // Decide a packet
+  void decide(unsigned f, const PacketPtr& pointer, bool last_byte) {
+    FeedState& fs = feeds[f];
+    const FeedRegs& r = regs[f];
+    Packet& packet = *pointer;
+    if (!r.enabled()) return;
+
+    // Drop malformed packets and heartbeats
+    if (!packet.decoded) decode(f, packet);
+    if (packet.malformed) {
+      if (!packet.counted) {
+        packet.counted = true;
+        count(f, packet, PFH_CNT_MALFORMED);
+        if (choice::kMalformedCountsAsDecided) ++feed_counts[f][PFH_CNT_PACKETS];
+      }
+      return;
+    }
+    if (!packet.counted) {
+      packet.counted = true;
+      ++feed_counts[f][PFH_CNT_PACKETS];
+    }
+    if (!r.per_packet() && packet.count == 0) return;
+
+    // Check the session
+    if (!fs.session_valid) {
+      fs.session_valid = true;
+      fs.session = packet.session_id;
+      fs.next = r.first_seen() ? first_seen_unit(packet, r) : r.first_sequence();
+    }
+    if (packet.session_id != fs.session) {
+      if (fs.changing && packet.session_id == fs.new_session) {
+        new_session_packet(f, pointer, last_byte);
+        return;
+      }
+      if (fs.changing || fs.closed.count(packet.session_id)) {
+        count(f, packet, PFH_CNT_LATE);
+        return;
+      }
+      uint64_t start = r.first_seen() ? first_seen_unit(packet, r) : r.first_sequence();
+      if (fs.gaps.empty()) {
+        complete_change(f, packet.session_id, start);
+      } else {
+        fs.changing = true;
+        fs.new_session = packet.session_id;
+        fs.new_start = start;
+        fs.change_deadline = now() + r.hold;
+        new_session_packet(f, pointer, last_byte);
+        return;
+      }
+    }
+    if (!packet.extended) {
+      packet.extended = true;
+      packet.first = extend(packet, fs.next);
+      packet.units = r.per_packet() ? 1 : packet.count;
+      packet.resume = packet.first;
+    }
+
+    // Wait for an emitted packet it overlaps
+    if (overlaps_unresolved(fs, packet)) {
+      if (!packet.deferred) {
+        packet.deferred = true;
+        fs.deferred.push_back(pointer);
+      }
+      return;
+    }
+
+    bool quota_declared = false;
+    uint64_t limit = packet.first + packet.units;
+    for (;;) {
+      Run run = find_run(fs, packet.resume, limit);
+      if (!run.found) {
+        if (!packet.accepted) {
+          bool late = choice::kLateIfAnyAbandoned && run.saw_abandoned;
+          count(f, packet, late ? PFH_CNT_LATE : PFH_CNT_DUPLICATES);
+        }
+        return;
+      }
+
+      // Fill a published gap out of order
+      if (run.gap_index >= 0 && fs.gaps[size_t(run.gap_index)].published) {
+        split_gap(f, run.gap_index, run.start, run.end);
+        emit_item(f, pointer, run.start, run.end, true, packet.last_cycle);
+        accept(f, packet);
+        packet.resume = run.end;
+        continue;
+      }
+
+      // Emit at P in direct mode or at the oldest open gap
+      if (run.start == fs.next && (run.gap_index >= 0 || direct_mode(f))) {
+        if (run.gap_index >= 0) split_gap(f, run.gap_index, run.start, run.end);
+        emit_item(f, pointer, run.start, run.end, false, packet.last_cycle);
+        accept(f, packet);
+        fs.next = run.end;
+        packet.resume = run.end;
+        settle(f);
+        continue;
+      }
+
+      // Store ahead of P once the last byte is in
+      if (!last_byte && before(now(), packet.last_cycle)) {
+        schedule(pointer, packet.last_cycle, true);
+        return;
+      }
+      if (packet.frame_error) return;
+      unsigned need = packet.holds_blocks ? 0 : packet.blocks;
+      unsigned held = fs.held_blocks + fs.pending_blocks;
+      if (!quota_declared && within_high_water(f, held + need)) {
+        quota_declared = true;
+        if (declare_for_quota(f)) continue;
+      }
+      if (held + need > r.quota) {
+        ++feed_counts[f][PFH_CNT_DROPPED];
+        return;
+      }
+      if (run.gap_index >= 0)
+        split_gap(f, run.gap_index, run.start, run.end);
+      else
+        open_missing_gaps(f, fs.next, run.start);
+      fs.held[run.start] = HeldRun{run.end, pointer};
+      ++packet.held_runs;
+      if (!packet.holds_blocks) {
+        packet.holds_blocks = true;
+        fs.held_blocks += packet.blocks;
+      }
+      accept(f, packet);
+      packet.resume = run.end;
+      settle(f);
+    }
+  }
+
+  void redecide_deferred(unsigned f) {
+    FeedState& fs = feeds[f];
+    std::vector<PacketPtr> waiting;
+    waiting.swap(fs.deferred);
+    for (const PacketPtr& packet : waiting) {
+      packet->deferred = false;
+      decide(f, packet, !before(now(), packet->last_cycle));
+    }
+  }
+
+  // Frame one emitted or drained run
+  struct FrameResult {
+    bool give_back = false;
+    uint64_t back_from = 0;
+  };
+
+  Record message_header(unsigned f, const OutItem& item, unsigned kind) {
+    const Packet& packet = *item.packet;
+    Record record;
+    record.set_kind(kind);
+    unsigned flags = 0;
+    if (packet.source == kSourceRecovery) flags |= PFH_FLAG_RECOVERED;
+    if (item.out_of_order) flags |= PFH_FLAG_OUT_OF_ORDER;
+    record.set_flags(flags);
+    record.set_feed_source(f, packet.source == kSourceRecovery ? PFH_SOURCE_RECOVERY
+                                                               : packet.source);
+    record.set_slot(item.slot);
+    record.set_time(packet.tod);
+    return record;
+  }
+
+  FrameResult frame(unsigned f, const OutItem& item) {
+    const FeedRegs& r = regs[f];
+    const Packet& packet = *item.packet;
+    const std::vector<uint8_t>& payload = packet.payload;
+    const bool per_packet = r.per_packet();
+    const uint64_t first = item.first;
+    const uint64_t end = item.end;
+    const size_t size = payload.size();
+    const size_t release_limit =
+        packet.frame_error ? kReleaseGrain * ((size - 1) / kReleaseGrain) : size;
+    const bool reaches_end = per_packet || end == packet.first + packet.units;
+    FrameResult result;
+    uint64_t released = 0;
+
+    // A packet unit stands once any of its messages has left, to avoid repeating records
+    auto fault = [&](unsigned cause, uint64_t unit, bool gives_back = true) {
+      Record record = message_header(f, item, PFH_KIND_ERROR);
+      record.set_index(cause);
+      record.set_sequence(unit);
+      uint64_t back_from = per_packet ? first : serial_max(first, unit);
+      if (per_packet && released > 0) gives_back = false;
+      if (cause == PFH_CAUSE_FRAME_ERROR) {
+        record.set_flags(record.flags() | PFH_FLAG_FRAME_ERROR);
+        record.set_body_word(0, first);
+        record.set_body_word(1, per_packet ? (released > 0 ? 1 : 0) : released);
+      } else if (!gives_back) {
+        record.set_body_word(0, end);
+        record.set_body_word(1, 0);
+      } else {
+        record.set_body_word(0, back_from);
+        record.set_body_word(1, before(back_from, end) ? end - back_from : 0);
+      }
+      insert_direct(f, record);
+      if (gives_back && before(back_from, end)) {
+        result.give_back = true;
+        result.back_from = back_from;
+      }
+    };
+
+    if (packet.count == 0) return result;
+    size_t position = r.hdr_len();
+    for (uint64_t index = 0; index < packet.count; ++index) {
+      uint64_t unit = per_packet ? first : packet.first + index;
+      if (!per_packet && !before(unit, end)) {
+        if (packet.frame_error && choice::kFrameErrorRecordWhenAllReleased)
+          fault(PFH_CAUSE_FRAME_ERROR, unit, false);
+        return result;
+      }
+      bool inside = per_packet || !before(unit, first);
+
+      // Find the message length
+      if (packet.frame_error && position >= release_limit) {
+        fault(PFH_CAUSE_FRAME_ERROR, unit);
+        return result;
+      }
+      if (position >= size) {
+        fault(PFH_CAUSE_COUNT_MISMATCH, unit);
+        return result;
+      }
+      int64_t length = 0;
+      if (r.len_width() == PFH_LEN_FIXED) {
+        length = r.len_adjust();
+      } else {
+        static const unsigned widths[] = {0, 1, 2, 4};
+        unsigned width = widths[r.len_width()];
+        size_t field_end = position + r.len_offset() + width;
+        if (packet.frame_error && field_end > release_limit) {
+          fault(PFH_CAUSE_FRAME_ERROR, unit);
+          return result;
+        }
+        if (field_end > size) {
+          fault(PFH_CAUSE_LEN_PAST_END, unit);
+          return result;
+        }
+        length = int64_t(read_field(payload, position + r.len_offset(), width, r.len_big_endian())) +
+                 int8_t(uint8_t(r.len_adjust()));
+      }
+      if (choice::kNonPositiveLengthIsZero ? length <= 0 : length == 0) {
+        fault(PFH_CAUSE_ZERO_LEN, unit);
+        return result;
+      }
+      if (packet.frame_error && position + size_t(length) > release_limit) {
+        fault(PFH_CAUSE_FRAME_ERROR, unit);
+        return result;
+      }
+      if (position + size_t(length) > size) {
+        fault(PFH_CAUSE_LEN_PAST_END, unit);
+        return result;
+      }
+
+      // Report an oversize message
+      if (length > int64_t(kMaxMessageBytes)) {
+        if (inside) {
+          Record record = message_header(f, item, PFH_KIND_ERROR);
+          record.set_index(PFH_CAUSE_OVERSIZE);
+          record.set_sequence(unit);
+          record.set_body_word(0, unit);
+          record.set_body_word(1, 0);
+          insert_direct(f, record);
+          if (!per_packet || released == 0) ++released;
+        }
+        position += size_t(length);
+        continue;
+      }
+
+      // Run the engine
+      if (inside) {
+        const uint8_t* message = payload.data() + position;
+        unsigned type_offset = slot_cfg[item.slot] & PFH_SLOT_CFG_TYPE_OFFSET_MASK;
+        EngineResult outcome =
+            model.engine_.run(message, size_t(length), item.slot, item.bank, type_offset, step_limit);
+        Record record = message_header(f, item, outcome.error ? PFH_KIND_ERROR : PFH_KIND_MESSAGE);
+        record.set_type(outcome.type);
+        record.set_sequence(unit);
+        if (outcome.error) {
+          record.set_index(outcome.cause);
+        } else {
+          record.set_action(outcome.action);
+          record.set_index(unsigned(index));
+          if (outcome.field_error) record.set_flags(record.flags() | PFH_FLAG_FIELD_ERROR);
+          for (unsigned i = 0; i < PFH_REC_BODY_BYTES; ++i) record.bytes[PFH_REC_BODY + i] = outcome.body[i];
+        }
+        insert_direct(f, record);
+        if (!per_packet || released == 0) ++released;
+      }
+      position += size_t(length);
+    }
+
+    // Check bytes after the counted messages
+    if (packet.frame_error) {
+      if (choice::kFrameErrorRecordWhenAllReleased)
+        fault(PFH_CAUSE_FRAME_ERROR, per_packet ? first : packet.first + packet.count, false);
+    } else if (position != size && (reaches_end || !choice::kTrailingBytesNeedRangeEnd)) {
+      uint64_t unit = per_packet ? first : packet.first + packet.count - 1;
+      Record record = message_header(f, item, PFH_KIND_ERROR);
+      record.set_index(PFH_CAUSE_COUNT_MISMATCH);
+      record.set_sequence(unit);
+      record.set_body_word(0, end);
+      record.set_body_word(1, 0);
+      insert_direct(f, record);
+    }
+    return result;
+  }
+
+  // Records of the item being resolved go straight out, it is at the head
+  void insert_direct(unsigned f, const Record& record) {
+    records[f].push_back(record);
+    if (record.kind() == PFH_KIND_ERROR) ++feed_counts[f][PFH_CNT_ERRORS];
+  }
+
+  // Frame the head item and take back what it gives
+  void resolve_head(unsigned f) {
+    FeedState& fs = feeds[f];
+    OutItem item = fs.out.front();
+    fs.out.pop_front();
+    FrameResult result = frame(f, item);
+
+    if (result.give_back) {
+      std::vector<OutItem> returned;
+      OutItem head = item;
+      head.first = result.back_from;
+      returned.push_back(head);
+      for (auto it = fs.out.begin(); it != fs.out.end();) {
+        if (it->is_packet) {
+          returned.push_back(*it);
+          it = fs.out.erase(it);
+        } else {
+          ++it;
+        }
+      }
+      for (const OutItem& back : returned) {
+        if (back.out_of_order)
+          add_gap(f, back.first, back.end, true);
+        else if (before(back.first, fs.next))
+          fs.next = back.first;
+      }
+    }
+
+    flush(f);
+    redecide_deferred(f);
+
+    // Units given back and not refilled form a fresh gap below held data
+    if (result.give_back) {
+      uint64_t frontier = fs.next;
+      for (const auto& held : fs.held) frontier = serial_max(frontier, held.second.end);
+      for (const Gap& gap : fs.gaps) {
+        if (!gap.published) frontier = serial_max(frontier, gap.end);
+      }
+      open_missing_gaps(f, fs.next, frontier);
+    }
+    flush(f);
+  }
+
+  // Find and run deadlines
+  struct Deadline {
+    uint64_t cycle = kNever;
+    int kind = 0;  // 0 hold, 1 abandon, 2 session
+    size_t gap = 0;
+  };
+
+  Deadline next_deadline(unsigned f) const {
+    const FeedState& fs = feeds[f];
+    Deadline best;
+    if (!regs[f].enabled()) return best;
+    for (size_t i = 0; i < fs.gaps.size(); ++i) {
+      const Gap& gap = fs.gaps[i];
+      if (!gap.requested && gap.hold_at < best.cycle) best = Deadline{gap.hold_at, 0, i};
+      if (gap.abandon_at < best.cycle) best = Deadline{gap.abandon_at, 1, i};
+    }
+    if (fs.changing && fs.change_deadline < best.cycle) best = Deadline{fs.change_deadline, 2, 0};
+    return best;
+  }
+
+  void run_deadline(unsigned f, const Deadline& deadline) {
+    FeedState& fs = feeds[f];
+    fs.last_deadline = now();
+    if (deadline.kind == 2) {
+      complete_change(f, fs.new_session, fs.new_start);
+      return;
+    }
+    Gap& gap = fs.gaps[deadline.gap];
+    if (deadline.kind == 0) {
+      gap.requested = true;
+      requests[f].push_back(Request{f, fs.session, gap.start, gap.end - gap.start});
+      if (regs[f].publish() && !gap.published) {
+        gap_record(f, gap, PFH_CAUSE_HOLD_EXPIRY);
+        gap.published = true;
+        settle(f);
+      }
+      return;
+    }
+    Gap copy = gap;
+    gap_record(f, copy, PFH_CAUSE_ABANDON);
+    abandon_units(fs, copy.start, copy.end);
+    fs.gaps.erase(fs.gaps.begin() + long(deadline.gap));
+    settle(f);
+  }
+
+  // Flag a decision too close to a deadline of its feed for the order to be known
+  void warn_if_racing(unsigned f, const Packet& packet) {
+    const FeedState& fs = feeds[f];
+    if (!regs[f].enabled()) return;
+    auto near = [this](uint64_t cycle) {
+      uint64_t distance = cycle > now() ? cycle - now() : now() - cycle;
+      return cycle != kNever && distance < kRaceGuard;
+    };
+    bool racing = near(fs.last_deadline) || (fs.changing && near(fs.change_deadline));
+    for (const Gap& gap : fs.gaps) {
+      if ((!gap.requested && near(gap.hold_at)) || near(gap.abandon_at)) racing = true;
+    }
+    if (racing) {
+      warn("feed " + std::to_string(f) + " packet " + std::to_string(packet.id) +
+           " decided within the timing tolerance of a deadline");
+    }
+  }
+
+  // Run events in cycle order
+  void advance_to(uint64_t target) {
+    for (;;) {
+      uint64_t best = kNever;
+      int phase = 3;
+      unsigned feed = 0;
+      Deadline deadline;
+
+      for (unsigned f = 0; f < build.feeds; ++f) {
+        const FeedState& fs = feeds[f];
+        if (fs.out.empty() || !fs.out.front().is_packet) continue;
+        uint64_t cycle = std::max(fs.out.front().ready, now());
+        if (cycle < best || (cycle == best && phase > 0)) {
+          best = cycle;
+          phase = 0;
+          feed = f;
+        }
+      }
+      for (unsigned f = 0; f < build.feeds; ++f) {
+        Deadline candidate = next_deadline(f);
+        if (candidate.cycle == kNever) continue;
+        uint64_t cycle = std::max(candidate.cycle, now());
+        if (cycle < best || (cycle == best && phase > 1)) {
+          best = cycle;
+          phase = 1;
+          feed = f;
+          deadline = candidate;
+        }
+      }
+      if (!events.empty()) {
+        uint64_t cycle = std::max(events.top().cycle, now());
+        if (cycle < best) {
+          best = cycle;
+          phase = 2;
+        }
+      }
+      if (best == kNever || best > target) break;
+      model.now_ = best;
+
+      if (phase == 0) {
+        resolve_head(feed);
+      } else if (phase == 1) {
+        run_deadline(feed, deadline);
+      } else {
+        DecisionEvent event = events.top();
+        events.pop();
+        if (event.packet->feed < build.feeds) take_decision(event);
+      }
+      for (unsigned f = 0; f < build.feeds; ++f) {
+        check_session(f);
+        flush(f);
+      }
+    }
+    if (target > model.now_) model.now_ = target;
+  }
+
+  // Filter a line frame
+  void line_frame(unsigned line, const std::vector<uint8_t>& frame,
+                  const std::vector<uint64_t>& beat_cycle, bool frame_error, uint64_t tod) {
+    Counters& counts = source_counts[line];
+    size_t length = frame.size();
+    if (beat_cycle.size() * 8 < length || beat_cycle.empty()) {
+      warn("line " + std::to_string(line) + " frame has too few beat cycles");
+      return;
+    }
+
+    // Frame cut by a reset, seen without its first beat
+    if (beat_cycle.front() < reset_cycle && beat_cycle.back() >= reset_cycle) {
+      ++counts[PFH_CNT_MALFORMED];
+      return;
+    }
+
+    // Skip the Ethernet header and tags
+    size_t l2 = 14;
+    if (length < 14) {
+      ++counts[PFH_CNT_MALFORMED];
+      return;
+    }
+    unsigned ethertype = read_be16(frame, 12);
+    for (unsigned tag = 0; tag < 2 && (ethertype == 0x8100 || ethertype == 0x88A8); ++tag) {
+      if (length < l2 + 4) {
+        ++counts[PFH_CNT_MALFORMED];
+        return;
+      }
+      ethertype = read_be16(frame, l2 + 2);
+      l2 += 4;
+    }
+    if (length < l2 + 20) {
+      ++counts[PFH_CNT_MALFORMED];
+      return;
+    }
+
+    // Check IPv4 in the order of the filter table
+    const uint8_t* ip = frame.data() + l2;
+    if (ethertype != 0x0800 || (ip[0] >> 4) != 4) {
+      ++counts[PFH_CNT_DROPPED];
+      return;
+    }
+    unsigned ihl = ip[0] & 0xFu;
+    if (ihl < 5 || length < l2 + ihl * 4) {
+      ++counts[PFH_CNT_MALFORMED];
+      return;
+    }
+    uint32_t sum = 0;
+    for (unsigned i = 0; i < ihl * 2; ++i) sum += (unsigned(ip[2 * i]) << 8) | ip[2 * i + 1];
+    while (sum >> 16) sum = (sum & 0xFFFFu) + (sum >> 16);
+    if (sum != 0xFFFFu) {
+      ++counts[PFH_CNT_MALFORMED];
+      return;
+    }
+    unsigned total = (unsigned(ip[2]) << 8) | ip[3];
+    if (total < ihl * 4 + 8) {
+      ++counts[PFH_CNT_MALFORMED];
+      return;
+    }
+    unsigned fragment = (unsigned(ip[6]) << 8) | ip[7];
+    if (fragment & 0x3FFFu) {
+      ++counts[PFH_CNT_DROPPED];
+      return;
+    }
+    if (ip[9] != 17) {
+      ++counts[PFH_CNT_DROPPED];
+      return;
+    }
+    size_t udp = l2 + ihl * 4;
+    if (length < udp + 8) {
+      if (choice::kShortUdpHeaderIsMalformed) ++counts[PFH_CNT_MALFORMED];
+      return;
+    }
+    unsigned udp_length = read_be16(frame, udp + 4);
+    if (udp_length < 8 || udp_length > total - ihl * 4) {
+      ++counts[PFH_CNT_MALFORMED];
+      return;
+    }
+
+    // Look up the match table, lowest index first
+    uint32_t group = (uint32_t(ip[16]) << 24) | (uint32_t(ip[17]) << 16) |
+                     (uint32_t(ip[18]) << 8) | ip[19];
+    unsigned port = read_be16(frame, udp + 2);
+    int hit = -1;
+    for (unsigned i = 0; i < PFH_MATCH_ENTRIES; ++i) {
+      const MatchEntry& entry = match[i];
+      if ((entry.ctrl & PFH_MATCH_CTRL_VALID) && entry.group == group && entry.port == port) {
+        hit = int(i);
+        break;
+      }
+    }
+    if (hit < 0) {
+      ++counts[PFH_CNT_DROPPED];
+      return;
+    }
+
+    // Admit the packet, cut short if the frame ends early
+    auto packet = std::make_shared<Packet>();
+    packet->id = next_packet_id++;
+    packet->source = line;
+    packet->feed = PFH_MATCH_CTRL_FEED(match[size_t(hit)].ctrl);
+    packet->tod = tod;
+    size_t payload_start = udp + 8;
+    size_t payload_end = payload_start + (udp_length - 8);
+    packet->frame_error = frame_error;
+    ++counts[PFH_CNT_PACKETS];
+    if (payload_end > length) {
+      payload_end = length;
+      packet->frame_error = true;
+      ++counts[PFH_CNT_MALFORMED];
+    }
+    packet->payload.assign(frame.begin() + long(payload_start), frame.begin() + long(payload_end));
+    packet->last_cycle = beat_cycle[(length - 1) / 8];
+    packet->header_cycle = header_cycle(packet->feed, packet->payload.size(), payload_start, 0,
+                                        beat_cycle, packet->last_cycle);
+    submit(packet);
+  }
+
+  uint64_t header_cycle(unsigned feed, size_t payload_size, size_t payload_start, size_t beat_base,
+                        const std::vector<uint64_t>& beat_cycle, uint64_t last_cycle) const {
+    if (payload_size == 0 || feed >= build.feeds) return last_cycle;
+    size_t hdr_len = regs[feed].hdr_len();
+    size_t byte = std::min(hdr_len == 0 ? size_t(1) : hdr_len, payload_size) - 1;
+    size_t beat = beat_base + (payload_start + byte) / 8;
+    return beat < beat_cycle.size() ? beat_cycle[beat] : last_cycle;
+  }
+
+  void submit(const PacketPtr& packet) {
+    if (packet->header_cycle < now())
+      warn("packet " + std::to_string(packet->id) + " header completed before the model time");
+    schedule(packet, packet->header_cycle, false);
+  }
+
+  // Take a recovered packet
+  void recovered_packet(unsigned feed, const std::vector<uint8_t>& payload,
+                        const std::vector<uint64_t>& beat_cycle, bool error, uint64_t tod) {
+    Counters& counts = source_counts[kSourceRecovery];
+    if (beat_cycle.size() < 1 + (payload.size() + 7) / 8) {
+      warn("recovered packet has too few beat cycles");
+      return;
+    }
+    if (feed >= build.feeds) {
+      ++counts[PFH_CNT_MALFORMED];
+      return;
+    }
+    if (payload.size() > kMaxRecoveredPayload) warn("recovered payload exceeds 2,048 bytes");
+    ++counts[PFH_CNT_PACKETS];
+    auto packet = std::make_shared<Packet>();
+    packet->id = next_packet_id++;
+    packet->source = kSourceRecovery;
+    packet->feed = feed;
+    packet->payload = payload;
+    packet->frame_error = error;
+    packet->tod = tod;
+    packet->last_cycle = beat_cycle.back();
+    packet->header_cycle = header_cycle(feed, payload.size(), 0, 1, beat_cycle, packet->last_cycle);
+    submit(packet);
+  }
+
+  // Clear the tracker on enable
+  void enable_feed(unsigned f) {
+    FeedState& fs = feeds[f];
+    std::deque<OutItem> out;
+    out.swap(fs.out);
+    fs = FeedState{};
+    fs.out.swap(out);
+    fs.next = regs[f].first_sequence();
+  }
+
+  // Decode register addresses
+  enum class Reg {
+    unmapped,
+    id,
+    build,
+    step_limit,
+    store_free,
+    bank_active,
+    bank_busy,
+    bank_swap,
+    slot_cfg,
+    match,
+    feed,
+    source_counter,
+    feed_counter,
+    jump,
+    microcode,
+  };
+
+  struct Address {
+    Reg reg = Reg::unmapped;
+    unsigned index = 0;
+    unsigned sub = 0;
+    unsigned word = 0;
+  };
+
+  Address decode_address(uint32_t addr) const {
+    Address a;
+    if ((addr & 3u) || addr > 0x3FFFFu) return a;
+    switch (addr) {
+      case PFH_REG_ID: a.reg = Reg::id; return a;
+      case PFH_REG_BUILD: a.reg = Reg::build; return a;
+      case PFH_REG_STEP_LIMIT: a.reg = Reg::step_limit; return a;
+      case PFH_REG_STORE_FREE: a.reg = Reg::store_free; return a;
+      case PFH_REG_BANK_ACTIVE: a.reg = Reg::bank_active; return a;
+      case PFH_REG_BANK_BUSY: a.reg = Reg::bank_busy; return a;
+      case PFH_REG_BANK_SWAP: a.reg = Reg::bank_swap; return a;
+      default: break;
+    }
+    if (addr >= PFH_REG_SLOT_CFG(0) && addr < PFH_REG_SLOT_CFG(PFH_PROTO_SLOTS)) {
+      if ((addr - PFH_REG_SLOT_CFG(0)) % 8 == 0) {
+        a.reg = Reg::slot_cfg;
+        a.index = (addr - PFH_REG_SLOT_CFG(0)) / 8;
+      }
+      return a;
+    }
+    if (addr >= PFH_REG_MATCH_GROUP(0) && addr < PFH_REG_MATCH_GROUP(PFH_MATCH_ENTRIES)) {
+      unsigned sub = (addr - PFH_REG_MATCH_GROUP(0)) % 16;
+      if (sub < 12) {
+        a.reg = Reg::match;
+        a.index = (addr - PFH_REG_MATCH_GROUP(0)) / 16;
+        a.sub = sub;
+      }
+      return a;
+    }
+    if (addr >= PFH_FEED_BASE(0) && addr < PFH_FEED_BASE(build.feeds)) {
+      unsigned offset = (addr - PFH_FEED_BASE(0)) % kFeedBlockBytes;
+      bool known = offset <= kHighWater || offset == kFirstSeqLo || offset == kFirstSeqHi ||
+                   (offset >= kNextSeqLo && offset <= kHeld);
+      if (known) {
+        a.reg = Reg::feed;
+        a.index = (addr - PFH_FEED_BASE(0)) / kFeedBlockBytes;
+        a.sub = offset;
+      }
+      return a;
+    }
+    if (addr >= PFH_REG_SRC_CNT_LO(0, 0) && addr < PFH_REG_SRC_CNT_LO(kSources, 0)) {
+      unsigned source = (addr - PFH_REG_SRC_CNT_LO(0, 0)) / 64;
+      if (source < build.lines || source == kSourceRecovery) {
+        a.reg = Reg::source_counter;
+        a.index = source;
+        a.sub = ((addr - PFH_REG_SRC_CNT_LO(0, 0)) % 64) / 8;
+        a.word = (addr % 8) / 4;
+      }
+      return a;
+    }
+    if (addr >= PFH_REG_FEED_CNT_LO(0, 0) && addr < PFH_REG_FEED_CNT_LO(build.feeds, 0)) {
+      a.reg = Reg::feed_counter;
+      a.index = (addr - PFH_REG_FEED_CNT_LO(0, 0)) / 64;
+      a.sub = ((addr - PFH_REG_FEED_CNT_LO(0, 0)) % 64) / 8;
+      a.word = (addr % 8) / 4;
+      return a;
+    }
+    if (addr >= PFH_REG_JT(0, 0) && addr < PFH_REG_JT(PFH_PROTO_SLOTS, 0)) {
+      a.reg = Reg::jump;
+      a.index = (addr - PFH_REG_JT(0, 0)) / 1024;
+      a.sub = ((addr - PFH_REG_JT(0, 0)) % 1024) / 4;
+      return a;
+    }
+    if (addr >= PFH_REG_UC(0, 0, 0) && addr < PFH_REG_UC(PFH_PROTO_SLOTS, 0, 0)) {
+      a.reg = Reg::microcode;
+      a.index = (addr - PFH_REG_UC(0, 0, 0)) / 8192;
+      a.sub = ((addr - PFH_REG_UC(0, 0, 0)) % 8192) / 16;
+      a.word = (addr % 16) / 4;
+      return a;
+    }
+    return a;
+  }
+
+  uint32_t write(uint32_t addr, uint32_t data) {
+    Address a = decode_address(addr);
+    const uint32_t error = PFH_RESP_SLVERR;
+    switch (a.reg) {
+      case Reg::step_limit:
+        step_limit = data & 0xFFu;
+        return PFH_RESP_OKAY;
+      case Reg::slot_cfg:
+        slot_cfg[a.index] = data & PFH_SLOT_CFG_TYPE_OFFSET_MASK;
+        return PFH_RESP_OKAY;
+      case Reg::bank_swap: {
+        uint32_t slots = data & 0xFFu;
+        if (busy_mask() & slots) return error;
+        bank_active ^= slots;
+        return PFH_RESP_OKAY;
+      }
+      case Reg::match: {
+        MatchEntry& entry = match[a.index];
+        if (a.sub == 0) entry.staged_group = data;
+        if (a.sub == 4) entry.staged_port = data & 0xFFFFu;
+        if (a.sub == 8) {
+          entry.group = entry.staged_group;
+          entry.port = entry.staged_port;
+          entry.ctrl = data & kMaskMatchCtrl;
+        }
+        return PFH_RESP_OKAY;
+      }
+      case Reg::feed:
+        return write_feed(a.index, a.sub, data);
+      case Reg::jump: {
+        unsigned shadow = ((bank_active >> a.index) & 1u) ^ 1u;
+        if (bank_busy(a.index, shadow)) return error;
+        model.engine_.write_jump(a.index, shadow, a.sub, data & 0x3FFu);
+        return PFH_RESP_OKAY;
+      }
+      case Reg::microcode: {
+        unsigned shadow = ((bank_active >> a.index) & 1u) ^ 1u;
+        if (bank_busy(a.index, shadow)) return error;
+        auto& stage = choice::kSharedMicrowordStaging ? uc_stage : uc_stage_slot[a.index];
+        if (a.word < 3) {
+          stage[a.word] = data;
+          return PFH_RESP_OKAY;
+        }
+        Microword uw;
+        uw.word = {stage[0], stage[1], stage[2], data};
+        model.engine_.write_microword(a.index, shadow, a.sub, uw);
+        return PFH_RESP_OKAY;
+      }
+      case Reg::unmapped:
+        return error;
+      default:
+        return choice::kReadOnlyWriteIsError ? error : PFH_RESP_OKAY;
+    }
+  }
+
+  uint32_t write_feed(unsigned f, unsigned offset, uint32_t data) {
+    FeedRegs& r = regs[f];
+    if (offset == kFeedCtrl) {
+      bool was_enabled = r.enabled();
+      r.ctrl = data & kMaskFeedCtrl;
+      if (!was_enabled && r.enabled() && choice::kEnableResetsTracker) enable_feed(f);
+      return PFH_RESP_OKAY;
+    }
+    if (offset >= kNextSeqLo) return choice::kReadOnlyWriteIsError ? PFH_RESP_SLVERR : PFH_RESP_OKAY;
+    if (r.enabled()) return PFH_RESP_SLVERR;
+    switch (offset) {
+      case kHdrSession: r.hdr_session = data & kMaskHdrSession; break;
+      case kHdrSeq: r.hdr_seq = data & kMaskHdrOther; break;
+      case kHdrCount: r.hdr_count = data & kMaskHdrOther; break;
+      case kFraming: r.framing = data & kMaskFraming; break;
+      case kMsg: r.msg = data & kMaskMsg; break;
+      case kHold: r.hold = data & kMaskHold; break;
+      case kAbandon: r.abandon = data & kMaskAbandon; break;
+      case kQuota: r.quota = data & kMaskBlocks; break;
+      case kDrainThreshold: r.drain_threshold = data & kMaskBlocks; break;
+      case kHighWater: r.high_water = data & kMaskBlocks; break;
+      case kFirstSeqLo: r.first_lo = data; break;
+      case kFirstSeqHi: r.first_hi = data; break;
+      default: return PFH_RESP_SLVERR;
+    }
+    r.loaded_since_reset = true;
+    return PFH_RESP_OKAY;
+  }
+
+  uint32_t read(uint32_t addr, uint32_t& resp) {
+    Address a = decode_address(addr);
+    resp = PFH_RESP_OKAY;
+    switch (a.reg) {
+      case Reg::id: return PFH_ID_VALUE;
+      case Reg::build:
+        return (build.lines & 0xFu) | ((build.feeds & 0xFu) << 4) | ((build.engines & 0xFu) << 8) |
+               ((build.store_kib() & 0xFFFFu) << 16);
+      case Reg::step_limit: return step_limit;
+      case Reg::store_free: return store_free() & kMaskBlocks;
+      case Reg::bank_active: return bank_active;
+      case Reg::bank_busy: return busy_mask();
+      case Reg::slot_cfg: return slot_cfg[a.index];
+      case Reg::match: {
+        const MatchEntry& entry = match[a.index];
+        if (a.sub == 0) return entry.staged_group;
+        if (a.sub == 4) return entry.staged_port;
+        return entry.ctrl;
+      }
+      case Reg::feed: return read_feed(a.index, a.sub);
+      case Reg::source_counter: return read_counter(addr, a.word, source_value(a.index, a.sub));
+      case Reg::feed_counter: return read_counter(addr, a.word, feed_counts[a.index][a.sub]);
+      default:
+        resp = PFH_RESP_SLVERR;
+        return 0;
+    }
+  }
+
+  // Source counters that are not kept read 0
+  uint64_t source_value(unsigned source, unsigned k) const {
+    if (k == PFH_CNT_GAPS || k == PFH_CNT_RECOVERED || k == PFH_CNT_ERRORS) return 0;
+    return source_counts[source][k];
+  }
+
+  uint32_t read_counter(uint32_t addr, unsigned word, uint64_t value) {
+    uint32_t low_addr = addr & ~7u;
+    value &= (uint64_t(1) << 48) - 1;
+    if (word == 0) {
+      counter_latch[low_addr] = uint32_t(value >> 32);
+      return uint32_t(value);
+    }
+    return counter_latch[low_addr] & 0xFFFFu;
+  }
+
+  uint32_t read_feed(unsigned f, unsigned offset) {
+    FeedRegs& r = regs[f];
+    const FeedState& fs = feeds[f];
+    switch (offset) {
+      case kFeedCtrl: return r.ctrl;
+      case kHdrSession: return r.hdr_session;
+      case kHdrSeq: return r.hdr_seq;
+      case kHdrCount: return r.hdr_count;
+      case kFraming: return r.framing;
+      case kMsg: return r.msg;
+      case kHold: return r.hold;
+      case kAbandon: return r.abandon;
+      case kQuota: return r.quota;
+      case kDrainThreshold: return r.drain_threshold;
+      case kHighWater: return r.high_water;
+      case kFirstSeqLo: return r.first_lo;
+      case kFirstSeqHi: return r.first_hi;
+      case kNextSeqLo:
+        r.next_hi_latch = uint32_t(fs.next >> 32);
+        return uint32_t(fs.next);
+      case kNextSeqHi: return r.next_hi_latch;
+      case kSessionLo:
+        r.session_hi_latch = uint32_t(fs.session >> 32);
+        return uint32_t(fs.session);
+      case kSessionHi: return r.session_hi_latch;
+      case kState:
+        return (direct_mode(f) ? PFH_STATE_DIRECT : 0u) | (unsigned(fs.gaps.size()) << 8);
+      case kHeld: return held(f) & kMaskBlocks;
+      default: return 0;
+    }
+  }
+
+  // Published gaps lie below P and no longer hold the feed
+  bool direct_mode(unsigned f) const {
+    const FeedState& fs = feeds[f];
+    for (const Gap& gap : fs.gaps) {
+      if (!gap.published) return false;
+    }
+    return fs.held.empty() && fs.pending_new.empty();
+  }
+  unsigned held(unsigned f) const { return feeds[f].held_blocks + feeds[f].pending_blocks; }
+
+  unsigned store_free() const {
+    unsigned used = 0;
+    for (unsigned f = 0; f < build.feeds; ++f) used += held(f);
+    return build.store_blocks - used;
+  }
+
+  // Treat a deadline close to now like traffic, the block may not have acted yet
+  bool in_flight() const {
+    if (!events.empty()) return true;
+    auto near = [this](uint64_t cycle) {
+      if (cycle == kNever) return false;
+      uint64_t distance = cycle > now() ? cycle - now() : now() - cycle;
+      return distance < kRaceGuard;
+    };
+    for (unsigned f = 0; f < build.feeds; ++f) {
+      const FeedState& fs = feeds[f];
+      if (!fs.out.empty() || !fs.waiting.empty() || near(fs.last_deadline)) return true;
+      if (near(next_deadline(f).cycle)) return true;
+    }
+    return false;
+  }
+
+  bool predictable(uint32_t addr) const {
+    Address a = decode_address(addr);
+    switch (a.reg) {
+      case Reg::store_free:
+      case Reg::bank_busy:
+      case Reg::source_counter:
+      case Reg::feed_counter:
+        return !in_flight();
+      case Reg::feed:
+        if (a.sub >= kNextSeqLo) return !in_flight();
+        if (a.sub == kFeedCtrl || a.sub == kQuota || a.sub == kDrainThreshold ||
+            a.sub == kHighWater)
+          return true;
+        return regs[a.index].loaded_since_reset;
+      default:
+        return true;
+    }
+  }
+};
+
+// Forward the public calls
+
+Model::Model(const Build& build) : build_(build) {
+  if (build.lines == 0 || build.lines > 8 || build.feeds == 0 || build.feeds > 4)
+    throw std::invalid_argument("unsupported build");
+  impl_ = std::make_unique<Impl>(*this, build_);
+}
+
+Model::~Model() = default;
+
+void Model::reset() { impl_->reset(); }
+
+uint32_t Model::write_reg(uint32_t addr, uint32_t data) { return impl_->write(addr, data); }
+
+uint32_t Model::read_reg(uint32_t addr, uint32_t* resp) {
+  uint32_t response = PFH_RESP_OKAY;
+  uint32_t value = impl_->read(addr, response);
+  if (resp) *resp = response;
+  return value;
+}
+
+bool Model::reg_predictable(uint32_t addr) const { return impl_->predictable(addr); }
+
+void Model::line_frame(unsigned line, const std::vector<uint8_t>& frame,
+                       const std::vector<uint64_t>& beat_cycle, bool frame_error, uint64_t tod) {
+  if (line >= build_.lines) throw std::out_of_range("line outside the build");
+  impl_->line_frame(line, frame, beat_cycle, frame_error, tod);
+}
+
+void Model::recovered_packet(unsigned feed, const std::vector<uint8_t>& payload,
+                             const std::vector<uint64_t>& beat_cycle, bool error, uint64_t tod) {
+  impl_->recovered_packet(feed, payload, beat_cycle, error, tod);
+}
+
+void Model::line_headless_frame(unsigned line) {
+  if (line >= build_.lines) throw std::out_of_range("line outside the build");
+  ++impl_->source_counts[line][PFH_CNT_MALFORMED];
+}
+
+void Model::advance_to(uint64_t cycle) { impl_->advance_to(cycle); }
+
+std::deque<Record>& Model::records(unsigned feed) { return impl_->records.at(feed); }
+std::deque<Request>& Model::requests(unsigned feed) { return impl_->requests.at(feed); }
+
+const Counters& Model::source_counters(unsigned source) const {
+  return impl_->source_counts.at(source);
+}
+const Counters& Model::feed_counters(unsigned feed) const { return impl_->feed_counts.at(feed); }
+
+uint64_t Model::next_sequence(unsigned feed) const { return impl_->feeds.at(feed).next; }
+uint64_t Model::session(unsigned feed) const { return impl_->feeds.at(feed).session; }
+unsigned Model::open_gaps(unsigned feed) const { return unsigned(impl_->feeds.at(feed).gaps.size()); }
+unsigned Model::held_blocks(unsigned feed) const { return impl_->held(feed); }
+bool Model::direct_mode(unsigned feed) const { return impl_->direct_mode(feed); }
+unsigned Model::store_free() const { return impl_->store_free(); }
+
+}  // namespace pfh

@@ -1,0 +1,1406 @@
+// Reference model self-check
+
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+#include <limits>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "pfh_model.h"
+
+namespace {
+
+unsigned passed = 0;
+unsigned failed = 0;
+
+void check(bool ok, const std::string& name, const std::string& detail = "") {
+  if (ok) {
+    ++passed;
+    std::printf("PASS %s\n", name.c_str());
+  } else {
+    ++failed;
+    std::printf("FAIL %s%s%s\n", name.c_str(), detail.empty() ? "" : ": ", detail.c_str());
+  }
+}
+
+void check_value(long long got, long long expected, const std::string& name) {
+  check(got == expected, name, "expected " + std::to_string(expected) + ", got " + std::to_string(got));
+}
+
+std::vector<uint8_t> text(const char* characters) {
+  return std::vector<uint8_t>(characters, characters + std::strlen(characters));
+}
+
+const int64_t kMax = std::numeric_limits<int64_t>::max();
+const int64_t kMin = std::numeric_limits<int64_t>::min();
+
+// Converter values
+
+void test_converter() {
+  std::printf("converter\n");
+  using pfh::convert;
+
+  pfh::Conversion c = convert(text("-123.45"), 0, PFH_CONV_ASCII, 0, 0, 0, false);
+  check_value(c.value, -12345000000LL, "ascii -123.45 value");
+  check_value(c.length, 7, "ascii -123.45 length");
+  check(!c.field_error, "ascii -123.45 no error");
+
+  c = convert(text("xx  +7;"), 0, PFH_CONV_ASCII, 0, 0, 2, false);
+  check_value(c.value, 700000000LL, "ascii spaces and plus");
+  check_value(c.length, 4, "ascii stops at semicolon");
+
+  c = convert(text("12345"), 0, PFH_CONV_ASCII, 3, 0, 0, false);
+  check_value(c.value, 12300000000LL, "ascii LEN limits characters");
+  check_value(c.length, 3, "ascii LEN length");
+
+  c = convert(text("1.123456789"), 0, PFH_CONV_ASCII, 0, 0, 0, false);
+  check_value(c.value, 112345678LL, "ascii nine decimals truncate");
+  c = convert(text("-1.123456789"), 0, PFH_CONV_ASCII, 0, 0, 0, false);
+  check_value(c.value, -112345678LL, "ascii truncation toward zero");
+
+  c = convert(text("abc"), 0, PFH_CONV_ASCII, 0, 0, 0, false);
+  check(c.field_error && c.value == 0, "ascii without digit is an error");
+
+  c = convert(text("1234567890123456789"), 0, PFH_CONV_ASCII, 0, 0, 0, false);
+  check(c.field_error && c.value == 0, "ascii 19 digits is an error");
+
+  c = convert(text("999999999999999999"), 0, PFH_CONV_ASCII, 0, 0, 0, false);
+  check(c.field_error && c.value == kMax, "ascii overflow saturates high");
+  c = convert(text("-999999999999999999"), 0, PFH_CONV_ASCII, 0, 0, 0, false);
+  check(c.field_error && c.value == kMin, "ascii overflow saturates low");
+
+  c = convert(text("9223372036.85477580"), 0, PFH_CONV_ASCII, 0, 0, 0, false);
+  check_value(c.value, 922337203685477580LL, "ascii 18 digits at eight decimals");
+
+  // Field mode, last character carries the stop bit
+  std::vector<uint8_t> field = {0x81, '1', '2', '.', '5' | 0x80};
+  c = convert(field, 0, PFH_CONV_ASCII, 0, 0, 1, true);
+  check_value(c.value, 1250000000LL, "ascii field mode value");
+  check_value(c.length, 4, "ascii field mode length");
+  std::vector<uint8_t> bad_field = {'1', 'x', '5' | 0x80};
+  c = convert(bad_field, 0, PFH_CONV_ASCII, 0, 0, 0, true);
+  check(c.field_error && c.value == 0, "ascii field mode rejects a misfit");
+
+  // Nine-byte varint, 63 bits set
+  std::vector<uint8_t> varint(8, 0x7F);
+  varint.push_back(0xFF);
+  c = convert(varint, 0, PFH_CONV_VARINT, PFH_CONV_LEN_VARINT(false), 8, 0, false);
+  check(!c.field_error && c.value == kMax, "varint 9 bytes at SCALE 8");
+  check_value(c.length, 9, "varint 9 bytes length");
+  c = convert(varint, 0, PFH_CONV_VARINT, PFH_CONV_LEN_VARINT(false), 0, 0, false);
+  check(c.field_error && c.value == kMax, "varint 9 bytes at SCALE 0 saturates");
+  std::vector<uint8_t> endless(10, 0x01);
+  c = convert(endless, 0, PFH_CONV_VARINT, PFH_CONV_LEN_VARINT(false), 8, 0, false);
+  check(c.field_error && c.value == 0, "varint without stop bit in 9 bytes");
+
+  std::vector<uint8_t> minus_one = {0xFF};
+  c = convert(minus_one, 0, PFH_CONV_VARINT, PFH_CONV_LEN_VARINT(true), 8, 0, false);
+  check_value(c.value, -1, "signed varint 0xFF is -1");
+  std::vector<uint8_t> minus_128 = {0x7F, 0x80};
+  c = convert(minus_128, 0, PFH_CONV_VARINT, PFH_CONV_LEN_VARINT(true), 8, 0, false);
+  check_value(c.value, -128, "signed varint two bytes");
+  std::vector<uint8_t> two_fields = {0x83, 0x01, 0x84};
+  c = convert(two_fields, 0, PFH_CONV_VARINT, PFH_CONV_LEN_VARINT(false), 2, 1, true);
+  check_value(c.value, 132000000LL, "varint field 1 at two decimals");
+  check_value(c.length, 2, "varint field length");
+
+  // Binary with d = 10
+  std::vector<uint8_t> binary = {0x15, 0xCD, 0x5B, 0x07};  // 123456789
+  c = convert(binary, 0, PFH_CONV_BINARY, PFH_CONV_LEN_BINARY(4, false, false), 10, 0, false);
+  check_value(c.value, 1234567, "binary d 10 truncates");
+  check_value(c.length, 4, "binary length is the width");
+  std::vector<uint8_t> negative = {0xEB, 0x32, 0xA4, 0xF8};  // -123456789
+  c = convert(negative, 0, PFH_CONV_BINARY, PFH_CONV_LEN_BINARY(4, false, true), 10, 0, false);
+  check_value(c.value, -1234567, "signed binary d 10 toward zero");
+  std::vector<uint8_t> big = {0x00, 0x00, 0x30, 0x39};  // 12345 big-endian
+  c = convert(big, 0, PFH_CONV_BINARY, PFH_CONV_LEN_BINARY(4, true, false), 2, 0, false);
+  check_value(c.value, 12345000000LL, "binary big-endian at two decimals");
+  std::vector<uint8_t> ones(8, 0xFF);
+  c = convert(ones, 0, PFH_CONV_BINARY, PFH_CONV_LEN_BINARY(8, false, false), 0, 0, false);
+  check(c.field_error && c.value == kMax, "unsigned 64-bit binary saturates");
+  c = convert(ones, 0, PFH_CONV_BINARY, PFH_CONV_LEN_BINARY(8, false, true), 0, 0, false);
+  check(!c.field_error && c.value == -100000000LL, "signed 64-bit binary -1");
+  c = convert(binary, 2, PFH_CONV_BINARY, PFH_CONV_LEN_BINARY(4, false, false), 0, 0, false);
+  check(c.field_error && c.value == 0 && c.length == 4, "binary past the end");
+}
+
+// Engine programs
+
+void test_engine() {
+  std::printf("engine\n");
+  using Uw = pfh::MicrowordBuilder;
+  pfh::Engine engine;
+  const unsigned slot = 2;
+  const unsigned bank = 1;
+
+  // Slot widths, order and converter precedence
+  engine.write_jump(slot, bank, 0x10, PFH_JT_ENTRY(5));
+  engine.load(slot, bank, 5,
+              {Uw().bytes(0, 0, 2, 2).bytes(1, 4, 2, 2, true).bytes(2, 8, 4, 1, false, true)
+                   .ascii(16, 6, 0),
+               Uw().bytes(3, 16, 2, 1).bytes(0, 36, 0, 8).end().action(0x5A)});
+  std::vector<uint8_t> message = {0x00, 0x10, 0x34, 0x12, 0x80, 0x00, '4', '2', 0x00};
+  pfh::EngineResult r = engine.run(message, slot, bank, 1, 64);
+  check(!r.error && r.type == 0x10 && r.action == 0x5A, "engine dispatch and action");
+  check(r.body[0] == 0x34 && r.body[1] == 0x12, "little-endian slot write");
+  check(r.body[4] == 0x12 && r.body[5] == 0x34, "big-endian slot write");
+  check(r.body[8] == 0x80, "signed one-byte slot writes one byte");
+  uint64_t price = 0;
+  for (unsigned i = 0; i < 8; ++i) price |= uint64_t(r.body[16 + i]) << (8 * i);
+  check_value(int64_t(price), 4200000000LL, "converter written after a later slot");
+  check(r.body[36] == 0x00 && r.body[37] == 0x10 && r.body[39] == 0x12,
+        "slot write stops at body byte 39");
+  check_value(r.steps, 2, "two microwords executed");
+
+  // Unknown types
+  r = engine.run(message, slot, bank, 2, 64);
+  check(r.error && r.cause == PFH_CAUSE_UNKNOWN_TYPE && r.type == 0x34, "invalid jump entry");
+  r = engine.run(message, slot, bank, 20, 64);
+  check(r.error && r.cause == PFH_CAUSE_UNKNOWN_TYPE && r.type == 0, "type offset past the end");
+
+  // Step limit
+  engine.write_jump(slot, bank, 0x20, PFH_JT_ENTRY(40));
+  engine.load(slot, bank, 40, {Uw().jump(40)});
+  std::vector<uint8_t> looping = {0x20, 0x00};
+  r = engine.run(looping, slot, bank, 0, 10);
+  check(r.error && r.cause == PFH_CAUSE_STEP_LIMIT && r.steps == 10, "step limit error");
+  engine.write_jump(slot, bank, 0x21, PFH_JT_ENTRY(50));
+  engine.load(slot, bank, 50, {Uw(), Uw(), Uw().end()});
+  looping[0] = 0x21;
+  r = engine.run(looping, slot, bank, 0, 3);
+  check(!r.error && r.steps == 3, "end on the last allowed microword");
+  r = engine.run(looping, slot, bank, 0, 2);
+  check(r.error && r.cause == PFH_CAUSE_STEP_LIMIT, "one microword over the limit");
+
+  // Branch on a slot value
+  engine.write_jump(slot, bank, 0x30, PFH_JT_ENTRY(60));
+  engine.load(slot, bank, 60,
+              {Uw().bytes(1, PFH_DEST_NONE, 1, 1).branch(PFH_COND_EQ, 1, 7, 63),
+               Uw().end().action(1), Uw().end().action(2), Uw().end().action(3)});
+  std::vector<uint8_t> branch_taken = {0x30, 7};
+  std::vector<uint8_t> branch_not_taken = {0x30, 8};
+  check_value(engine.run(branch_taken, slot, bank, 0, 64).action, 3, "branch taken");
+  check_value(engine.run(branch_not_taken, slot, bank, 0, 64).action, 1, "branch not taken");
+
+  // Converted-length advance lands one microword late
+  engine.write_jump(slot, bank, 0x31, PFH_JT_ENTRY(70));
+  engine.load(slot, bank, 70,
+              {Uw().ascii(PFH_DEST_NONE, 1, 0).advance(PFH_ADV_CONV, 2),
+               Uw().bytes(0, 0, 0, 1), Uw().bytes(0, 1, 0, 1).end()});
+  std::vector<uint8_t> advance = {0x31, '1', '2', '3', ',', 0xAB};
+  r = engine.run(advance, slot, bank, 0, 64);
+  check(r.body[0] == 0x31, "microword after the advance sees the old cursor");
+  check(r.body[1] == 0xAB, "second microword sees the converted length");
+
+  // Stop-bit fields from the cursor
+  engine.write_jump(slot, bank, 0x32, PFH_JT_ENTRY(80));
+  engine.load(slot, bank, 80,
+              {Uw().advance(PFH_ADV_BYTES, 1),
+               Uw().field(0, 0, 0, 2).field(1, 2, 1, 1).advance(PFH_ADV_FIELDS, 2),
+               Uw().field(0, 3, 0, 1, true).field(1, 4, 3, 1).end()});
+  std::vector<uint8_t> fields = {0x32, 0x01, 0x82, 0x85, 0xFF};
+  r = engine.run(fields, slot, bank, 0, 64);
+  check(r.body[0] == 0x82 && r.body[1] == 0x00, "stop-bit field 0 is 130");
+  check(r.body[2] == 0x05, "stop-bit field 1 is 5");
+  check(r.body[3] == 0xFF, "signed stop-bit field is -1");
+  check(r.field_error && r.body[4] == 0, "missing field zeroes and flags");
+
+  // Idle slots past the message end raise no flag
+  engine.write_jump(slot, bank, 0x33, PFH_JT_ENTRY(90));
+  engine.load(slot, bank, 90, {Uw().advance(PFH_ADV_BYTES, 4), Uw().end()});
+  std::vector<uint8_t> short_message = {0x33, 0x00};
+  r = engine.run(short_message, slot, bank, 0, 64);
+  check(!r.error && !r.field_error, "idle slots past the end raise no field error");
+}
+
+// Frames for the model
+
+struct FeedFormat {
+  unsigned hdr_len = 12;
+};
+
+// Header: 64-bit big-endian sequence at 0, 32-bit count at 8, optional 32-bit session at 12
+std::vector<uint8_t> payload(uint64_t sequence, const std::vector<std::vector<uint8_t>>& messages,
+                             int session = -1, int count_override = -1) {
+  std::vector<uint8_t> bytes;
+  for (int i = 7; i >= 0; --i) bytes.push_back(uint8_t(sequence >> (8 * i)));
+  uint32_t count = count_override >= 0 ? uint32_t(count_override) : uint32_t(messages.size());
+  for (int i = 3; i >= 0; --i) bytes.push_back(uint8_t(count >> (8 * i)));
+  if (session >= 0) {
+    for (int i = 3; i >= 0; --i) bytes.push_back(uint8_t(uint32_t(session) >> (8 * i)));
+  }
+  for (const auto& message : messages) bytes.insert(bytes.end(), message.begin(), message.end());
+  return bytes;
+}
+
+std::vector<uint8_t> message(uint8_t type, uint32_t value) {
+  return {6, type, uint8_t(value), uint8_t(value >> 8), uint8_t(value >> 16), uint8_t(value >> 24)};
+}
+
+std::vector<std::vector<uint8_t>> messages(uint64_t first, unsigned count) {
+  std::vector<std::vector<uint8_t>> list;
+  for (unsigned i = 0; i < count; ++i) list.push_back(message(0x41, uint32_t(first + i)));
+  return list;
+}
+
+const uint32_t kGroup = 0xEF010203;  // 239.1.2.3
+const unsigned kPort = 30001;
+
+std::vector<uint8_t> frame(const std::vector<uint8_t>& udp_payload, unsigned tags = 0,
+                           bool bad_checksum = false, uint32_t group = kGroup) {
+  std::vector<uint8_t> bytes = {0x01, 0x00, 0x5E, 0x01, 0x02, 0x03, 0x02, 0, 0, 0, 0, 1};
+  for (unsigned t = 0; t < tags; ++t) {
+    bytes.insert(bytes.end(), {0x81, 0x00, 0x00, uint8_t(10 + t)});
+  }
+  bytes.insert(bytes.end(), {0x08, 0x00});
+  unsigned udp_length = unsigned(udp_payload.size()) + 8;
+  unsigned total = udp_length + 20;
+  std::vector<uint8_t> ip = {0x45, 0, uint8_t(total >> 8), uint8_t(total), 0, 0, 0x40, 0, 64, 17, 0, 0,
+                             10, 0, 0, 1, uint8_t(group >> 24), uint8_t(group >> 16),
+                             uint8_t(group >> 8), uint8_t(group)};
+  uint32_t sum = 0;
+  for (unsigned i = 0; i < 20; i += 2) sum += (unsigned(ip[i]) << 8) | ip[i + 1];
+  while (sum >> 16) sum = (sum & 0xFFFF) + (sum >> 16);
+  uint16_t checksum = uint16_t(~sum);
+  if (bad_checksum) checksum ^= 1;
+  ip[10] = uint8_t(checksum >> 8);
+  ip[11] = uint8_t(checksum);
+  bytes.insert(bytes.end(), ip.begin(), ip.end());
+  bytes.insert(bytes.end(), {0x12, 0x34, uint8_t(kPort >> 8), uint8_t(kPort), uint8_t(udp_length >> 8),
+                             uint8_t(udp_length), 0, 0});
+  bytes.insert(bytes.end(), udp_payload.begin(), udp_payload.end());
+  return bytes;
+}
+
+std::vector<uint64_t> beats(size_t bytes, uint64_t start) {
+  std::vector<uint64_t> cycles;
+  for (size_t k = 0; k < (bytes + 7) / 8; ++k) cycles.push_back(start + k);
+  return cycles;
+}
+
+void send(pfh::Model& model, unsigned line, uint64_t sequence, unsigned count, uint64_t start,
+          bool frame_error = false, int session = -1) {
+  std::vector<uint8_t> bytes = frame(payload(sequence, messages(sequence, count), session));
+  model.line_frame(line, bytes, beats(bytes.size(), start), frame_error, 0x1000 + start);
+}
+
+void send_payload(pfh::Model& model, unsigned line, const std::vector<uint8_t>& udp_payload,
+                  uint64_t start) {
+  std::vector<uint8_t> bytes = frame(udp_payload);
+  model.line_frame(line, bytes, beats(bytes.size(), start), false, 0x1000 + start);
+}
+
+void recover(pfh::Model& model, uint64_t sequence, unsigned count, uint64_t start) {
+  std::vector<uint8_t> bytes = payload(sequence, messages(sequence, count));
+  model.recovered_packet(0, bytes, beats(bytes.size() + 8, start), false, 0x1000 + start);
+}
+
+struct Options {
+  bool session = false;
+  bool narrow_sequence = false;
+  uint32_t quota = 0;
+  uint32_t high_water = PFH_HIGH_WATER_RESET;
+};
+
+// Feed 0 with a one-byte message length at message byte 0 and the type at byte 1
+void configure(pfh::Model& model, uint32_t policy, uint32_t hold, uint32_t abandon,
+               const Options& options = Options{}) {
+  using Uw = pfh::MicrowordBuilder;
+  model.write_reg(PFH_REG_MATCH_GROUP(0), kGroup);
+  model.write_reg(PFH_REG_MATCH_PORT(0), kPort);
+  model.write_reg(PFH_REG_MATCH_CTRL(0), PFH_MATCH_CTRL_VALID | PFH_MATCH_CTRL_FEED(0));
+  model.write_reg(PFH_REG_HDR_SESSION(0), PFH_HDR_FIELD(12, false, true, options.session));
+  if (options.narrow_sequence)
+    model.write_reg(PFH_REG_HDR_SEQ(0), PFH_HDR_FIELD(4, false, true, true));
+  else
+    model.write_reg(PFH_REG_HDR_SEQ(0), PFH_HDR_FIELD(0, true, true, true));
+  model.write_reg(PFH_REG_HDR_COUNT(0), PFH_HDR_FIELD(8, false, true, true));
+  unsigned hdr_len = options.session ? 16 : 12;
+  model.write_reg(PFH_REG_FRAMING(0), PFH_FRAMING(hdr_len, 0, PFH_LEN_1BYTE, false, 0));
+  model.write_reg(PFH_REG_MSG(0), PFH_MSG(2, 0));
+  model.write_reg(PFH_REG_HOLD(0), hold);
+  model.write_reg(PFH_REG_ABANDON(0), abandon);
+  if (options.quota) model.write_reg(PFH_REG_QUOTA(0), options.quota);
+  model.write_reg(PFH_REG_HIGH_WATER(0), options.high_water);
+  model.write_reg(PFH_REG_SLOT_CFG(0), 1);
+
+  // Program: value to body 0, action 7
+  Uw program = Uw().bytes(0, 0, 2, 4).end().action(7);
+  for (unsigned w = 0; w < 4; ++w) model.write_reg(PFH_REG_UC(0, 0, w), program.word().word[w]);
+  model.write_reg(PFH_REG_JT(0, 0x41), PFH_JT_ENTRY(0));
+  model.write_reg(PFH_REG_BANK_SWAP, 1u);
+  model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE | PFH_FEED_CTRL_FIRST_SEEN | policy);
+}
+
+pfh::Record expected_message(unsigned source, uint64_t sequence, unsigned index, uint64_t start,
+                             unsigned flags = 0) {
+  pfh::Record record;
+  record.set_kind(PFH_KIND_MESSAGE);
+  record.set_flags(flags);
+  record.set_feed_source(0, source);
+  record.set_type(0x41);
+  record.set_action(7);
+  record.set_index(index);
+  record.set_sequence(sequence);
+  record.set_time(0x1000 + start);
+  record.set_body_word(0, uint32_t(sequence));
+  return record;
+}
+
+pfh::Record expected_inserted(unsigned kind, unsigned cause, uint64_t first, uint64_t count) {
+  pfh::Record record;
+  record.set_kind(kind);
+  record.set_feed_source(0, PFH_SOURCE_NONE);
+  record.set_index(cause);
+  record.set_sequence(first);
+  record.set_body_word(0, first);
+  record.set_body_word(1, count);
+  return record;
+}
+
+void expect_records(pfh::Model& model, const std::vector<pfh::Record>& expected,
+                    const std::string& name) {
+  std::deque<pfh::Record>& got = model.records(0);
+  bool ok = got.size() == expected.size();
+  std::string detail = "expected " + std::to_string(expected.size()) + " records, got " +
+                       std::to_string(got.size());
+  for (size_t i = 0; ok && i < expected.size(); ++i) {
+    std::string difference = expected[i].diff(got[i]);
+    if (!difference.empty()) {
+      ok = false;
+      detail = "record " + std::to_string(i) + " " + difference + " (" + got[i].str() + ")";
+    }
+  }
+  if (!ok && got.size() != expected.size()) {
+    for (const pfh::Record& record : got) std::printf("  got %s\n", record.str().c_str());
+  }
+  check(ok, name, detail);
+  got.clear();
+}
+
+// Registers
+
+void test_registers() {
+  std::printf("registers\n");
+  pfh::Model model(pfh::Build::small());
+  check_value(model.read_reg(PFH_REG_ID), PFH_ID_VALUE, "ID");
+  check_value(model.read_reg(PFH_REG_BUILD), 2 | (1 << 4) | (1 << 8) | (32 << 16), "BUILD small");
+  check_value(model.read_reg(PFH_REG_STEP_LIMIT), 64, "STEP_LIMIT reset");
+  check_value(model.read_reg(PFH_REG_QUOTA(0)), 511, "QUOTA reset share");
+  uint32_t resp = 0;
+  model.read_reg(PFH_REG_FEED_CTRL(1), &resp);
+  check_value(resp, PFH_RESP_SLVERR, "feed 1 unmapped in the small build");
+  model.read_reg(PFH_REG_SRC_CNT_LO(2, 0), &resp);
+  check_value(resp, PFH_RESP_SLVERR, "line 2 counters unmapped in the small build");
+  model.read_reg(PFH_REG_SRC_CNT_LO(PFH_SRC_RECOVERY, 0), &resp);
+  check_value(resp, PFH_RESP_OKAY, "recovery counters mapped");
+  model.read_reg(PFH_REG_JT(0, 0), &resp);
+  check_value(resp, PFH_RESP_SLVERR, "jump table window is write-only");
+  check_value(model.write_reg(PFH_REG_HOLD(0), 425), PFH_RESP_OKAY, "HOLD written while disabled");
+  model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE);
+  check_value(model.write_reg(PFH_REG_HOLD(0), 500), PFH_RESP_SLVERR, "HOLD refused while enabled");
+  check_value(model.read_reg(PFH_REG_HOLD(0)), 425, "refused write changes nothing");
+  check_value(model.write_reg(0x00002, 0), PFH_RESP_SLVERR, "unaligned access");
+}
+
+// Two lines, a duplicate and a trimmed packet
+
+void test_two_lines() {
+  std::printf("two lines\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 1000, 5000);
+  send(model, 0, 100, 5, 1000);
+  send(model, 1, 100, 5, 1200);
+  send(model, 1, 100, 10, 1400);
+  send(model, 0, 105, 5, 1600);
+  model.advance_to(3000);
+
+  std::vector<pfh::Record> expected;
+  for (unsigned i = 0; i < 5; ++i) expected.push_back(expected_message(0, 100 + i, i, 1000));
+  for (unsigned i = 5; i < 10; ++i) expected.push_back(expected_message(1, 100 + i, i, 1400));
+  expect_records(model, expected, "duplicate dropped, B trimmed to 105-109");
+  check_value(model.feed_counters(0)[PFH_CNT_PACKETS], 4, "feed packets decided");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 2, "feed duplicates");
+  check_value(model.source_counters(0)[PFH_CNT_DUPLICATES], 1, "line 0 duplicates");
+  check_value(model.source_counters(1)[PFH_CNT_PACKETS], 2, "line 1 packets admitted");
+  check_value(model.next_sequence(0), 110, "P after the trimmed packet");
+  check(model.direct_mode(0), "feed stays in direct mode");
+
+  // Same unit on both lines in one cycle, the lower line wins
+  send(model, 1, 110, 1, 4000);
+  send(model, 0, 110, 1, 4000);
+  model.advance_to(5000);
+  expect_records(model, {expected_message(0, 110, 0, 4000)}, "same-cycle tie to line 0");
+  check_value(model.source_counters(1)[PFH_CNT_DUPLICATES], 2, "line 1 copy adds a second duplicate");
+
+  // Filter counts
+  std::vector<uint8_t> bad = frame(payload(111, messages(111, 1)), 0, true);
+  model.line_frame(0, bad, beats(bad.size(), 6000), false, 0);
+  std::vector<uint8_t> tagged = frame(payload(111, messages(111, 1)), 2);
+  model.line_frame(1, tagged, beats(tagged.size(), 6100), false, 0x1000 + 6100);
+  std::vector<uint8_t> three_tags = frame(payload(112, messages(112, 1)), 3);
+  model.line_frame(1, three_tags, beats(three_tags.size(), 6200), false, 0);
+  model.advance_to(7000);
+  check_value(model.source_counters(0)[PFH_CNT_MALFORMED], 1, "bad checksum is malformed");
+  check_value(model.source_counters(1)[PFH_CNT_DROPPED], 1, "third tag is dropped");
+  expect_records(model, {expected_message(1, 111, 0, 6100)}, "two VLAN tags accepted");
+}
+
+// Frame error on the leading line, the other line fills the rest
+
+void test_frame_error() {
+  std::printf("frame error\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 1000, 5000);
+
+  // Payload of 42 bytes releases messages ending before byte 32 (units 100-102)
+  send(model, 0, 100, 5, 1000, true);
+  send(model, 1, 100, 5, 1003);
+  model.advance_to(3000);
+  std::vector<pfh::Record> expected;
+  for (unsigned i = 0; i < 3; ++i) expected.push_back(expected_message(0, 100 + i, i, 1000));
+  pfh::Record error;
+  error.set_kind(PFH_KIND_ERROR);
+  error.set_flags(PFH_FLAG_FRAME_ERROR);
+  error.set_feed_source(0, 0);
+  error.set_index(PFH_CAUSE_FRAME_ERROR);
+  error.set_sequence(103);
+  error.set_time(0x1000 + 1000);
+  error.set_body_word(0, 100);
+  error.set_body_word(1, 3);
+  expected.push_back(error);
+  expected.push_back(expected_message(1, 103, 3, 1003));
+  expected.push_back(expected_message(1, 104, 4, 1003));
+  expect_records(model, expected, "deferred copy fills the given-back units");
+  check_value(model.feed_counters(0)[PFH_CNT_ERRORS], 1, "one error record");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 0, "deferred copy is no duplicate");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, "no gap record");
+}
+
+// Gap under each policy
+
+void test_gap(uint32_t policy, bool recovered) {
+  bool publish = policy & PFH_FEED_CTRL_PUBLISH;
+  std::string name = std::string(publish ? "publish-through" : "stall") +
+                     (recovered ? " recovered" : " abandoned");
+  std::printf("gap %s\n", name.c_str());
+  pfh::Model model(pfh::Build::small());
+  configure(model, policy, 1000, 5000);
+
+  send(model, 0, 100, 1, 1000);
+  send(model, 0, 102, 1, 2000);
+  uint64_t decided = 2000 + 7;  // last beat of the 60-byte frame
+  model.advance_to(decided + 1000 - pfh::kRaceGuard);
+  check_value(model.open_gaps(0), 1, name + ": gap open");
+  check(model.requests(0).empty(), name + ": no request before HOLD");
+  model.advance_to(decided + 1000 + pfh::kRaceGuard);
+  check(model.requests(0).size() == 1 && model.requests(0).front() == pfh::Request{0, 0, 101, 1},
+        name + ": request for 101");
+
+  std::vector<pfh::Record> expected = {expected_message(0, 100, 0, 1000)};
+  if (publish) {
+    expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, 101, 1));
+    expected.push_back(expected_message(0, 102, 0, 2000));
+  }
+  if (recovered) {
+    recover(model, 101, 1, 3500);
+    model.advance_to(8000);
+    unsigned flags = PFH_FLAG_RECOVERED | (publish ? PFH_FLAG_OUT_OF_ORDER : 0);
+    expected.push_back(expected_message(PFH_SOURCE_RECOVERY, 101, 0, 3500, flags));
+    if (!publish) expected.push_back(expected_message(0, 102, 0, 2000));
+    check_value(model.feed_counters(0)[PFH_CNT_RECOVERED], 1, name + ": recovered counted");
+  } else {
+    model.advance_to(decided + 5000 + pfh::kRaceGuard);
+    if (publish) {
+      expected.push_back(expected_inserted(PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, 101, 1));
+    } else {
+      expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_ABANDON, 101, 1));
+      expected.push_back(expected_message(0, 102, 0, 2000));
+    }
+    send(model, 1, 101, 1, 9000);
+    model.advance_to(10000);
+    check_value(model.feed_counters(0)[PFH_CNT_LATE], 1, name + ": copy after abandon is late");
+    check_value(model.feed_counters(0)[PFH_CNT_GAPS], publish ? 2 : 1, name + ": gap records counted");
+  }
+  expect_records(model, expected, name + ": records");
+  check(model.warnings().empty(), name + ": no timing warning");
+  check_value(model.next_sequence(0), 103, name + ": P after the gap");
+  check(model.direct_mode(0), name + ": back to direct mode");
+}
+
+
+pfh::Record expected_error(unsigned source, unsigned cause, uint64_t sequence, uint64_t start,
+                           uint64_t first, uint64_t count) {
+  pfh::Record record;
+  record.set_kind(PFH_KIND_ERROR);
+  record.set_feed_source(0, source);
+  record.set_index(cause);
+  record.set_sequence(sequence);
+  record.set_time(0x1000 + start);
+  record.set_body_word(0, first);
+  record.set_body_word(1, count);
+  return record;
+}
+
+// Framing faults and engine errors
+
+void test_framing() {
+  std::printf("framing\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 100000, 200000);
+  std::vector<uint8_t> long_length = {40, 0x41, 0, 0, 0, 0};
+  std::vector<uint8_t> zero_length = {0, 0x41, 0, 0, 0, 0};
+  std::vector<uint8_t> oversize(130, 0);
+  oversize[0] = 130;
+  oversize[1] = 0x41;
+
+  send_payload(model, 0, payload(200, {message(0x41, 200), long_length}), 1000);
+  send(model, 0, 201, 1, 1200);
+  send_payload(model, 0, payload(202, {message(0x41, 202), zero_length}), 1400);
+  send_payload(model, 0, payload(203, {message(0x41, 203), message(0x41, 204)}, -1, 3), 1600);
+  std::vector<uint8_t> trailing = payload(205, {message(0x41, 205)});
+  trailing.insert(trailing.end(), {1, 2, 3});
+  send_payload(model, 0, trailing, 1800);
+  send_payload(model, 0, payload(206, {oversize, message(0x41, 207)}), 2000);
+  send_payload(model, 0, payload(208, {message(0x42, 208)}), 2200);
+  model.advance_to(3000);
+
+  pfh::Record unknown = expected_error(0, PFH_CAUSE_UNKNOWN_TYPE, 208, 2200, 0, 0);
+  unknown.set_type(0x42);
+  expect_records(model,
+                 {expected_message(0, 200, 0, 1000),
+                  expected_error(0, PFH_CAUSE_LEN_PAST_END, 201, 1000, 201, 1),
+                  expected_message(0, 201, 0, 1200),
+                  expected_message(0, 202, 0, 1400),
+                  expected_error(0, PFH_CAUSE_ZERO_LEN, 203, 1400, 203, 1),
+                  expected_message(0, 203, 0, 1600),
+                  expected_message(0, 204, 1, 1600),
+                  expected_error(0, PFH_CAUSE_COUNT_MISMATCH, 205, 1600, 205, 1),
+                  expected_message(0, 205, 0, 1800),
+                  expected_error(0, PFH_CAUSE_COUNT_MISMATCH, 205, 1800, 206, 0),
+                  expected_error(0, PFH_CAUSE_OVERSIZE, 206, 2000, 206, 0),
+                  expected_message(0, 207, 1, 2000),
+                  unknown},
+                 "framing faults");
+  check_value(model.feed_counters(0)[PFH_CNT_ERRORS], 6, "error records counted");
+  check_value(model.next_sequence(0), 209, "P after the faults");
+
+  // Malformed packets never move the tracker
+  std::vector<uint8_t> short_payload = {0, 0, 0, 0, 0, 0, 0, 0};
+  send_payload(model, 0, short_payload, 3000);
+  send_payload(model, 0, payload(209, {message(0x41, 209)}, -1, 5), 3200);
+  send_payload(model, 1, payload(300, {}), 3400);
+  model.advance_to(4000);
+  check_value(model.feed_counters(0)[PFH_CNT_MALFORMED], 2, "feed malformed");
+  check_value(model.source_counters(0)[PFH_CNT_MALFORMED], 2, "line 0 malformed");
+  check_value(model.feed_counters(0)[PFH_CNT_PACKETS], 8, "heartbeat counted as decided");
+  check_value(model.next_sequence(0), 209, "P unchanged by malformed and heartbeat");
+  check(model.records(0).empty(), "no record from malformed or heartbeat");
+}
+
+// Per-packet numbering
+
+void test_per_packet() {
+  std::printf("per-packet numbering\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, PFH_FEED_CTRL_PER_PACKET, 100000, 200000);
+  send(model, 0, 7, 3, 1000);
+  send(model, 1, 7, 3, 1200);
+  send_payload(model, 0, payload(8, {}), 1400);
+  send(model, 0, 9, 1, 1600);
+  model.advance_to(3000);
+  std::vector<pfh::Record> expected;
+  for (unsigned i = 0; i < 3; ++i) {
+    pfh::Record record = expected_message(0, 7, i, 1000);
+    record.set_body_word(0, 7 + i);
+    expected.push_back(record);
+  }
+  expected.push_back(expected_message(0, 9, 0, 1600));
+  expect_records(model, expected, "packet sequence and message index");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "packet copy is a duplicate");
+  check_value(model.next_sequence(0), 10, "empty packet takes its sequence");
+}
+
+// 32-bit sequence wrap
+
+void test_wrap() {
+  std::printf("32-bit wrap\n");
+  pfh::Model model(pfh::Build::small());
+  Options options;
+  options.narrow_sequence = true;
+  configure(model, 0, 100000, 200000, options);
+  send(model, 0, 0xFFFFFFFEull, 3, 1000);
+  send(model, 0, 0x100000001ull, 1, 1200);
+  model.advance_to(2000);
+  expect_records(model,
+                 {expected_message(0, 0xFFFFFFFEull, 0, 1000), expected_message(0, 0xFFFFFFFFull, 1, 1000),
+                  expected_message(0, 0x100000000ull, 2, 1000),
+                  expected_message(0, 0x100000001ull, 0, 1200)},
+                 "sequence extended across the wrap");
+  check(model.next_sequence(0) == 0x100000002ull, "P past the wrap");
+}
+
+// Seventeenth gap
+
+void test_gap_table() {
+  std::printf("gap table full\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 100000, 200000);
+  for (unsigned k = 0; k <= 17; ++k) send(model, 0, 100 + 2 * k, 1, 1000 + 100 * k);
+  model.advance_to(4000);
+  expect_records(model,
+                 {expected_message(0, 100, 0, 1000),
+                  expected_inserted(PFH_KIND_GAP, PFH_CAUSE_TABLE_FULL, 101, 1),
+                  expected_message(0, 102, 0, 1100)},
+                 "oldest gap declared by the 17th");
+  check_value(model.open_gaps(0), 16, "16 gaps stay open");
+  check_value(model.next_sequence(0), 103, "P at the next gap");
+  check_value(model.held_blocks(0), 16, "16 packets held");
+  check_value(model.read_reg(PFH_REG_STORE_FREE), 512 - 16, "STORE_FREE register");
+  check_value(model.read_reg(PFH_REG_HELD(0)), 16, "HELD register");
+  check_value(model.read_reg(PFH_REG_STATE(0)), 16 << 8, "STATE held with 16 gaps");
+  check_value(model.read_reg(PFH_REG_NEXT_SEQ_LO(0)), 103, "NEXT_SEQ low word");
+  check_value(model.read_reg(PFH_REG_FEED_CNT_LO(0, PFH_CNT_GAPS)), 1, "gap counter register");
+}
+
+// Store quota
+
+void test_quota() {
+  std::printf("store quota\n");
+  pfh::Model model(pfh::Build::small());
+  Options options;
+  options.quota = 4;
+  options.high_water = 1;
+  configure(model, 0, 1000, 3000, options);
+  send(model, 0, 100, 1, 1000);
+  send(model, 0, 102, 1, 1100);
+  send(model, 0, 103, 1, 1200);
+  send(model, 0, 104, 1, 1300);
+  model.advance_to(1500);
+  expect_records(model,
+                 {expected_message(0, 100, 0, 1000),
+                  expected_inserted(PFH_KIND_GAP, PFH_CAUSE_QUOTA, 101, 1),
+                  expected_message(0, 102, 0, 1100), expected_message(0, 103, 0, 1200),
+                  expected_message(0, 104, 0, 1300)},
+                 "high water declares the gap");
+  model.advance_to(1107 + 3000 + pfh::kRaceGuard);
+  check(model.requests(0).size() == 1 && model.requests(0).front() == pfh::Request{0, 0, 101, 1},
+        "declared gap still requested");
+  expect_records(model, {expected_inserted(PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, 101, 1)},
+                 "declared gap abandoned");
+  check_value(model.held_blocks(0), 0, "nothing held");
+
+  // A packet larger than the quota is dropped and its units stay missing
+  pfh::Model small_quota(pfh::Build::small());
+  options.quota = 1;
+  options.high_water = 0;
+  configure(small_quota, 0, 100000, 200000, options);
+  send(small_quota, 0, 100, 1, 1000);
+  send(small_quota, 0, 102, 10, 1100);
+  send(small_quota, 1, 101, 1, 1300);
+  send(small_quota, 1, 102, 10, 1500);
+  small_quota.advance_to(2000);
+  std::vector<pfh::Record> expected = {expected_message(0, 100, 0, 1000),
+                                       expected_message(1, 101, 0, 1300)};
+  for (unsigned i = 0; i < 10; ++i) expected.push_back(expected_message(1, 102 + i, i, 1500));
+  expect_records(small_quota, expected, "dropped packet refilled by the other line");
+  check_value(small_quota.feed_counters(0)[PFH_CNT_DROPPED], 1, "feed dropped for store room");
+  check_value(small_quota.feed_counters(0)[PFH_CNT_GAPS], 0, "dropped packet opened no gap");
+}
+
+// Session change
+
+void test_session() {
+  std::printf("session change\n");
+  Options options;
+  options.session = true;
+
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 1000, 5000, options);
+  send(model, 0, 100, 1, 1000, false, 1);
+  send(model, 0, 500, 1, 2000, false, 2);
+  send(model, 1, 101, 1, 3000, false, 1);
+  model.advance_to(4000);
+  pfh::Record session = expected_inserted(PFH_KIND_SESSION, PFH_CAUSE_SESSION, 500, 1);
+  session.set_body_word(0, 1);
+  session.set_body_word(1, 2);
+  expect_records(model,
+                 {expected_message(0, 100, 0, 1000), session, expected_message(0, 500, 0, 2000)},
+                 "immediate session change");
+  check_value(model.feed_counters(0)[PFH_CNT_LATE], 1, "closed session packet is late");
+  check_value(model.session(0), 2, "new session current");
+
+  // Old session still missing a unit when the new one starts
+  pfh::Model held(pfh::Build::small());
+  configure(held, 0, 1000, 5000, options);
+  send(held, 0, 100, 1, 1000, false, 1);
+  send(held, 0, 102, 1, 2000, false, 1);
+  send(held, 0, 500, 1, 3200, false, 2);
+  held.advance_to(3207 + 1000 - pfh::kRaceGuard);
+  expect_records(held, {expected_message(0, 100, 0, 1000)}, "new session waits behind the gap");
+  held.advance_to(3207 + 1000 + pfh::kRaceGuard);
+  expect_records(held,
+                 {expected_inserted(PFH_KIND_GAP, PFH_CAUSE_SESSION, 101, 1),
+                  expected_message(0, 102, 0, 2000), session, expected_message(0, 500, 0, 3200)},
+                 "session change at the end of HOLD");
+  check_value(held.requests(0).size(), 1, "old gap was requested first");
+
+  // New session data reaching the high-water mark
+  pfh::Model full(pfh::Build::small());
+  options.quota = 4;
+  options.high_water = 1;
+  configure(full, 0, 100000, 200000, options);
+  send(full, 0, 100, 1, 1000, false, 1);
+  send(full, 0, 102, 1, 1100, false, 1);
+  send(full, 0, 500, 1, 1300, false, 2);
+  send(full, 0, 501, 1, 1400, false, 2);
+  full.advance_to(2000);
+  expect_records(full,
+                 {expected_message(0, 100, 0, 1000),
+                  expected_inserted(PFH_KIND_GAP, PFH_CAUSE_QUOTA, 101, 1),
+                  expected_message(0, 102, 0, 1100),
+                  expected_inserted(PFH_KIND_ABANDON, PFH_CAUSE_SESSION, 101, 1), session,
+                  expected_message(0, 500, 0, 1300), expected_message(0, 501, 0, 1400)},
+                 "high water ends the old session");
+}
+
+// Bank swap between packets
+
+void test_bank_swap() {
+  std::printf("bank swap\n");
+  using Uw = pfh::MicrowordBuilder;
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 100000, 200000);
+  check_value(model.read_reg(PFH_REG_BANK_ACTIVE), 1, "configured bank active");
+
+  Uw program = Uw().bytes(0, 0, 2, 4).end().action(9);
+  for (unsigned w = 0; w < 4; ++w) model.write_reg(PFH_REG_UC(0, 0, w), program.word().word[w]);
+  model.write_reg(PFH_REG_JT(0, 0x41), PFH_JT_ENTRY(0));
+  check_value(model.write_reg(PFH_REG_BANK_SWAP, 1), PFH_RESP_OKAY, "swap to bank 0");
+
+  send(model, 0, 100, 1, 1000);
+  model.advance_to(1006);
+  check_value(model.write_reg(PFH_REG_BANK_SWAP, 1), PFH_RESP_OKAY, "swap while the packet runs");
+  check_value(model.read_reg(PFH_REG_BANK_BUSY), 1, "old bank busy");
+  check_value(model.write_reg(PFH_REG_UC(0, 0, 3), 0), PFH_RESP_SLVERR, "write to busy bank refused");
+  check_value(model.write_reg(PFH_REG_BANK_SWAP, 1), PFH_RESP_SLVERR, "swap with busy shadow refused");
+  model.advance_to(2000);
+  check_value(model.read_reg(PFH_REG_BANK_BUSY), 0, "old bank free after the packet");
+  pfh::Record record = expected_message(0, 100, 0, 1000);
+  record.set_action(9);
+  expect_records(model, {record}, "packet keeps the bank it started with");
+  send(model, 0, 101, 1, 3000);
+  model.advance_to(4000);
+  expect_records(model, {expected_message(0, 101, 0, 3000)}, "next packet uses the new bank");
+}
+
+// Two skewed lines with independent loss
+
+void test_skew() {
+  std::printf("skewed lines with loss\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 2000, 8000);
+  uint32_t random = 12345;
+  auto next_random = [&random]() {
+    random = random * 1103515245u + 12345u;
+    return (random >> 16) & 0x7FFFu;
+  };
+  uint64_t sequence = 1000;
+  uint64_t total = 0;
+  unsigned lost = 0;
+  for (unsigned k = 0; k < 2000; ++k) {
+    unsigned count = 1 + next_random() % 3;
+    unsigned roll = next_random() % 100;
+    bool lose_a = k > 0 && roll < 2;
+    bool lose_b = roll >= 2 && roll < 4;
+    uint64_t start = 1000 + 150 * uint64_t(k);
+    if (!lose_a) send(model, 0, sequence, count, start);
+    if (!lose_b) send(model, 1, sequence, count, start + 300);
+    lost += lose_a || lose_b;
+    sequence += count;
+    total += count;
+    model.advance_to(start);
+  }
+  model.advance_to(1000 + 150 * 2000 + 20000);
+
+  std::deque<pfh::Record>& got = model.records(0);
+  bool in_order = got.size() == total;
+  for (size_t i = 0; in_order && i < got.size(); ++i) {
+    in_order = got[i].kind() == PFH_KIND_MESSAGE && got[i].sequence() == 1000 + i;
+  }
+  check(in_order, "every unit once and in order", std::to_string(got.size()) + " records for " +
+                                                      std::to_string(total) + " units");
+  check(lost > 40, "loss was exercised", std::to_string(lost) + " packets lost on one line");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, "no gap record");
+  check(model.requests(0).empty(), "no recovery request");
+  check_value(model.store_free(), 512, "store empty at the end");
+  check(model.warnings().empty(), "no decision inside the timing tolerance",
+        model.warnings().empty() ? "" : model.warnings().front());
+  got.clear();
+}
+
+
+// Reset in mid-traffic
+
+void test_reset() {
+  std::printf("reset\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 100000, 200000);
+  send(model, 0, 100, 1, 500);
+  send(model, 1, 200, 1, 980);
+  model.advance_to(983);
+  check_value(model.source_counters(1)[PFH_CNT_PACKETS], 1, "packet admitted before reset");
+  model.reset();
+  std::vector<uint8_t> cut = frame(payload(101, messages(101, 1)));
+  model.line_frame(0, cut, beats(cut.size(), 980), false, 0);
+  model.advance_to(2000);
+  check_value(model.records(0).size(), 1, "only the record released before reset");
+  model.records(0).clear();
+  check_value(model.source_counters(1)[PFH_CNT_PACKETS], 0, "counters cleared");
+  check_value(model.source_counters(0)[PFH_CNT_MALFORMED], 1, "frame cut by reset is malformed");
+  check_value(model.read_reg(PFH_REG_FEED_CTRL(0)), 0, "feed disabled by reset");
+  check_value(model.read_reg(PFH_REG_BANK_ACTIVE), 0, "bank 0 active after reset");
+  check(!model.reg_predictable(PFH_REG_HOLD(0)), "HOLD not predictable until written");
+  check(model.engine().jump(0, 1, 0x41) == PFH_JT_ENTRY(0), "jump table kept through reset");
+}
+
+// One packet contributing several ranges
+
+void test_ranges() {
+  std::printf("several ranges\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 100000, 200000);
+  send(model, 0, 100, 1, 1000);
+  send(model, 0, 103, 2, 1200);
+  send(model, 1, 100, 7, 1400);
+  model.advance_to(2000);
+  expect_records(model,
+                 {expected_message(0, 100, 0, 1000), expected_message(1, 101, 1, 1400),
+                  expected_message(1, 102, 2, 1400), expected_message(0, 103, 0, 1200),
+                  expected_message(0, 104, 1, 1200), expected_message(1, 105, 5, 1400),
+                  expected_message(1, 106, 6, 1400)},
+                 "gap fill, drain, then the rest at P");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 0, "partial packet is no duplicate");
+  check(model.direct_mode(0), "direct mode after the ranges");
+}
+
+// Fills that split a gap
+
+void test_split() {
+  std::printf("split gaps\n");
+  pfh::Model stall(pfh::Build::small());
+  configure(stall, 0, 100000, 200000);
+  send(stall, 0, 100, 1, 1000);
+  send(stall, 0, 104, 1, 1200);
+  recover(stall, 102, 1, 1400);
+  stall.advance_to(1500);
+  check_value(stall.open_gaps(0), 2, "middle fill splits the gap");
+  send(stall, 1, 101, 1, 1600);
+  stall.advance_to(1700);
+  check_value(stall.next_sequence(0), 103, "P stops at the upper part");
+  send(stall, 1, 103, 1, 1800);
+  stall.advance_to(2000);
+  expect_records(stall,
+                 {expected_message(0, 100, 0, 1000), expected_message(1, 101, 0, 1600),
+                  expected_message(PFH_SOURCE_RECOVERY, 102, 0, 1400, PFH_FLAG_RECOVERED),
+                  expected_message(1, 103, 0, 1800), expected_message(0, 104, 0, 1200)},
+                 "stall fills in order");
+
+  pfh::Model publish(pfh::Build::small());
+  configure(publish, PFH_FEED_CTRL_PUBLISH, 1000, 3000);
+  send(publish, 0, 100, 1, 1000);
+  send(publish, 0, 105, 1, 1200);
+  publish.advance_to(1207 + 1000 + pfh::kRaceGuard);
+  recover(publish, 102, 2, 2500);
+  publish.advance_to(1207 + 3000 + pfh::kRaceGuard);
+  pfh::Record lower = expected_inserted(PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, 101, 1);
+  pfh::Record upper = expected_inserted(PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, 104, 1);
+  unsigned flags = PFH_FLAG_RECOVERED | PFH_FLAG_OUT_OF_ORDER;
+  pfh::Record second = expected_message(PFH_SOURCE_RECOVERY, 103, 1, 2500, flags);
+  expect_records(publish,
+                 {expected_message(0, 100, 0, 1000),
+                  expected_inserted(PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, 101, 4),
+                  expected_message(0, 105, 0, 1200),
+                  expected_message(PFH_SOURCE_RECOVERY, 102, 0, 2500, flags), second, lower, upper},
+                 "publish-through abandons each part");
+  check(publish.requests(0).size() == 1 && publish.requests(0).front() == pfh::Request{0, 0, 101, 4},
+        "one request for the whole gap");
+}
+
+// Two feeds in the large build
+
+void test_two_feeds() {
+  std::printf("two feeds\n");
+  using Uw = pfh::MicrowordBuilder;
+  pfh::Model model(pfh::Build::large());
+  check_value(model.read_reg(PFH_REG_BUILD), 8 | (4 << 4) | (4 << 8) | (256 << 16), "BUILD large");
+  check_value(model.read_reg(PFH_REG_QUOTA(3)), 1023, "QUOTA equal share");
+  for (unsigned feed = 0; feed < 2; ++feed) {
+    model.write_reg(PFH_REG_MATCH_GROUP(feed), kGroup);
+    model.write_reg(PFH_REG_MATCH_PORT(feed), kPort);
+    model.write_reg(PFH_REG_MATCH_CTRL(feed), PFH_MATCH_CTRL_VALID | PFH_MATCH_CTRL_FEED(feed));
+    model.write_reg(PFH_REG_HDR_SEQ(feed), PFH_HDR_FIELD(0, true, true, true));
+    model.write_reg(PFH_REG_HDR_COUNT(feed), PFH_HDR_FIELD(8, false, true, true));
+    model.write_reg(PFH_REG_FRAMING(feed), PFH_FRAMING(12, 0, PFH_LEN_1BYTE, false, 0));
+    model.write_reg(PFH_REG_MSG(feed), PFH_MSG(2, 3));
+    model.write_reg(PFH_REG_HOLD(feed), 100000);
+    model.write_reg(PFH_REG_ABANDON(feed), 200000);
+  }
+  model.write_reg(PFH_REG_MATCH_PORT(1), kPort);
+  model.write_reg(PFH_REG_MATCH_GROUP(0), kGroup + 1);
+  check_value(model.read_reg(PFH_REG_MATCH_GROUP(0)), kGroup + 1, "staged group reads back");
+  model.write_reg(PFH_REG_SLOT_CFG(3), 1);
+  Uw program = Uw().bytes(0, 0, 2, 4).end().action(7);
+  for (unsigned w = 0; w < 4; ++w) model.write_reg(PFH_REG_UC(3, 0, w), program.word().word[w]);
+  model.write_reg(PFH_REG_JT(3, 0x41), PFH_JT_ENTRY(0));
+  model.write_reg(PFH_REG_BANK_SWAP, 1u << 3);
+  model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE | PFH_FEED_CTRL_FIRST_SEEN);
+  model.write_reg(PFH_REG_FEED_CTRL(1), PFH_FEED_CTRL_ENABLE | PFH_FEED_CTRL_FIRST_SEEN);
+
+  // Entry 0 still holds the committed group, so it wins over entry 1
+  send(model, 5, 40, 2, 1000);
+  send(model, 6, 41, 1, 1200);
+  model.advance_to(2000);
+  pfh::Record first = expected_message(5, 40, 0, 1000);
+  first.set_slot(3);
+  pfh::Record second = expected_message(5, 41, 1, 1000);
+  second.set_slot(3);
+  expect_records(model, {first, second}, "feed 0 gets the lowest matching entry");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "line 6 copy is a duplicate");
+  check_value(model.records(1).size(), 0, "feed 1 gets nothing");
+
+  // Commit the new group, the next frames go to feed 1
+  model.write_reg(PFH_REG_MATCH_CTRL(0), PFH_MATCH_CTRL_VALID | PFH_MATCH_CTRL_FEED(0));
+  send(model, 6, 7, 1, 3000);
+  model.advance_to(4000);
+  check_value(model.records(1).size(), 1, "feed 1 record after the commit");
+  check(model.records(1).size() == 1 && model.records(1).front().feed() == 1 &&
+            model.records(1).front().source() == 6,
+        "record names feed 1 and line 6");
+
+  // Recovered packet naming a feed outside the build
+  std::vector<uint8_t> bytes = payload(8, messages(8, 1));
+  model.recovered_packet(4, bytes, beats(bytes.size() + 8, 5000), false, 0);
+  check_value(model.source_counters(PFH_SRC_RECOVERY)[PFH_CNT_MALFORMED], 1, "bad prefix is malformed");
+}
+
+// A store candidate holds up the feed until its last byte
+
+void test_store_wait() {
+  std::printf("store decision order\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 100000, 200000);
+  send(model, 0, 99, 1, 1000);
+  send(model, 1, 102, 10, 2000, true);
+  send(model, 0, 100, 2, 2001);
+  model.advance_to(3000);
+  expect_records(model,
+                 {expected_message(0, 99, 0, 1000), expected_message(0, 100, 0, 2001),
+                  expected_message(0, 101, 1, 2001)},
+                 "errored packet ahead of P is dropped before the in-order one");
+  check_value(model.next_sequence(0), 102, "errored packet left no trace");
+  check_value(model.open_gaps(0), 0, "no gap left open");
+  check_value(model.feed_counters(0)[PFH_CNT_ERRORS], 0, "no error record");
+}
+
+// Length field variants
+
+void test_length_fields() {
+  std::printf("length fields\n");
+  struct Variant {
+    const char* name;
+    uint32_t framing;
+    uint8_t first_byte;
+  };
+  const Variant variants[] = {
+      {"fixed length", PFH_FRAMING(12, 0, PFH_LEN_FIXED, false, 6), 0x55},
+      {"two-byte field plus 6", PFH_FRAMING(12, 4, PFH_LEN_2BYTE, true, 6), 0x55},
+      {"one-byte field minus 2", PFH_FRAMING(12, 0, PFH_LEN_1BYTE, false, 0xFE), 8},
+      {"four-byte field", PFH_FRAMING(12, 2, PFH_LEN_4BYTE, false, 0), 0},
+  };
+  for (const Variant& variant : variants) {
+    pfh::Model model(pfh::Build::small());
+    configure(model, 0, 100000, 200000);
+    model.write_reg(PFH_REG_FEED_CTRL(0), 0);
+    model.write_reg(PFH_REG_FRAMING(0), variant.framing);
+    model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE | PFH_FEED_CTRL_FIRST_SEEN);
+    auto list = messages(60, 2);
+    for (auto& m : list) m[0] = variant.first_byte;
+    if (variant.first_byte == 0) {
+      for (auto& m : list) m[2] = 6;  // four-byte length field at message byte 2 reads 6
+    }
+    send_payload(model, 0, payload(60, list), 1000);
+    model.advance_to(2000);
+    std::vector<pfh::Record> expected = {expected_message(0, 60, 0, 1000),
+                                         expected_message(0, 61, 1, 1000)};
+    if (variant.first_byte == 0) {
+      expected[0].set_body_word(0, 6);
+      expected[1].set_body_word(0, 6);
+    }
+    expect_records(model, expected, variant.name);
+  }
+}
+
+// Give-back discards what was queued behind the errored packet
+
+void test_give_back() {
+  std::printf("give-back\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 100000, 200000);
+  send(model, 0, 100, 5, 1000, true);
+  send(model, 1, 105, 5, 1001);
+  model.advance_to(1400);
+  check_value(model.next_sequence(0), 103, "P back at the first unit given back");
+  check(model.direct_mode(0), "nothing held, so no gap");
+  send(model, 1, 103, 7, 1500);
+  model.advance_to(2000);
+  std::vector<pfh::Record> expected;
+  for (unsigned i = 0; i < 3; ++i) expected.push_back(expected_message(0, 100 + i, i, 1000));
+  pfh::Record error = expected_error(0, PFH_CAUSE_FRAME_ERROR, 103, 1000, 100, 3);
+  error.set_flags(PFH_FLAG_FRAME_ERROR);
+  expected.push_back(error);
+  for (unsigned i = 0; i < 7; ++i) expected.push_back(expected_message(1, 103 + i, i, 1500));
+  expect_records(model, expected, "queued packet discarded without records");
+
+  // A copy deferred behind a packet that ends well is a duplicate
+  pfh::Model clean(pfh::Build::small());
+  configure(clean, 0, 100000, 200000);
+  send(clean, 0, 100, 5, 1000);
+  send(clean, 1, 100, 5, 1003);
+  clean.advance_to(2000);
+  check_value(clean.records(0).size(), 5, "five records from line 0");
+  check_value(clean.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "deferred copy ends as a duplicate");
+}
+
+// Ingress filter checks, one failing field at a time
+
+struct FrameShape {
+  unsigned ethertype = 0x0800;
+  unsigned version = 4;
+  unsigned ihl = 5;
+  int total_adjust = 0;
+  unsigned fragment = 0;
+  unsigned protocol = 17;
+  int udp_adjust = 0;
+  unsigned port = kPort;
+  size_t cut = 0;
+};
+
+std::vector<uint8_t> shaped_frame(const std::vector<uint8_t>& udp_payload, const FrameShape& shape) {
+  std::vector<uint8_t> bytes = {0x01, 0x00, 0x5E, 0x01, 0x02, 0x03, 0x02, 0, 0, 0, 0, 1,
+                                uint8_t(shape.ethertype >> 8), uint8_t(shape.ethertype)};
+  unsigned udp_length = unsigned(int(udp_payload.size()) + 8 + shape.udp_adjust);
+  unsigned total = unsigned(int(udp_payload.size()) + 8 + int(shape.ihl) * 4 + shape.total_adjust);
+  std::vector<uint8_t> ip(shape.ihl * 4, 0);
+  ip[0] = uint8_t((shape.version << 4) | shape.ihl);
+  ip[2] = uint8_t(total >> 8);
+  ip[3] = uint8_t(total);
+  ip[6] = uint8_t(shape.fragment >> 8);
+  ip[7] = uint8_t(shape.fragment);
+  ip[8] = 64;
+  ip[9] = uint8_t(shape.protocol);
+  ip[12] = 10;
+  ip[15] = 1;
+  ip[16] = uint8_t(kGroup >> 24);
+  ip[17] = uint8_t(kGroup >> 16);
+  ip[18] = uint8_t(kGroup >> 8);
+  ip[19] = uint8_t(kGroup);
+  uint32_t sum = 0;
+  for (size_t i = 0; i < ip.size(); i += 2) sum += (unsigned(ip[i]) << 8) | ip[i + 1];
+  while (sum >> 16) sum = (sum & 0xFFFF) + (sum >> 16);
+  ip[10] = uint8_t(~sum >> 8);
+  ip[11] = uint8_t(~sum);
+  bytes.insert(bytes.end(), ip.begin(), ip.end());
+  bytes.insert(bytes.end(), {0x12, 0x34, uint8_t(shape.port >> 8), uint8_t(shape.port),
+                             uint8_t(udp_length >> 8), uint8_t(udp_length), 0, 0});
+  bytes.insert(bytes.end(), udp_payload.begin(), udp_payload.end());
+  if (shape.cut) bytes.resize(bytes.size() - shape.cut);
+  return bytes;
+}
+
+void test_filter() {
+  std::printf("ingress filter\n");
+  struct Case {
+    const char* name;
+    FrameShape shape;
+    unsigned counter;
+  };
+  std::vector<Case> cases;
+  FrameShape shape;
+  shape.ethertype = 0x86DD;
+  cases.push_back({"IPv6 Ethertype", shape, PFH_CNT_DROPPED});
+  shape = FrameShape{};
+  shape.version = 6;
+  cases.push_back({"IP version 6", shape, PFH_CNT_DROPPED});
+  shape = FrameShape{};
+  shape.ihl = 4;
+  cases.push_back({"IHL 4", shape, PFH_CNT_MALFORMED});
+  shape = FrameShape{};
+  shape.total_adjust = -20;
+  cases.push_back({"total length below IHL * 4 + 8", shape, PFH_CNT_MALFORMED});
+  shape = FrameShape{};
+  shape.fragment = 0x2000;
+  cases.push_back({"MF set", shape, PFH_CNT_DROPPED});
+  shape = FrameShape{};
+  shape.fragment = 0x0001;
+  cases.push_back({"fragment offset", shape, PFH_CNT_DROPPED});
+  shape = FrameShape{};
+  shape.protocol = 6;
+  cases.push_back({"TCP", shape, PFH_CNT_DROPPED});
+  shape = FrameShape{};
+  shape.udp_adjust = -20;
+  cases.push_back({"UDP length below 8", shape, PFH_CNT_MALFORMED});
+  shape = FrameShape{};
+  shape.udp_adjust = 1;
+  cases.push_back({"UDP length past the IP total", shape, PFH_CNT_MALFORMED});
+  shape = FrameShape{};
+  shape.port = kPort + 1;
+  cases.push_back({"no match", shape, PFH_CNT_DROPPED});
+
+  std::vector<uint8_t> udp_payload = payload(100, messages(100, 1));
+  uint64_t start = 1000;
+  for (const Case& item : cases) {
+    pfh::Model model(pfh::Build::small());
+    configure(model, 0, 100000, 200000);
+    std::vector<uint8_t> bytes = shaped_frame(udp_payload, item.shape);
+    model.line_frame(1, bytes, beats(bytes.size(), start), false, 0);
+    model.advance_to(start + 500);
+    const pfh::Counters& counts = model.source_counters(1);
+    bool only = counts[item.counter] == 1 && counts[PFH_CNT_PACKETS] == 0 &&
+                counts[PFH_CNT_DROPPED] + counts[PFH_CNT_MALFORMED] == 1;
+    check(only && model.records(0).empty(), std::string("filter: ") + item.name);
+  }
+
+  // IPv4 options and a frame short of the Ethernet minimum are fine
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 100000, 200000);
+  shape = FrameShape{};
+  shape.ihl = 7;
+  std::vector<uint8_t> options_frame = shaped_frame(udp_payload, shape);
+  model.line_frame(0, options_frame, beats(options_frame.size(), 1000), false, 0x2000);
+  model.advance_to(2000);
+  check_value(model.records(0).size(), 1, "filter: IPv4 options accepted");
+  model.records(0).clear();
+
+  // A frame that stops inside its payload is admitted, cut short and counted malformed
+  shape = FrameShape{};
+  shape.cut = 4;
+  std::vector<uint8_t> cut = shaped_frame(payload(101, messages(101, 1)), shape);
+  model.line_frame(0, cut, beats(cut.size(), 3000), false, 0x3000);
+  model.advance_to(4000);
+  check_value(model.source_counters(0)[PFH_CNT_PACKETS], 2, "filter: cut frame admitted");
+  check_value(model.source_counters(0)[PFH_CNT_MALFORMED], 1, "filter: cut frame counted malformed");
+  pfh::Record error = expected_error(0, PFH_CAUSE_FRAME_ERROR, 101, 0x2000, 101, 0);
+  error.set_flags(PFH_FLAG_FRAME_ERROR);
+  expect_records(model, {error}, "filter: cut frame carries the frame-error flag");
+}
+
+// Random traffic against the invariants
+
+void check_invariants(pfh::Model& model, unsigned feed, uint64_t first_unit, uint64_t sequence,
+                      const std::string& name);
+
+struct Lcg {
+  uint32_t state;
+  unsigned below(unsigned limit) {
+    state = state * 1103515245u + 12345u;
+    return ((state >> 8) & 0xFFFFFFu) % limit;
+  }
+};
+
+void test_random(uint32_t seed, uint32_t policy) {
+  std::string name = "seed " + std::to_string(seed) + (policy ? " publish-through" : " stall");
+  std::printf("random %s\n", name.c_str());
+  Lcg random{seed};
+  pfh::Model model(pfh::Build::small());
+  Options options;
+  options.quota = 24 + random.below(40);
+  options.high_water = 2 + random.below(6);
+  uint32_t hold = 425 + random.below(2000);
+  uint32_t abandon = hold + random.below(3000);
+  configure(model, policy, hold, abandon, options);
+
+  const uint64_t first_unit = 5000;
+  uint64_t sequence = first_unit;
+  uint64_t cycle = 1000;
+  uint64_t recovery_free = 0;
+  size_t requests_seen = 0;
+  std::vector<uint64_t> line_free = {0, 0};
+  for (unsigned k = 0; k < 1500; ++k) {
+    unsigned count = 1 + random.below(4);
+    auto list = messages(sequence, count);
+    if (random.below(100) == 0) list[random.below(count)][1] = 0x42;
+    std::vector<uint8_t> bytes = frame(payload(sequence, list));
+    for (unsigned line = 0; line < 2; ++line) {
+      if (k > 0 && random.below(100) < 6) continue;
+      uint64_t start = std::max(cycle + (line ? random.below(700) : 0), line_free[line]);
+      line_free[line] = start + (bytes.size() + 7) / 8 + 1;
+      bool frame_error = random.below(100) < 2;
+      model.line_frame(line, bytes, beats(bytes.size(), start), frame_error, start);
+    }
+    sequence += count;
+    cycle += 40 + random.below(120);
+    model.advance_to(cycle - 800);
+
+    // Answer recovery requests from the known traffic
+    std::deque<pfh::Request>& requests = model.requests(0);
+    while (requests_seen < requests.size()) {
+      const pfh::Request& request = requests[requests_seen++];
+      if (random.below(100) < 30) continue;
+      uint64_t start = std::max(cycle, recovery_free);
+      std::vector<uint8_t> recovered = payload(request.first, messages(request.first, unsigned(request.count)));
+      recovery_free = start + (recovered.size() + 7) / 8 + 2;
+      model.recovered_packet(0, recovered, beats(recovered.size() + 8, start), false, start);
+    }
+  }
+  model.advance_to(cycle + 4 * abandon + 10000);
+
+  check_invariants(model, 0, first_unit, sequence, name);
+}
+
+// Check one feed against the block invariants
+void check_invariants(pfh::Model& model, unsigned feed, uint64_t first_unit, uint64_t sequence,
+                      const std::string& name) {
+  std::deque<pfh::Record>& got = model.records(feed);
+  std::set<uint64_t> emitted;
+  std::vector<std::pair<uint64_t, uint64_t>> declared;
+  bool once = true;
+  bool increasing = true;
+  uint64_t last_live = 0;
+  bool any_live = false;
+  for (const pfh::Record& record : got) {
+    bool live = !(record.flags() & PFH_FLAG_OUT_OF_ORDER);
+    bool takes_unit = record.kind() == PFH_KIND_MESSAGE ||
+                      (record.kind() == PFH_KIND_ERROR && record.index() >= PFH_CAUSE_OVERSIZE &&
+                       record.index() != PFH_CAUSE_FRAME_ERROR);
+    if (takes_unit) {
+      if (!emitted.insert(record.sequence()).second) once = false;
+      if (live) {
+        if (any_live && record.sequence() <= last_live) increasing = false;
+        last_live = record.sequence();
+        any_live = true;
+      }
+    }
+    if (record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON)
+      declared.push_back({record.body_word(0), record.body_word(0) + record.body_word(1)});
+  }
+  uint64_t uncovered = 0;
+  for (uint64_t unit = first_unit; unit < model.next_sequence(feed); ++unit) {
+    if (emitted.count(unit)) continue;
+    bool inside = false;
+    for (const auto& range : declared) inside = inside || (unit >= range.first && unit < range.second);
+    if (!inside) ++uncovered;
+  }
+  check(once, name + ": every unit at most once");
+  check(increasing, name + ": live units strictly increase");
+  check_value(uncovered, 0, name + ": every unit below P emitted or declared");
+  check(model.next_sequence(feed) == sequence, name + ": P reaches the end",
+        std::to_string(model.next_sequence(feed)) + " of " + std::to_string(sequence));
+  check_value(model.held_blocks(feed), 0, name + ": nothing held at the end");
+  check_value(model.store_free(), model.build().store_blocks, name + ": store free at the end");
+  got.clear();
+}
+
+
+// Four feeds on eight lines of the large build
+
+void test_random_large(uint32_t seed) {
+  std::string name = "large seed " + std::to_string(seed);
+  std::printf("random %s\n", name.c_str());
+  using Uw = pfh::MicrowordBuilder;
+  Lcg random{seed};
+  pfh::Model model(pfh::Build::large());
+  for (unsigned feed = 0; feed < 4; ++feed) {
+    model.write_reg(PFH_REG_MATCH_GROUP(feed), kGroup + feed);
+    model.write_reg(PFH_REG_MATCH_PORT(feed), kPort);
+    model.write_reg(PFH_REG_MATCH_CTRL(feed), PFH_MATCH_CTRL_VALID | PFH_MATCH_CTRL_FEED(feed));
+    model.write_reg(PFH_REG_HDR_SEQ(feed), PFH_HDR_FIELD(4, false, true, true));
+    model.write_reg(PFH_REG_HDR_COUNT(feed), PFH_HDR_FIELD(8, false, true, true));
+    model.write_reg(PFH_REG_FRAMING(feed), PFH_FRAMING(12, 0, PFH_LEN_1BYTE, false, 0));
+    model.write_reg(PFH_REG_MSG(feed), PFH_MSG(2, feed));
+    model.write_reg(PFH_REG_HOLD(feed), 425 + random.below(1500));
+    model.write_reg(PFH_REG_ABANDON(feed), 3000 + random.below(3000));
+    model.write_reg(PFH_REG_QUOTA(feed), 16 + random.below(48));
+    model.write_reg(PFH_REG_SLOT_CFG(feed), 1);
+    Uw program = Uw().bytes(0, 0, 2, 4).end().action(7);
+    for (unsigned w = 0; w < 4; ++w) model.write_reg(PFH_REG_UC(feed, 0, w), program.word().word[w]);
+    model.write_reg(PFH_REG_JT(feed, 0x41), PFH_JT_ENTRY(0));
+  }
+  model.write_reg(PFH_REG_BANK_SWAP, 0xF);
+  for (unsigned feed = 0; feed < 4; ++feed) {
+    uint32_t policy = (feed & 1) ? PFH_FEED_CTRL_PUBLISH : 0;
+    model.write_reg(PFH_REG_FEED_CTRL(feed), PFH_FEED_CTRL_ENABLE | PFH_FEED_CTRL_FIRST_SEEN | policy);
+  }
+
+  // Sequences start just below a 32-bit wrap
+  const uint64_t first_unit = 0xFFFFFF00ull;
+  std::vector<uint64_t> sequence(4, first_unit);
+  std::vector<uint64_t> line_free(8, 0);
+  uint64_t cycle = 1000;
+  for (unsigned k = 0; k < 3000; ++k) {
+    unsigned feed = random.below(4);
+    unsigned count = 1 + random.below(4);
+    std::vector<uint8_t> bytes = frame(payload(sequence[feed], messages(sequence[feed], count)), 0,
+                                       false, kGroup + feed);
+    bool first_packet = sequence[feed] == first_unit;
+    for (unsigned copy = 0; copy < 2; ++copy) {
+      unsigned line = 2 * feed + copy;
+      if (!first_packet && random.below(100) < 5) continue;
+      uint64_t start = std::max(cycle + (copy ? random.below(500) : 0), line_free[line]);
+      line_free[line] = start + (bytes.size() + 7) / 8 + 1;
+      model.line_frame(line, bytes, beats(bytes.size(), start), random.below(100) < 2, start);
+    }
+    sequence[feed] += count;
+    cycle += 10 + random.below(60);
+    model.advance_to(cycle - 600);
+  }
+  model.advance_to(cycle + 20000);
+  for (unsigned feed = 0; feed < 4; ++feed) {
+    for (const pfh::Record& record : model.records(feed)) {
+      if (record.feed() != feed) {
+        check(false, name + ": record of feed " + std::to_string(feed) + " names another feed");
+        break;
+      }
+    }
+    check_invariants(model, feed, first_unit, sequence[feed], name + " feed " + std::to_string(feed));
+  }
+}
+
+}  // namespace
+
+int main() {
+  test_converter();
+  test_engine();
+  test_registers();
+  test_two_lines();
+  test_frame_error();
+  test_gap(0, true);
+  test_gap(0, false);
+  test_gap(PFH_FEED_CTRL_PUBLISH, true);
+  test_gap(PFH_FEED_CTRL_PUBLISH, false);
+  test_framing();
+  test_per_packet();
+  test_wrap();
+  test_gap_table();
+  test_quota();
+  test_session();
+  test_bank_swap();
+  test_skew();
+  test_reset();
+  test_ranges();
+  test_split();
+  test_two_feeds();
+  test_store_wait();
+  test_length_fields();
+  test_give_back();
+  test_filter();
+  for (uint32_t seed = 1; seed <= 3; ++seed) {
+    test_random(seed, 0);
+    test_random(seed, PFH_FEED_CTRL_PUBLISH);
+  }
+  for (uint32_t seed = 1; seed <= 2; ++seed) test_random_large(seed);
+  std::printf("%u passed, %u failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

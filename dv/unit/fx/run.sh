@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# Extraction engine unit tests
+set -uo pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+out=$(mkdir -p "${1:-$root/build/unit_fx}" && cd "${1:-$root/build/unit_fx}" && pwd)
+list=${TESTS:-$here/tests.list}
+known=$here/known_issues.txt
+verilator=${VERILATOR:-verilator}
+jobs=${JOBS:-4}
+export TMPDIR=${TMPDIR:-/tmp}
+
+# Check the tools
+for tool in "$verilator" g++; do
+  command -v "$tool" > /dev/null || { echo "unit_fx: $tool is missing"; echo "0 passed, 1 failed"; exit 1; }
+done
+
+# Build the testbench once
+echo "unit_fx: building in $out"
+(cd "$root" && "$verilator" --cc --exe --build -j "$jobs" --assert --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style --top-module pfh_fx_tb \
+  rtl/pkg/pfh_pkg.sv rtl/if/*.sv rtl/common/*.sv rtl/fx/*.sv dv/models/*.v \
+  rtl/chk/pfh_fx_engine_chk.sv dv/unit/fx/pfh_fx_tb.sv \
+  -CFLAGS "-O2 -std=c++17 -I$root/sw -I$root/dv/model -I$root/dv/unit/fx" \
+  -Mdir "$out/obj" -o tb_fx \
+  dv/unit/fx/bench.cpp dv/unit/fx/tests.cpp dv/model/pfh_record.cpp dv/model/pfh_engine.cpp) \
+  > "$out/build.log" 2>&1
+if [ $? -ne 0 ]; then
+  tail -n 40 "$out/build.log"
+  echo "unit_fx: build failed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Run the list
+passed=0
+failed=0
+listed=0
+mkdir -p "$out/logs"
+while read -r test seed _; do
+  [[ -z "$test" || "$test" == \#* ]] && continue
+  log="$out/logs/$test.$seed.log"
+  reason=$(awk -v n="$test" -v s="$seed" '$1 == n && ($2 == s || $2 == "*") { $1 = ""; $2 = ""; sub(/^  */, ""); print; exit }' "$known" 2> /dev/null)
+  echo "unit_fx: $test seed $seed"
+  (cd "$out" && timeout 900 "$out/obj/tb_fx" +test="$test" +seed="$seed" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed") > "$log" 2>&1
+  status=$?
+  sed 's/^/    /' "$log" | tail -n 40
+  grep -q "^PASS $test\$" "$log" || status=1
+  if [ "$status" -eq 0 ]; then
+    passed=$((passed + 1))
+    echo "PASS $test $seed"
+  else
+    failed=$((failed + 1))
+    if [ -n "$reason" ]; then
+      listed=$((listed + 1))
+      echo "FAIL $test $seed (known issue: $reason)"
+    else
+      echo "FAIL $test $seed"
+    fi
+  fi
+done < "$list"
+
+echo "unit_fx: $listed of the failures are known issues"
+echo "$passed passed, $failed failed"
+[ $((failed - listed)) -eq 0 ]

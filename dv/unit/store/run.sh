@@ -1,0 +1,113 @@
+#!/usr/bin/env bash
+# Reorder store unit tests
+set -uo pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+out=$(mkdir -p "${1:-$root/build/unit_store}" && cd "${1:-$root/build/unit_store}" && pwd)
+list=${TESTS:-$here/tests.list}
+known=$here/known_issues.txt
+verilator=${VERILATOR:-verilator}
+jobs=${JOBS:-4}
+export TMPDIR=${TMPDIR:-/tmp}
+
+# Check the tools
+for tool in "$verilator" g++; do
+  command -v "$tool" > /dev/null || { echo "unit_store: $tool is missing"; echo "0 passed, 1 failed"; exit 1; }
+done
+
+# Build one testbench per store size
+build() {
+  local name=$1 sources=$2 feeds=$3 blocks=$4 banks=$5
+  echo "unit_store: building the $name testbench in $out/obj_$name"
+  (cd "$root" && "$verilator" --cc --exe --build -j "$jobs" --assert --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style --top-module pfh_store_tb \
+    -GNUM_SRC="$sources" -GNUM_FEEDS="$feeds" -GSTORE_BLOCKS="$blocks" -GSTORE_BANKS="$banks" \
+    rtl/pkg/pfh_pkg.sv rtl/if/*.sv rtl/common/*.sv \
+    rtl/store/pfh_reorder_store.sv rtl/store/pfh_store_*.sv -f dv/models/pfh_models.f \
+    rtl/chk/pfh_reorder_store_chk.sv dv/unit/store/pfh_store_tb.sv \
+    -CFLAGS "-O2 -std=c++17 -I$root/dv/unit/store" \
+    -CFLAGS "-DPFH_SOURCES=$sources -DPFH_FEEDS=$feeds -DPFH_BLOCKS=$blocks -DPFH_BANKS=$banks" \
+    -Mdir "$out/obj_$name" -o tb_store \
+    dv/unit/store/bench.cpp dv/unit/store/tests.cpp) > "$out/build_$name.log" 2>&1
+  local status=$?
+  [ $status -eq 0 ] || { tail -n 40 "$out/build_$name.log"; echo "unit_store: the $name build failed"; }
+  return $status
+}
+
+build large 9 4 4096 4 &
+large_build=$!
+build small 3 1 512 2 &
+small_build=$!
+wait $large_build && built_large=1 || built_large=0
+wait $small_build && built_small=1 || built_small=0
+
+# Run the list, several tests at a time
+mkdir -p "$out/logs"
+names=()
+run_one() {
+  local size=$1 test=$2 seed=$3 log=$4
+  (cd "$out" && timeout 900 "$out/obj_$size/tb_store" +test="$test" +seed="$seed" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed") > "$log" 2>&1
+  echo $? > "$log.status"
+  echo "unit_store: finished $size/$test seed $seed"
+}
+while read -r test sizes seed _; do
+  [[ -z "$test" || "$test" == \#* ]] && continue
+  for size in large small; do
+    [[ "$sizes" == both || "$sizes" == "$size" ]] || continue
+    log="$out/logs/$size.$test.$seed.log"
+    rm -f "$log" "$log.status"
+    names+=("$size $test $seed")
+    built_var=built_$size
+    if [ "${!built_var}" -ne 1 ]; then
+      echo "unit_store: the $size testbench did not build" > "$log"
+      echo 1 > "$log.status"
+      continue
+    fi
+    echo "unit_store: starting $size/$test seed $seed"
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    run_one "$size" "$test" "$seed" "$log" &
+  done
+done < "$list"
+wait
+
+# Report every test in list order
+passed=0
+failed=0
+listed=0
+for entry in "${names[@]}"; do
+  read -r size test seed <<< "$entry"
+  name="$size/$test"
+  log="$out/logs/$size.$test.$seed.log"
+  status=$(cat "$log.status" 2> /dev/null || echo 1)
+  grep -q "^PASS $test\$" "$log" || status=1
+  echo "unit_store: $name seed $seed"
+  sed 's/^/    /' "$log" | tail -n 30
+  kinds=$(sed -n "s/^FAIL $test \([a-z_,]*\) (.*/\1/p" "$log" | head -n 1)
+  grep -q "Assertion failed" "$log" && kinds=${kinds:+$kinds,}assert
+  [ -n "$kinds" ] || kinds=abort
+  reason=$(awk -v n="$name" -v s="$seed" -v k="$kinds" '
+    $1 == n && ($2 == s || $2 == "*") {
+      allowed = "," $3 ","
+      count = split(k, seen, ",")
+      for (i = 1; i <= count; i++) if (index(allowed, "," seen[i] ",") == 0) next
+      $1 = ""; $2 = ""; $3 = ""; sub(/^ */, ""); print; exit
+    }' "$known" 2> /dev/null)
+  if [ "$status" -eq 0 ]; then
+    passed=$((passed + 1))
+    echo "PASS $name $seed"
+  else
+    failed=$((failed + 1))
+    if [ -n "$reason" ]; then
+      listed=$((listed + 1))
+      echo "FAIL $name $seed (known issue: $reason)"
+    else
+      echo "FAIL $name $seed ($kinds)"
+    fi
+  fi
+done
+
+echo "unit_store: $listed of the failures are known issues"
+echo "$passed passed, $failed failed"
+[ $((failed - listed)) -eq 0 ]

@@ -159,7 +159,7 @@ Reset clears all control state. It empties every FIFO and the reorder
 store, drops every packet and record in flight, invalidates every match
 table entry, disables every feed, sets every register to its reset value
 and clears the counters. RAM contents are not reset, so you must load the
-microcode, the jump tables and the feed registers before you enable a feed.
+microcode and the jump tables before you enable a feed.
 A frame that is in progress on a line port when reset ends is dropped
 (counted as malformed, since its first beat was not seen). Records that were
 not accepted at ``m_rec_tdata`` before reset are lost.
@@ -246,7 +246,7 @@ A recovery request is four 64-bit beats with ``m_req_tlast`` on the last.
    * - 0
      - Bits 63:56 ``0xA5``, bits 55:48 the feed, the rest zero
    * - 1
-     - Session ID of the feed (zero-extended from 32 bits)
+     - Session ID of the feed, 64 bits (a 32-bit session field is zero-extended)
    * - 2
      - First missing sequence, 64 bits
    * - 3
@@ -355,8 +355,9 @@ Held mode and the reorder store
 
 A stored packet occupies ``ceil((32 + payload) / 64)`` blocks of 64 bytes.
 The store has 4,096 blocks in the large build and 512 in the small one.
-Each feed may hold at most ``QUOTA`` blocks, and the sum of the quotas must
-not exceed the store. The feed is in direct mode while no gap is open or
+Each feed may hold at most ``QUOTA`` blocks. The store keeps one block
+ready for each feed's next stored packet, so the sum of the quotas must not
+exceed the store less one block per feed. The feed is in direct mode while no gap is open or
 requested and nothing is held, and in held mode otherwise. A published gap
 does not hold the feed, so units beyond it are emitted in cut-through.
 
@@ -629,6 +630,8 @@ value, least significant first, at body byte ``DEST``, and bytes that would
 fall beyond body byte 39 are not written. A slot reading past the message
 end, or a stop-bit field without a stop bit within 9 bytes, has the value
 zero and sets the field-error flag of the record. Its write still happens.
+A slot that neither writes (``DEST`` 40 or more) nor is compared by a branch
+is ignored and never sets the flag.
 
 The converter reads its source the same way and produces a signed 64-bit
 value at 1e-8, ``v * 10^(8 - d)``. For ASCII, ``d`` is the number of digits
@@ -641,11 +644,13 @@ An ASCII field has optional leading spaces, an optional ``+`` or ``-``, then
 digits with at most one decimal point, 18 digits at most. In byte mode it
 ends at the first character that does not fit this form or after ``LEN``
 characters. In field mode it is the whole stop-bit field with bit 7 of the
-last character cleared, and every character must fit. No digit, more than
-18 digits, or a character that does not fit in field mode sets the
-field-error flag with the value zero. The converted length is the number of
-characters consumed in byte mode, the number of field bytes in field mode,
-the number of varint bytes, or the binary width.
+last character cleared, and every character must fit. ``LEN`` is not used in field
+mode. No digit, more than 18 digits, or a character that does not fit in
+field mode sets the field-error flag with the value zero. The converted
+length is the number of characters consumed in byte mode, the number of
+field bytes in field mode, the number of varint bytes, or the binary width.
+A varint or a field-mode string without a stop bit has a converted length
+of zero. Every other fault keeps the length given above.
 
 The converter's result is written after every slot write of the message,
 so it wins where they overlap. Among slots, later microwords win over
@@ -796,8 +801,9 @@ Registers
 
 The AXI4-Lite slave accepts one write and one read at a time. A write
 address and its data may arrive in either order or together. Accesses must
-be 32-bit and aligned. An access to an unmapped address, a refused write or
-a read of a write-only window returns SLVERR (``2``) and changes nothing.
+be 32-bit and aligned. An access to an unmapped address, a write to a read-only
+register, a refused write or a read of a write-only window returns SLVERR
+(``2``) and changes nothing.
 Writes and reads are handled in the order they were accepted on their own
 channel, and the block does not order a read against a write that is in
 progress on the other channel.
@@ -880,7 +886,7 @@ progress on the other channel.
    * - ``+0x20``
      - ``QUOTA``
      - RW
-     - 12:0 blocks, reset an equal share of the store
+     - 12:0 blocks, reset an equal share of the store less one block
    * - ``+0x24``
      - ``DRAIN_THRESHOLD``
      - RW
@@ -926,6 +932,19 @@ progress on the other channel.
      - WO
      - Word ``w`` of microword ``p`` in slot ``s``, shadow bank. Writing word 3 commits the microword
 
+Byte strobes and address bits 1:0 are ignored. Each match entry stages
+its address and port, reads of ``MATCH_GROUP`` and ``MATCH_PORT`` return the
+staged words, and a write of ``MATCH_CTRL`` commits the whole entry. A valid
+``MATCH_CTRL`` that names a feed the build lacks is refused. Microcode words
+0 to 2 go to one staging register shared by every slot and microword, and
+word 3 commits the staged words at its own address, so you must write the
+four words of a microword in order without another microword in between.
+
+One latch serves every low and high pair (``NEXT_SEQ``, ``SESSION`` and the
+counters). Reading a low word latches the high word of the same pair, and a
+read of a high word returns the latched value when the last low-word read was
+of the same pair, and the live value otherwise.
+
 Registers of a feed, source or slot that does not exist in the build are
 unmapped. The feed registers from ``HDR_SESSION`` to ``FIRST_SEQ`` can be
 written only while the feed is disabled, and a write while it is enabled is
@@ -937,7 +956,8 @@ Counters
 Every counter is 48 bits and counts from reset. Reading the low word
 latches the whole value, and the next read of the high word of the same
 counter returns the latched upper 16 bits. Events that coincide are all
-counted.
+counted, and a read includes exactly the events up to the cycle its address
+is accepted.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -1007,7 +1027,7 @@ Concurrent requests
 Operating envelope
 ------------------
 
-An equal quota in the large build (1,024 blocks) holds about 20 us of one
+An equal quota in the large build (1,023 blocks) holds about 20 us of one
 feed at 25 Gb/s in 1,500-byte packets. The skew between the two lines of a
 feed, plus the hold time, must stay inside that for loss to be repaired
 without forced gap records. With one message per packet, a feed can have

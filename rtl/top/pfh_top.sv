@@ -86,7 +86,7 @@ module pfh_top
   pfh_verdict_if #(
       .NUM_SRC  (NUM_SRC),
       .NUM_FEEDS(NUM_FEEDS)
-  ) verdict ();
+  ) verdicts ();
   pfh_feedpath_if #(
       .NUM_SRC  (NUM_SRC),
       .NUM_FEEDS(NUM_FEEDS)
@@ -97,7 +97,7 @@ module pfh_top
   pfh_path_if store_wr[NUM_SRC] ();
 
   // Per-feed links
-  pfh_cmd_if cmd[NUM_FEEDS] ();
+  pfh_cmd_if commands[NUM_FEEDS] ();
   pfh_store_ctl_if store_ctl[NUM_FEEDS] ();
   pfh_gap_if gap[NUM_FEEDS] ();
   pfh_drain_if drain[NUM_FEEDS] ();
@@ -112,6 +112,28 @@ module pfh_top
   pfh_msg_if engine_msg[NUM_ENGINES] ();
   pfh_res_if engine_res[NUM_ENGINES] ();
 
+  // Handshake outputs, held low while rst_n is low
+  logic [NUM_LINES-1:0] line_tready;
+  logic                 rcv_tready;
+  logic                 rec_tvalid;
+  logic                 req_tvalid;
+  logic                 axil_awready;
+  logic                 axil_wready;
+  logic                 axil_bvalid;
+  logic                 axil_arready;
+  logic                 axil_rvalid;
+
+  // Gate the registered handshakes with the reset, so they are low from the first cycle of reset
+  assign s_line_tready  = line_tready & {NUM_LINES{rst_n}};
+  assign s_rcv_tready   = rcv_tready & rst_n;
+  assign m_rec_tvalid   = rec_tvalid & rst_n;
+  assign m_req_tvalid   = req_tvalid & rst_n;
+  assign s_axil_awready = axil_awready & rst_n;
+  assign s_axil_wready  = axil_wready & rst_n;
+  assign s_axil_bvalid  = axil_bvalid & rst_n;
+  assign s_axil_arready = axil_arready & rst_n;
+  assign s_axil_rvalid  = axil_rvalid & rst_n;
+
   // Control and status
   pfh_csr #(
       .NUM_LINES   (NUM_LINES),
@@ -124,20 +146,20 @@ module pfh_top
       .rst_n         (rst_n),
       .s_axil_awaddr (s_axil_awaddr),
       .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
+      .s_axil_awready(axil_awready),
       .s_axil_wdata  (s_axil_wdata),
       .s_axil_wstrb  (s_axil_wstrb),
       .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
+      .s_axil_wready (axil_wready),
       .s_axil_bresp  (s_axil_bresp),
-      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bvalid (axil_bvalid),
       .s_axil_bready (s_axil_bready),
       .s_axil_araddr (s_axil_araddr),
       .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
+      .s_axil_arready(axil_arready),
       .s_axil_rdata  (s_axil_rdata),
       .s_axil_rresp  (s_axil_rresp),
-      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rvalid (axil_rvalid),
       .s_axil_rready (s_axil_rready),
       .cfg           (cfg),
       .ucode         (ucode),
@@ -146,7 +168,8 @@ module pfh_top
   );
 
   pfh_match_table #(
-      .NUM_LINES(NUM_LINES)
+      .NUM_LINES(NUM_LINES),
+      .NUM_FEEDS(NUM_FEEDS)
   ) u_match_table (
       .clk  (clk),
       .rst_n(rst_n),
@@ -167,7 +190,7 @@ module pfh_top
         .s_tlast (s_line_tlast[line]),
         .s_tuser (s_line_tuser[line]),
         .s_tvalid(s_line_tvalid[line]),
-        .s_tready(s_line_tready[line]),
+        .s_tready(line_tready[line]),
         .ptp_tod (ptp_tod),
         .match   (match),
         .out     (ingress[line]),
@@ -182,7 +205,7 @@ module pfh_top
         .clk     (clk),
         .rst_n   (rst_n),
         .in      (ingress[line]),
-        .verdict (verdict),
+        .verdict (verdicts),
         .feedpath(feedpath),
         .store_wr(store_wr[line])
     );
@@ -204,6 +227,7 @@ module pfh_top
   // Recovery input
   pfh_rcv_ingress #(
       .NUM_SRC  (NUM_SRC),
+      .NUM_FEEDS(NUM_FEEDS),
       .SRC_INDEX(RCV_SRC)
   ) u_rcv_ingress (
       .clk     (clk),
@@ -213,7 +237,7 @@ module pfh_top
       .s_tlast (s_rcv_tlast),
       .s_tuser (s_rcv_tuser),
       .s_tvalid(s_rcv_tvalid),
-      .s_tready(s_rcv_tready),
+      .s_tready(rcv_tready),
       .ptp_tod (ptp_tod),
       .out     (ingress[RCV_SRC]),
       .cnt     (cnt)
@@ -227,7 +251,7 @@ module pfh_top
       .clk     (clk),
       .rst_n   (rst_n),
       .in      (ingress[RCV_SRC]),
-      .verdict (verdict),
+      .verdict (verdicts),
       .feedpath(feedpath),
       .store_wr(store_wr[RCV_SRC])
   );
@@ -257,8 +281,8 @@ module pfh_top
         .rst_n  (rst_n),
         .cfg    (cfg),
         .desc   (desc),
-        .verdict(verdict),
-        .cmd    (cmd[feed]),
+        .verdict(verdicts),
+        .cmd    (commands[feed]),
         .store  (store_ctl[feed]),
         .end_rep(end_rep[feed]),
         .gap    (gap[feed]),
@@ -284,7 +308,7 @@ module pfh_top
     ) u_sched (
         .clk       (clk),
         .rst_n     (rst_n),
-        .cmd       (cmd[feed]),
+        .cmd       (commands[feed]),
         .feedpath  (feedpath),
         .drain     (drain[feed]),
         .drain_data(drain_data[feed]),
@@ -331,7 +355,7 @@ module pfh_top
       .req     (recovery_req),
       .m_tdata (m_req_tdata),
       .m_tlast (m_req_tlast),
-      .m_tvalid(m_req_tvalid),
+      .m_tvalid(req_tvalid),
       .m_tready(m_req_tready)
   );
 
@@ -370,7 +394,7 @@ module pfh_top
       .res     (engine_res),
       .ins     (inserted),
       .m_tdata (m_rec_tdata),
-      .m_tvalid(m_rec_tvalid),
+      .m_tvalid(rec_tvalid),
       .m_tready(m_rec_tready),
       .cnt     (cnt)
   );

@@ -41,5 +41,9 @@ $(addprefix model-,$(MODELS)): model-%: model/pfh_%.m
 	@grep -q "No error found" $(OUT)/model/$*.log || { tail -n 20 $(OUT)/model/$*.log; exit 1; }
 	@grep -A2 "State Space Explored" $(OUT)/model/$*.log | tail -n 1
 
+# Model self-check, unit testbenches and top-level tests, side by side
+test:
+	dv/test_all.sh $(OUT)/test
+
 clean:
 	rm -rf $(OUT)

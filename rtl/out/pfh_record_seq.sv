@@ -6,14 +6,247 @@ module pfh_record_seq
     parameter int unsigned NUM_FEEDS   = 4,
     parameter int unsigned NUM_ENGINES = 4
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    pfh_res_if.dst           res      [NUM_ENGINES],
-    pfh_ins_if.dst           ins      [NUM_FEEDS],
-    output logic [REC_W-1:0] m_tdata,
-    output logic             m_tvalid,
-    input  logic             m_tready,
-    pfh_cnt_if.output_       cnt
+    input  logic                          clk,
+    input  logic                          rst_n,
+           pfh_res_if.dst                 res     [NUM_ENGINES],
+           pfh_ins_if.dst                 ins     [  NUM_FEEDS],
+    output logic              [REC_W-1:0] m_tdata,
+    output logic                          m_tvalid,
+    input  logic                          m_tready,
+           pfh_cnt_if.output_             cnt
 );
+
+  // Queue sizing
+  //
+  // A record holds its ticket from the framer until it leaves here. Per feed that is at most the
+  // framer's two output registers, the dispatch skid and engine registers (1 + NUM_ENGINES), what
+  // each engine holds (ENGINE_HELD, taken as twice its four result contexts), and these queues.
+  // With the large build this is 2 + 5 + 4 * 8 + 4 * RES_DEPTH + INS_DEPTH = 59 tickets, below
+  // 2^(TICKET_W-1) = 128, so the equality match on a wrapping ticket never sees two records of one
+  // feed with the same value. The bound checker asserts the distance at every queue head.
+  localparam int unsigned RES_DEPTH = 4;
+  localparam int unsigned INS_DEPTH = 4;
+  localparam int unsigned ENGINE_HELD = 8;
+  localparam int unsigned IN_FLIGHT_MAX = 2 + 1 + NUM_ENGINES + NUM_ENGINES * ENGINE_HELD
+      + NUM_ENGINES * RES_DEPTH + INS_DEPTH;
+  localparam int unsigned NUM_CAND = NUM_ENGINES + NUM_FEEDS;
+  localparam int unsigned CAND_W = (NUM_CAND > 1) ? $clog2(NUM_CAND) : 1;
+  localparam int unsigned FEED_IDX_W = (NUM_FEEDS > 1) ? $clog2(NUM_FEEDS) : 1;
+  localparam int unsigned RES_W = $bits(eng_result_t);
+  localparam int unsigned INS_W = $bits(ins_meta_t);
+  localparam int unsigned RES_COUNT_W = $clog2(RES_DEPTH + 1);
+  localparam int unsigned INS_COUNT_W = $clog2(INS_DEPTH + 1);
+
+  if (IN_FLIGHT_MAX >= (1 << (TICKET_W - 1))) begin : g_ticket_bound
+    $error("tickets in flight per feed can reach 2^(TICKET_W-1)");
+  end
+
+  eng_result_t                   res_head       [NUM_ENGINES];
+  logic        [NUM_ENGINES-1:0] res_head_valid;
+  logic        [NUM_ENGINES-1:0] res_pop;
+  logic        [NUM_ENGINES-1:0] res_room;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Queue fill levels are read by the bound checker only
+  logic        [RES_COUNT_W-1:0] res_count      [NUM_ENGINES];
+  logic        [INS_COUNT_W-1:0] ins_count      [  NUM_FEEDS];
+  logic        [NUM_ENGINES-1:0] res_push;
+  logic        [  NUM_FEEDS-1:0] ins_push;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ins_meta_t                     ins_head       [  NUM_FEEDS];
+  logic        [  NUM_FEEDS-1:0] ins_head_valid;
+  logic        [  NUM_FEEDS-1:0] ins_pop;
+  logic        [  NUM_FEEDS-1:0] ins_room;
+
+  ticket_t                       next_ticket    [  NUM_FEEDS];
+  logic        [   NUM_CAND-1:0] eligible;
+  feed_t                         cand_feed      [   NUM_CAND];
+  ticket_t                       cand_ticket    [   NUM_CAND];
+  record_t                       cand_record    [   NUM_CAND];
+  logic        [   NUM_CAND-1:0] grant;
+  logic        [     CAND_W-1:0] grant_index;
+  logic                          grant_valid;
+  logic                          take;
+  logic        [ FEED_IDX_W-1:0] take_feed;
+  ticket_t                       take_ticket;
+  record_t                       take_record;
+  logic                          out_ready;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the kind and feed of a leaving record are counted
+  record_t                       out_record;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          out_fire;
+
+  // Stamp an engine result
+  function automatic record_t stamp_result(eng_result_t result);
+    record_t record;
+    record                         = '0;
+    record.kind                    = result.kind;
+    record.flags                   = result.meta.flags;
+    record.flags[FLAG_FIELD_ERROR] = result.meta.flags[FLAG_FIELD_ERROR] | result.field_error;
+    record.feed                    = 4'(result.meta.feed);
+    record.source                  = result.meta.source;
+    record.slot                    = result.meta.slot;
+    record.msg_type                = result.msg_type;
+    record.action                  = result.action;
+    record.seq                     = result.meta.seq;
+    record.ingress_time            = result.meta.ingress_time;
+    if (result.kind == REC_MESSAGE) begin
+      record.index = result.meta.index;
+      record.body  = result.body;
+    end else begin
+      record.index = result.cause;
+    end
+    return record;
+  endfunction
+
+  // Stamp an inserted record. A session record carries the old session ID in rec.count and the
+  // new one in rec.aux, every other kind its first unit and unit count in rec.first and rec.count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The ticket was matched before stamping
+  function automatic record_t stamp_inserted(ins_meta_t meta);
+    /* verilator lint_on UNUSEDSIGNAL */
+    record_t record;
+    record              = '0;
+    record.kind         = meta.rec.kind;
+    record.flags        = meta.flags;
+    record.feed         = 4'(meta.feed);
+    record.source       = meta.source;
+    record.slot         = meta.slot;
+    record.index        = meta.index;
+    record.seq          = meta.seq;
+    record.ingress_time = meta.ingress_time;
+    if (meta.rec.kind == REC_SESSION) begin
+      record.body[63:0]   = meta.rec.count;
+      record.body[127:64] = meta.rec.aux;
+    end else begin
+      record.body[63:0]   = meta.rec.first;
+      record.body[127:64] = meta.rec.count;
+    end
+    return record;
+  endfunction
+
+  // Engine output queues
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_res
+    pfh_fifo #(
+        .WIDTH(RES_W),
+        .DEPTH(RES_DEPTH)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (res[engine].valid),
+        .in_ready (res_room[engine]),
+        .in_data  (res[engine].result),
+        .out_valid(res_head_valid[engine]),
+        .out_ready(res_pop[engine]),
+        .out_data (res_head[engine]),
+        .count    (res_count[engine])
+    );
+
+    assign cand_feed[engine]   = res_head[engine].meta.feed;
+    assign cand_ticket[engine] = res_head[engine].meta.ticket;
+    assign cand_record[engine] = stamp_result(res_head[engine]);
+    assign res[engine].ready   = rst_n && res_room[engine];
+    assign res_pop[engine]     = take && grant[engine];
+    assign res_push[engine]    = res[engine].valid && res[engine].ready;
+  end
+
+  // Inserted-record queues
+  for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_ins
+    pfh_fifo #(
+        .WIDTH(INS_W),
+        .DEPTH(INS_DEPTH)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (ins[feed].valid),
+        .in_ready (ins_room[feed]),
+        .in_data  (ins[feed].meta),
+        .out_valid(ins_head_valid[feed]),
+        .out_ready(ins_pop[feed]),
+        .out_data (ins_head[feed]),
+        .count    (ins_count[feed])
+    );
+
+    assign cand_feed[NUM_ENGINES+feed]   = feed_t'(feed);
+    assign cand_ticket[NUM_ENGINES+feed] = ins_head[feed].ticket;
+    assign cand_record[NUM_ENGINES+feed] = stamp_inserted(ins_head[feed]);
+    assign ins[feed].ready               = rst_n && ins_room[feed];
+    assign ins_pop[feed]                 = take && grant[NUM_ENGINES+feed];
+    assign ins_push[feed]                = ins[feed].valid && ins[feed].ready;
+  end
+
+  // Match each head against its feed's next ticket
+  always_comb begin
+    for (int cand = 0; cand < NUM_CAND; cand++) begin
+      eligible[cand] = 1'b0;
+    end
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      eligible[engine] = res_head_valid[engine]
+          && (cand_ticket[engine] == next_ticket[FEED_IDX_W'(cand_feed[engine])]);
+    end
+    for (int feed = 0; feed < NUM_FEEDS; feed++) begin
+      eligible[NUM_ENGINES+feed] = ins_head_valid[feed]
+          && (cand_ticket[NUM_ENGINES+feed] == next_ticket[feed]);
+    end
+  end
+
+  // Pick one eligible record
+  pfh_rr_arb #(
+      .N(NUM_CAND)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (eligible),
+      .advance    (take),
+      .grant      (grant),
+      .grant_index(grant_index),
+      .grant_valid(grant_valid)
+  );
+
+  assign take        = grant_valid && out_ready;
+  assign take_feed   = FEED_IDX_W'(cand_feed[grant_index]);
+  assign take_ticket = cand_ticket[grant_index];
+  assign take_record = cand_record[grant_index];
+
+  // Advance the ticket of the feed that sent
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int feed = 0; feed < NUM_FEEDS; feed++) begin
+        next_ticket[feed] <= '0;
+      end
+    end else if (take) begin
+      next_ticket[take_feed] <= take_ticket + 1'b1;
+    end
+  end
+
+  // Output register with a skid entry, so that m_tready reaches no queue
+  pfh_skid #(
+      .WIDTH(REC_W)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (grant_valid),
+      .in_ready (out_ready),
+      .in_data  (take_record),
+      .out_valid(m_tvalid),
+      .out_ready(m_tready),
+      .out_data (m_tdata)
+  );
+
+  // Count gap and error records as they leave
+  assign out_record = m_tdata;
+  assign out_fire   = m_tvalid && m_tready;
+
+  always_comb begin
+    for (int feed = 0; feed < NUM_FEEDS; feed++) begin
+      cnt.feed_output[feed] = '0;
+      if (out_fire && (out_record.feed == 4'(feed))) begin
+        cnt.feed_output[feed][CNT_GAPS] = (out_record.kind == REC_GAP)
+            || (out_record.kind == REC_ABANDON);
+        cnt.feed_output[feed][CNT_ERRORS] = (out_record.kind == REC_ERROR);
+      end
+    end
+  end
 
 endmodule

@@ -1,0 +1,189 @@
+// Message framer checker
+
+module pfh_msg_framer_chk
+  import pfh_pkg::*;
+#(
+    parameter  int unsigned BEAT_W        = 10,
+    parameter  int unsigned QUEUE_DEPTH   = 4,
+    localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Feed path
+    input logic                 in_valid,
+    input logic                 in_ready,
+    input logic [  PATH_DW-1:0] in_data,
+    input logic [PATH_NB_W-1:0] in_nbytes,
+    input logic                 in_first,
+    input logic                 in_last,
+    input logic                 in_error,
+    input logic                 in_insert,
+    input logic                 in_fence,
+
+    // Outputs
+    input logic                     msg_valid,
+    input logic                     msg_ready,
+    input msg_meta_t                msg_meta,
+    input logic        [MSG_DW-1:0] msg_data,
+    input logic                     ins_valid,
+    input logic                     ins_ready,
+    input ins_meta_t                ins_meta,
+    input logic                     end_valid,
+    input logic                     end_ready,
+    input end_report_t              end_report,
+
+    // Internal state
+    input logic                        emit_msg,
+    input logic                        emit_ins,
+    input ticket_t                     ticket,
+    input logic                        walk_active,
+    input logic    [       BEAT_W-1:0] walk_target_beat,
+    input logic    [QUEUE_COUNT_W-1:0] walk_count,
+    input logic                        old_valid,
+    input logic    [       BEAT_W-1:0] old_no
+);
+
+  localparam int unsigned OPEN_W = 4;
+
+  ticket_t              issued;
+  ticket_t              last_msg_ticket;
+  logic                 msg_seen;
+  logic    [OPEN_W-1:0] open_packets;
+  logic                 packet_start;
+  logic                 end_fire;
+
+  // Stream rules on every port
+  a_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> in_valid && $stable(
+      {in_data, in_nbytes, in_first, in_last, in_error}
+  ));
+
+  a_in_full_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_last |-> in_nbytes == PATH_NB_W'(
+      PATH_BYTES
+  ));
+
+  a_in_control_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && in_first && (in_insert || in_fence) |-> in_last);
+
+  a_msg_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_valid && !msg_ready |=> msg_valid && $stable(
+      msg_meta
+  ) && $stable(
+      msg_data
+  ));
+
+  a_ins_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) ins_valid && !ins_ready |=> ins_valid && $stable(
+      ins_meta
+  ));
+
+  a_end_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid && !end_ready |=> end_valid && $stable(
+      end_report
+  ));
+
+  // Message lengths
+  a_msg_length :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> msg_meta.len != '0 && msg_meta.len <= MSG_LEN_W'(
+      MSG_MAX_BYTES
+  ));
+
+  // One record a cycle, each with the next ticket
+  a_one_record :
+  assert property (@(posedge clk) disable iff (!rst_n) !(emit_msg && emit_ins));
+
+  a_next_ticket :
+  assert property (@(posedge clk) disable iff (!rst_n) (emit_msg || emit_ins) |-> ticket == issued);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued          <= '0;
+      msg_seen        <= 1'b0;
+      last_msg_ticket <= '0;
+    end else begin
+      if (emit_msg || emit_ins) begin
+        issued <= issued + 1'b1;
+      end
+      if (msg_valid && msg_ready) begin
+        msg_seen        <= 1'b1;
+        last_msg_ticket <= msg_meta.ticket;
+      end
+    end
+  end
+
+  a_msg_ticket_order :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_valid && msg_ready && msg_seen |-> ticket_t'(
+      msg_meta.ticket - last_msg_ticket
+  ) != '0 && ticket_t'(
+      msg_meta.ticket - last_msg_ticket
+  ) < ticket_t'(1 << (TICKET_W - 1)));
+
+  // Walker queue and window
+  a_walk_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_count <= QUEUE_COUNT_W'(QUEUE_DEPTH));
+
+  a_walk_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_active && old_valid |-> BEAT_W'(
+      walk_target_beat - old_no
+  ) < BEAT_W'(1 << (BEAT_W - 1)));
+
+  // Every packet and fence gets one end report
+  assign packet_start = in_valid && in_ready && in_first && !in_insert;
+  assign end_fire = end_valid && end_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_packets <= '0;
+    end else begin
+      open_packets <= open_packets + OPEN_W'(packet_start) - OPEN_W'(end_fire);
+    end
+  end
+
+  a_end_matches_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) open_packets <= OPEN_W'(3));
+
+  a_end_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid && !end_report.fence |-> end_report.next_idx >= end_report.first_idx
+      && end_report.next_idx <= idx_t'(end_report.last_idx + 1'b1));
+
+endmodule
+
+// The walker state is compared with the encoding of WALK_MSG, because Verilator cannot reach the
+// enum constant through the instance path.
+bind pfh_msg_framer pfh_msg_framer_chk #(
+    .BEAT_W(BEAT_W)
+) u_msg_framer_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .in_valid        (in.valid),
+    .in_ready        (in.ready),
+    .in_data         (in.data),
+    .in_nbytes       (in.nbytes),
+    .in_first        (in.first),
+    .in_last         (in.last),
+    .in_error        (in.error),
+    .in_insert       (in.meta.insert),
+    .in_fence        (in.meta.fence),
+    .msg_valid       (msg.valid),
+    .msg_ready       (msg.ready),
+    .msg_meta        (msg.meta),
+    .msg_data        (msg.data),
+    .ins_valid       (ins.valid),
+    .ins_ready       (ins.ready),
+    .ins_meta        (ins.meta),
+    .end_valid       (end_rep.valid),
+    .end_ready       (end_rep.ready),
+    .end_report      (end_rep.report),
+    .emit_msg        (emit_msg),
+    .emit_ins        (emit_ins),
+    .ticket          (ticket),
+    .walk_active     (u_walker.state == 2'd1),
+    .walk_target_beat(u_walker.target[0][POS_W-1:4]),
+    .walk_count      (u_walker.count),
+    .old_valid       (old_valid),
+    .old_no          (old_no)
+);

@@ -1,0 +1,489 @@
+Pigeonhole-FH top-level test plan
+=================================
+
+The top-level testbench drives ``pfh_top`` in Verilator from C++ and checks
+every record, request and register read against the transaction-level
+reference model. Stimulus comes from pcap files that scapy writes at test
+time, so the frames you debug are the frames on disk, and tshark decodes the
+same files to check the match table. Tests and the model are written from
+the Pigeonhole-FH interface specification alone.
+
+Testbench
+---------
+
+The testbench is one C++ program per build, compiled from ``dv/harness`` and
+the reference model in ``dv/model``. Verilator builds the design with
+``--assert --x-assign unique --x-initial unique``, and every run uses
+``+verilator+rand+reset+2`` with the test's seed, so the design starts from
+random state with its assertions on.
+
+.. list-table:: Testbench components
+   :header-rows: 1
+
+   * - Component
+     - Behavior
+   * - Line MAC model
+     - One per line. Paces 64-bit beats at 25 Gb/s (large build) or 10 Gb/s
+       (small build), charging 8 bytes of preamble, 4 bytes of FCS, 12 bytes of
+       inter-frame gap and the padding of short frames. A frame starts no earlier
+       than its pcap time plus the line's skew. Frames can be lost or sent with
+       ``tuser`` on the last beat, by frame number or at random.
+   * - Time of day
+     - ``ptp_tod`` is a free-running counter, ``0x0001000000000000`` plus the cycle.
+   * - Recovery server
+     - Takes requests on ``m_req`` under random ``tready``, checks their four-beat
+       layout, and answers from its own pcap copy of the feed after a set delay
+       and with a set loss. It sends the prefix beat and the payload on ``s_rcv``
+       with random gaps in ``tvalid`` and obeys ``s_rcv_tready``.
+   * - AXI4-Lite master
+     - Uses the constants and macros of the register header only. Write address
+       and write data start after independent random delays, and ``bready`` and
+       ``rready`` are delayed at random.
+   * - Record sink
+     - Drives ``m_rec_tready`` high or at random, and checks that a stalled record
+       holds its data.
+   * - Protocol checks
+     - Every ready and valid output is low while ``rst_n`` is low, and
+       ``s_line_tready`` is high in every other cycle.
+   * - Invariant checks
+     - See below.
+   * - Model replay
+     - Feeds the model every reset, register access, accepted frame (with the
+       acceptance cycle of each beat) and recovered packet in cycle order. It then
+       compares records per feed in order, recovery requests per feed in order,
+       and every register read and write response the model can predict. Records
+       that were in flight when a reset came may be missing, so before a reset the
+       block's records need only be the start of the model's list. A frame cut by
+       a reset is handed to the model at its first beat after the reset.
+   * - Decode check
+     - Runs tshark on every line pcap and checks that each message record of the
+       block and of the model comes from a frame whose decoded destination
+       address and port the match table maps to the record's feed on the record's
+       line.
+   * - Watchdog
+     - A test stops with a failure after 3,000,000 cycles, after 20,000 cycles
+       without an AXI4-Lite response, or when a wait for traffic runs out.
+
+The three invariants are checked at the end of every traffic test, once the
+block has been quiet for 2,000 cycles. Every traffic test also reads all
+counters, so that the replay compares them with the model.
+
+.. list-table:: Invariant checks
+   :header-rows: 1
+
+   * - Invariant
+     - How it is checked
+   * - Live units of a feed strictly increase and appear at most once
+     - Message records are taken in output order per feed. Out-of-order records
+       are exempt from the ordering but not from the once-only rule. A gap record
+       must start after the last unit emitted. Units that an error record gives
+       back may leave again, while units it names as released by a frame error
+       stand. A session record or a reset starts the check over.
+   * - Every unit below the tracker's pointer is emitted or inside one gap record
+     - ``NEXT_SEQ`` is read through the registers, and every unit from
+       ``FIRST_SEQ`` (or the first unit seen) up to it must carry a message record
+       or lie in exactly one gap record, counting only records since the last
+       reset and session record. An error record for an oversize message, an
+       unknown type or the step limit stands for its message. Units of empty
+       per-packet packets are exempt.
+   * - Held plus free blocks equal the store
+     - ``HELD`` of every feed plus ``STORE_FREE`` must equal 4,096 blocks (large)
+       or 512 blocks (small).
+
+Latency is measured per message from the cycle the line accepted the beat
+holding the message's last byte to the first cycle its record is valid.
+
+Running the tests
+-----------------
+
+You run everything with ``make test``, which calls ``dv/run_tests.sh``. The
+runner checks that Verilator, g++, python3 with scapy and tshark are present,
+writes the case pcaps, builds both testbenches in parallel, runs every line of
+``dv/tests/tests.list`` on the builds it names, prints each test's log in
+list order with the summed cover points, and ends with a line such as
+``21 passed, 3 failed``. Logs go to ``build/dv/logs`` unless you give the
+runner another folder as its argument.
+
+A test that fails and is listed in ``dv/tests/known_issues.txt`` (build and test
+name, then the reason) is still run and reported, and is counted as failed,
+but it does not make the run fail. Any other failure does. A missing tool, a
+testbench that does not build, a time-out or a test that prints no ``PASS``
+line counts as a failure.
+
+To run one test by hand after a build::
+
+   build/dv/obj_small/tb_small +test=trim +seed=21 +verilator+rand+reset+2 +verilator+seed+21
+
+The program needs ``PFH_ROOT`` (the repository) and ``PFH_BUILD_DIR`` (the
+runner's output folder, which holds the cases) in its environment. Extra
+Verilator options can be given to the runner in ``VERILATOR_FLAGS``, and the
+number of tests run at once in ``JOBS``.
+
+Wire formats
+------------
+
+The team's three formats are defined below. Their microcode is kept as text
+in ``dv/tests/cases`` (``bin64.uc``, ``le32.uc``, ``stopbit.uc``), assembled
+by the testbench over the microword fields of the register header, and loaded
+into the protocol slot numbered like the feed. The ``microcode`` test runs
+every message of each format's case through the model's engine, checks that
+none gives an error or a field error, checks the fields of every bin64 add
+order, and fails when a format averages more than 3 microwords per message.
+
+.. list-table:: Microwords per message
+   :header-rows: 1
+
+   * - Format
+     - Per message type
+     - Average in the test cases
+   * - bin64
+     - add 1, cancel 1, trade 2
+     - 1.32 (32-byte average message)
+   * - le32
+     - add 1, delete 1, execute 2
+     - 1.24 (32-byte average message)
+   * - stopbit
+     - new order 2, cancel 2
+     - 2.00 (23-byte average message)
+
+Format 1, bin64
+~~~~~~~~~~~~~~~
+
+Big-endian fixed binary with a 64-bit packet sequence and per-packet
+numbering. ``HDR_LEN`` is 16, the length field is the 2-byte big-endian
+field at message byte 0 with no adjustment, the minimum message length is
+24 and the type byte is at offset 2.
+
+.. list-table:: bin64 header
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 3
+     - Session ID, 32 bits
+   * - 4 to 11
+     - Packet sequence, 64 bits
+   * - 12 to 15
+     - Message count, 32 bits
+
+.. list-table:: bin64 messages
+   :header-rows: 1
+
+   * - Type
+     - Length
+     - Layout after length and type
+   * - ``0x41`` add order
+     - 32
+     - 3 side, 4 instrument (4), 8 order ID (8), 16 price (8, signed, 1e-4), 24 quantity (4), 28 reserved (4)
+   * - ``0x58`` cancel
+     - 24
+     - 3 reserved, 4 instrument (4), 8 order ID (8), 16 quantity (4), 20 reserved (4)
+   * - ``0x54`` trade
+     - 40
+     - 3 aggressor side, 4 instrument (4), 8 trade ID (8), 16 price (8, signed, 1e-4), 24 quantity (4), 28 reserved (4), 32 match time (8)
+
+Format 2, le32
+~~~~~~~~~~~~~~
+
+Little-endian binary with 32-bit per-message sequence numbers. ``HDR_LEN``
+is 12, the length field is the 1-byte field at message byte 0, the minimum
+message length is 16 and the type byte is at offset 1.
+
+.. list-table:: le32 header
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 3
+     - Session ID
+   * - 4 to 7
+     - Sequence of the first message, 32 bits
+   * - 8 to 11
+     - Message count
+
+.. list-table:: le32 messages
+   :header-rows: 1
+
+   * - Type
+     - Length
+     - Layout after length and type
+   * - ``0x61`` add
+     - 32
+     - 2 flags (2), 4 order ID (8), 12 instrument (4), 16 price (4, signed, 1e-2), 20 quantity (4), 24 time (8)
+   * - ``0x64`` delete
+     - 16
+     - 2 flags (2), 4 order ID (8), 12 instrument (4)
+   * - ``0x65`` execute
+     - 48
+     - as add, then 32 match ID (8), 40 contra order ID (8)
+
+Format 3, stopbit
+~~~~~~~~~~~~~~~~~
+
+Stop-bit integers with ASCII prices and 64-bit per-message sequence numbers.
+The header is little-endian binary because the header decoder reads fixed
+offsets. ``HDR_LEN`` is 16, the length field is the 1-byte field at message
+byte 0, the minimum message length is 4 and the type byte is at offset 1.
+Fields start at message byte 2, and every field ends with a byte that has
+bit 7 set.
+
+.. list-table:: stopbit header
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 3
+     - Session ID, little-endian
+   * - 4 to 11
+     - Sequence of the first message, little-endian
+   * - 12 to 15
+     - Message count, little-endian
+
+.. list-table:: stopbit messages
+   :header-rows: 1
+
+   * - Type
+     - Fields
+   * - ``0x4E`` new order
+     - instrument (integer), order ID (integer), quantity (integer), price (ASCII decimal, up to 4 decimals), side (one ASCII character)
+   * - ``0x43`` cancel
+     - instrument (integer), order ID (integer)
+
+Record bodies
+~~~~~~~~~~~~~
+
+All three programs write the same body layout, so one consumer can read
+every format.
+
+.. list-table:: Body layout written by the team microcode
+   :header-rows: 1
+
+   * - Body bytes
+     - Field
+   * - 0 to 3
+     - Instrument
+   * - 4
+     - Side (bin64, stopbit) or flags (le32, bytes 4 and 5)
+   * - 8 to 15
+     - Order or trade ID
+   * - 16 to 23
+     - Price, signed, 1e-8
+   * - 24 to 27
+     - Quantity
+   * - 28 to 35
+     - Match time (bin64 trade) or contra order ID, low word (le32 execute)
+   * - 32 to 39
+     - Time (le32 add) or match ID (le32 execute)
+
+Test cases
+----------
+
+``dv/tests/cases/gen_cases.py`` writes one folder per build and case, with a
+pcap per line, a pcap copy per feed for the recovery server and a
+``case.txt`` that lists the match entries, the format of each feed and the
+case parameters. Feed ``f`` uses group ``239.1.0.(f+1)`` on side A and
+``239.2.0.(f+1)`` on side B, both at UDP port ``20000 + f``. In the large
+build feed ``f`` arrives on lines ``2f`` (A) and ``2f + 1`` (B). Every test
+has a fixed seed in ``tests.list``, and the generator's seed is printed.
+
+.. list-table:: Tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``microcode``
+     - The three formats through the model's engine, as above
+   * - ``reg_map``
+     - ID, BUILD, every reset value and counter, read-write and read-only
+       fields, SLVERR on unmapped addresses and on reads of write-only windows,
+       an absent feed, refused feed register writes while enabled
+   * - ``match_stage``
+     - A staged MATCH_GROUP has no effect until MATCH_CTRL commits the entry,
+       seen through the packets counter of the line
+   * - ``latch``
+     - NEXT_SEQ low read latches the high word across a 32-bit carry
+   * - ``first_cycle``
+     - A beat on every line, a prefix beat on ``s_rcv``, a write and a read, all
+       presented in the first cycle after reset and accepted in it
+   * - ``reset_axil``
+     - Reset between a write address and its data, with a read response waiting
+       and with a write response waiting, then random accesses
+   * - ``reset_traffic``
+     - Reset with frames in progress, configuration again while frames arrive
+   * - ``in_order``, ``le32_pair``, ``stopbit_pair``
+     - One feed pair, B skewed by 300 cycles, no loss
+   * - ``duplicates``
+     - Repeats on both lines
+   * - ``trim``
+     - A delivers 100 to 104, then B delivers 100 to 109
+   * - ``same_cycle``
+     - Identical frames on both lines in the same cycles
+   * - ``wrap``
+     - 32-bit sequences across ``2^32``
+   * - ``backpressure``
+     - ``m_rec_tready`` high in 35% of cycles. The large build runs four feeds on
+       eight lines, with 60 idle cycles after every frame so that the stalled
+       output still keeps up and no line drops a frame
+   * - ``overload``
+     - As ``backpressure`` but at full line rate, so that the lines drop frames.
+       The model does not follow these drops, so only the three invariants are
+       checked
+   * - ``malformed``
+     - On line A, a bad IPv4 checksum, a count above the messages present within
+       the length bound, a count beyond the bound, a count below the messages
+       present and a payload shorter than the header. Line B carries good copies.
+   * - ``framing``
+     - On line A, a message running past the payload, a zero length, a message
+       over 128 bytes and a type without a jump table entry. Line B carries good
+       copies, and the model must reach an error record of each cause
+   * - ``match``
+     - Zero, one and two VLAN tags, frames to other ports and groups, a shadowed
+       match entry
+   * - ``latency``
+     - One feed of 32-byte messages with at least 64 idle cycles between packets.
+       Prints every build's worst latency against the 40-cycle limit
+   * - ``loss_skew``
+     - About 1% loss on each line, never on both, B skewed by 1,500 cycles. No gap
+       record may appear
+   * - ``frame_error_leading``
+     - Frame errors on the leading line, B skewed by 600 cycles. No gap record may appear
+   * - ``recovery_stall``, ``recovery_publish``
+     - Packets lost on both lines, recovered through the server under request and
+       recovered-packet backpressure, under each policy
+   * - ``two_ranges``
+     - A packs two units a packet and loses 102 to 103 and 106 to 107, then B
+       delivers 100 to 109 in one packet
+   * - ``session_change``
+     - The session ID changes while an old-session packet lost on both lines is
+       being recovered
+   * - ``over_quota_stall``
+     - Stall policy, quota of 96 blocks, one packet lost on both lines and never
+       answered. The model must reach a gap record with cause quota
+   * - ``return_to_direct``
+     - The light-load case with one packet recovered. Messages well after the
+       recovery must again meet the 40-cycle limit
+
+Requirements and review findings
+--------------------------------
+
+.. list-table:: Coverage of requirements
+   :header-rows: 1
+
+   * - Requirement
+     - Test
+   * - Register map, counters and their latches
+     - ``reg_map``, ``latch``, counter reads compared in ``malformed`` and ``first_cycle``
+   * - Reset alone, in mid-traffic, and an access in the first cycle after it
+     - ``reset_traffic``, ``reset_axil``, ``first_cycle``
+   * - First copy wins on either line, duplicates dropped
+     - ``in_order``, ``duplicates``, ``same_cycle``
+   * - Trimming at message granularity
+     - ``trim``
+   * - 32-bit sequence wrap
+     - ``wrap``
+   * - Match table against tshark's decode, VLAN tags
+     - Every traffic test except ``overload``, and ``match``
+   * - IPv4 checksum and bad message counts
+     - ``malformed``
+   * - Bad input never hangs the block, and the decoder resynchronizes
+     - ``malformed``, ``framing``
+   * - Record output backpressure
+     - ``backpressure``, ``overload``
+   * - Latency of at most 40 cycles at light load, both builds
+     - ``latency``
+   * - Skew with independent 1% loss per line, no gap record
+     - ``loss_skew``, ``frame_error_leading``
+   * - Gap requests, recovery and both policies
+     - ``recovery_stall``, ``recovery_publish``
+   * - Team formats within 3 microwords per 32-byte message
+     - ``microcode``
+   * - Latency at full load, four feeds on both lines
+     - Not yet written
+   * - Full-rate throughput of four feeds without drops
+     - Not yet written
+   * - Session change while packets are held
+     - ``session_change``
+   * - A full feed quota forces early gap declaration
+     - ``over_quota_stall``. A full shared store is not yet written
+   * - A bank swap between two packets of a busy feed
+     - Not yet written
+   * - Random formats from a generator, 95% agreement
+     - Not yet written
+
+.. list-table:: Coverage of design review findings
+   :header-rows: 1
+
+   * - Finding
+     - Test
+   * - Over-quota hang
+     - ``over_quota_stall``
+   * - Bad message count
+     - ``malformed``
+   * - Session change
+     - ``session_change`` covers a change with an old-session packet missing on
+       both lines. A new session reaching the high-water mark is not yet written
+   * - Frame error on the winning copy
+     - ``frame_error_leading``
+   * - One range per packet
+     - ``two_ranges``
+   * - Held mode under load
+     - ``return_to_direct`` at light load. The same at full load is not yet written
+   * - Engine speed for stop-bit formats
+     - ``microcode`` counts the microwords, and ``stopbit_pair`` runs one feed pair
+       at line rate. Four stop-bit feeds at full rate are not yet written
+   * - Catch-up against other feeds
+     - Not yet written
+   * - Latency against the one-record output
+     - ``latency`` at light load. The full-load mixes are not yet written
+   * - Skew and gap envelope
+     - ``loss_skew`` with 1,500 cycles of skew. Skew at and past the edge of the
+       envelope is not yet written
+   * - Deferred copy at the head of a line while a later packet is emitted
+     - Not yet written
+   * - One inserted-record queue per feed under output backpressure
+     - ``backpressure`` runs four feeds with backpressure but no inserted
+       records. A case with gap records on one feed is not yet written
+
+Cover points
+------------
+
+Every test prints a ``cover:`` line counting what its records reached (each
+record kind, each cause, each flag, recovery requests, recovered packets and
+resets), and the runner sums them over the whole run. A point that the sum
+shows at zero has not been reached. Verdicts and filter outcomes are seen
+through the counters, which every traffic test reads and compares with the
+model, but they are not summed as cover points.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Point
+     - Meant to be reached by
+   * - Record kinds message, gap and error
+     - Every traffic test, ``recovery_publish``, ``malformed``
+   * - Record kind session, cause session
+     - ``session_change``
+   * - Record kind abandoned gap, cause abandon
+     - Not reached yet
+   * - Cause hold expiry
+     - ``recovery_publish``
+   * - Cause quota
+     - ``over_quota_stall``
+   * - Cause count mismatch
+     - ``malformed``
+   * - Cause frame error, frame-error flag
+     - ``frame_error_leading``
+   * - Causes length past end, zero length, oversize and unknown type
+     - ``framing``
+   * - Causes gap table full, short packet and step limit, field-error flag
+     - Not reached yet
+   * - Recovered and out-of-order flags
+     - ``recovery_stall``, ``recovery_publish``
+   * - Both lines present one unit in the same cycle
+     - ``same_cycle``
+   * - Zero, one and two VLAN tags
+     - ``match``
+   * - Filter outcomes checksum and no match
+     - ``malformed``, ``match``. The other filter checks are not reached yet
+   * - Reset with a frame in progress, with an AXI4-Lite access in progress
+     - ``reset_traffic``, ``reset_axil``

@@ -1,0 +1,40 @@
+// Testbench entry
+
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "tests.h"
+#include "verilated.h"
+
+double sc_time_stamp() { return 0; }
+
+int main(int argc, char **argv) {
+  std::string test;
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    if (!strncmp(argv[i], "+test=", 6)) test = argv[i] + 6;
+    else if (!strncmp(argv[i], "+seed=", 6)) seed = strtoull(argv[i] + 6, nullptr, 0);
+  }
+
+  // List the tests
+  if (test.empty() || test == "list") {
+    for (auto &entry : all_tests()) printf("%s\n", entry.name.c_str());
+    return test.empty() ? 2 : 0;
+  }
+
+  for (auto &entry : all_tests()) {
+    if (entry.name != test) continue;
+    Bench bench(test, seed, argc, argv);
+    try {
+      entry.run(bench);
+    } catch (const TestAbort &abort) {
+      bench.fail("test stopped: " + abort.reason);
+    }
+    return bench.finish();
+  }
+  fprintf(stderr, "unknown test %s\n", test.c_str());
+  return 2;
+}

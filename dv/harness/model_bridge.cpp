@@ -1,0 +1,319 @@
+// Replay of the stimulus through the reference model
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <map>
+#include <set>
+
+#include "bench.h"
+#include "frame_parse.h"
+
+#ifndef PFH_WITHOUT_MODEL
+#include "pfh_model.h"
+#endif
+
+extern "C" {
+#include "pfh_regs.h"
+}
+
+#ifdef PFH_WITHOUT_MODEL
+
+bool Bench::compare_with_model() {
+  fail("the reference model was not built into this testbench, so no record was compared");
+  return false;
+}
+
+bool Bench::check_microcode(const std::string &, const std::string &, double) {
+  fail("the reference model was not built into this testbench, so the microcode was not run");
+  return false;
+}
+
+#else
+
+namespace {
+
+enum class EventKind { ResetLow, ResetHigh, Access, Frame, Recovered };
+
+struct Event {
+  uint64_t cycle;
+  int order;  // tie break within a cycle
+  EventKind kind;
+  size_t index;
+};
+
+std::string hex64(uint64_t value) {
+  char text[24];
+  snprintf(text, sizeof text, "0x%" PRIx64, value);
+  return text;
+}
+
+}  // namespace
+
+bool Bench::compare_with_model() {
+  unsigned before = failures_;
+  pfh::Build build;
+  build.lines = shape.lines;
+  build.feeds = shape.feeds;
+  build.engines = shape.engines;
+  build.store_blocks = shape.store_blocks();
+  pfh::Model model(build);
+
+  // Order every input event by the cycle the block saw it
+  std::vector<Event> events;
+  for (size_t i = 0; i < log.reset_low_cycles.size(); ++i)
+    events.push_back({log.reset_low_cycles[i], 0, EventKind::ResetLow, i});
+  for (size_t i = 0; i < log.reset_high_cycles.size(); ++i)
+    events.push_back({log.reset_high_cycles[i], 1, EventKind::ResetHigh, i});
+  for (size_t i = 0; i < log.accesses.size(); ++i) {
+    const RegisterAccess &access = log.accesses[i];
+    uint64_t cycle = access.write ? std::max(access.address_cycle, access.data_cycle) : access.address_cycle;
+    events.push_back({cycle, 2, EventKind::Access, i});
+  }
+  // A frame cut by a reset is handed over with its first beat after the
+  // reset, so that the model sees it arrive without its start
+  for (size_t i = 0; i < log.frames.size(); ++i) {
+    const std::vector<uint64_t> &beats = log.frames[i].beat_cycles;
+    if (beats.empty()) continue;
+    uint64_t cycle = beats[0];
+    for (uint64_t reset_cycle : log.reset_low_cycles)
+      if (beats.front() < reset_cycle && beats.back() >= reset_cycle)
+        cycle = *std::lower_bound(beats.begin(), beats.end(), reset_cycle);
+    events.push_back({cycle, 3, EventKind::Frame, i});
+  }
+  for (size_t i = 0; i < log.recovered.size(); ++i)
+    events.push_back({log.recovered[i].prefix_cycle, 4, EventKind::Recovered, i});
+  std::stable_sort(events.begin(), events.end(), [](const Event &a, const Event &b) {
+    return a.cycle != b.cycle ? a.cycle < b.cycle : a.order < b.order;
+  });
+
+  // Replay, checking every register read the model can predict. Expected
+  // records and requests are kept per reset epoch.
+  unsigned read_reports = 0;
+  unsigned epoch = 0;
+  std::vector<std::vector<std::pair<unsigned, pfh::Record>>> expected_records(shape.feeds);
+  std::vector<std::vector<std::pair<unsigned, pfh::Request>>> expected_requests(shape.feeds);
+  for (const Event &event : events) {
+    if (event.cycle > 0) model.advance_to(event.cycle - 1);
+    switch (event.kind) {
+      case EventKind::ResetLow:
+        for (unsigned feed = 0; feed < shape.feeds; ++feed) {
+          auto &records_now = model.records(feed);
+          for (auto &record : records_now) expected_records[feed].push_back({epoch, record});
+          records_now.clear();
+          auto &requests_now = model.requests(feed);
+          for (auto &request : requests_now) expected_requests[feed].push_back({epoch, request});
+          requests_now.clear();
+        }
+        ++epoch;
+        model.reset();
+        break;
+      case EventKind::ResetHigh:
+        break;
+      case EventKind::Access: {
+        const RegisterAccess &access = log.accesses[event.index];
+        if (access.write) {
+          uint32_t response = model.write_reg(access.address, access.data);
+          if (response != access.response && read_reports++ < 10)
+            fail("write of " + hex64(access.data) + " to " + hex64(access.address) + " at cycle " +
+                 std::to_string(event.cycle) + " answered " + std::to_string(access.response) + ", model " +
+                 std::to_string(response));
+        } else {
+          bool predictable = model.reg_predictable(access.address);
+          uint32_t response = 0;
+          uint32_t data = model.read_reg(access.address, &response);
+          bool differs = response != access.response || (response == PFH_RESP_OKAY && data != access.data);
+          if (predictable && differs && read_reports++ < 10)
+            fail("read of " + hex64(access.address) + " at cycle " + std::to_string(event.cycle) + " gave " +
+                 hex64(access.data) + " resp " + std::to_string(access.response) + ", model " + hex64(data) +
+                 " resp " + std::to_string(response));
+        }
+        break;
+      }
+      case EventKind::Frame: {
+        const LineFrame &frame = log.frames[event.index];
+        model.line_frame(frame.line, frame.bytes, frame.beat_cycles, frame.frame_error, frame.tod);
+        break;
+      }
+      case EventKind::Recovered: {
+        const RcvPacket &packet = log.recovered[event.index];
+        model.recovered_packet(packet.feed, packet.payload, packet.beat_cycles, packet.error, packet.tod);
+        break;
+      }
+    }
+  }
+  model.advance_to(cycle_);
+  for (unsigned feed = 0; feed < shape.feeds; ++feed) {
+    for (auto &record : model.records(feed)) expected_records[feed].push_back({epoch, record});
+    for (auto &request : model.requests(feed)) expected_requests[feed].push_back({epoch, request});
+  }
+  unsigned warnings = 0;
+  for (auto &warning : model.warnings())
+    if (warnings++ < 10) note("model warning: " + warning);
+  if (warnings > 10) note(std::to_string(warnings) + " model warnings in all");
+
+  // Compare records per feed and epoch, in order. Before a reset the block
+  // may lose the records still in flight, so there its records need only be
+  // a prefix of the model's.
+  size_t compared = 0;
+  model_records.clear();
+  model_ran = true;
+  for (unsigned feed = 0; feed < shape.feeds; ++feed) {
+    for (auto &entry : expected_records[feed]) {
+      Record copy;
+      std::copy(entry.second.bytes.begin(), entry.second.bytes.end(), copy.bytes.begin());
+      copy.epoch = entry.first;
+      model_records.push_back(copy);
+    }
+    for (unsigned e = 0; e <= epoch; ++e) {
+      std::vector<const Record *> actual;
+      for (auto &record : records)
+        if (record.feed() == feed && record.epoch == e) actual.push_back(&record);
+      std::vector<const pfh::Record *> expected;
+      for (auto &entry : expected_records[feed])
+        if (entry.first == e) expected.push_back(&entry.second);
+      size_t count = std::min(actual.size(), expected.size());
+      size_t position = 0;
+      for (; position < count; ++position) {
+        pfh::Record seen = pfh::Record::from_bytes(actual[position]->bytes.data());
+        std::string difference = expected[position]->diff(seen);
+        if (difference.empty()) continue;
+        fail("feed " + std::to_string(feed) + " record " + std::to_string(position) + " after reset " +
+             std::to_string(e) + " differs: " + difference);
+        printf("    expected %s\n    seen     %s\n", expected[position]->str().c_str(),
+               actual[position]->describe().c_str());
+
+        // Name the frame the record came from
+        for (auto &frame : log.frames)
+          if (frame.tod == actual[position]->time() && !frame.beat_cycles.empty())
+            printf("    stimulus: line %u frame %u, first beat at cycle %" PRIu64 ", %zu bytes%s\n", frame.line,
+                   frame.number, frame.beat_cycles[0], frame.bytes.size(), frame.frame_error ? ", frame error" : "");
+        if (position > 0) printf("    previous %s\n", actual[position - 1]->describe().c_str());
+        break;
+      }
+      compared += position;
+      if (position < count) continue;
+      bool last_epoch = e == epoch;
+      if (actual.size() > expected.size() || (last_epoch && actual.size() != expected.size())) {
+        fail("feed " + std::to_string(feed) + ": block emitted " + std::to_string(actual.size()) +
+             " records after reset " + std::to_string(e) + ", model " + std::to_string(expected.size()));
+        if (actual.size() > count) printf("    first extra %s\n", actual[count]->describe().c_str());
+        else printf("    first missing %s\n", expected[count]->str().c_str());
+      } else if (actual.size() != expected.size()) {
+        printf("  feed %u: %zu records in flight were lost at reset %u\n", feed, expected.size() - actual.size(),
+               e + 1);
+      }
+    }
+
+    // Recovery requests of the feed, per epoch and in order
+    for (unsigned e = 0; e <= epoch; ++e) {
+      std::vector<const RecoveryRequest *> sent;
+      for (auto &request : log.requests)
+        if (request.feed == feed && request.epoch == e) sent.push_back(&request);
+      std::vector<const pfh::Request *> wanted;
+      for (auto &entry : expected_requests[feed])
+        if (entry.first == e) wanted.push_back(&entry.second);
+      size_t request_count = std::min(sent.size(), wanted.size());
+      for (size_t i = 0; i < request_count; ++i) {
+        pfh::Request seen = pfh::Request::from_beats(sent[i]->beats.data());
+        if (seen != *wanted[i]) {
+          fail("feed " + std::to_string(feed) + " request " + std::to_string(i) + " is " + seen.str() + ", model " +
+               wanted[i]->str());
+          break;
+        }
+      }
+      if (sent.size() > wanted.size() || (e == epoch && sent.size() != wanted.size()))
+        fail("feed " + std::to_string(feed) + ": block sent " + std::to_string(sent.size()) +
+             " recovery requests after reset " + std::to_string(e) + ", model " + std::to_string(wanted.size()));
+    }
+  }
+  printf("  model: %zu records compared in order\n", compared);
+  return failures_ == before;
+}
+
+#endif
+
+#ifndef PFH_WITHOUT_MODEL
+
+// Runs every message of a case through the model's engine
+bool Bench::check_microcode(const std::string &format_name, const std::string &case_name, double most_words) {
+  unsigned before = failures_;
+  const FeedFormat *format = find_format(format_name);
+  MicroProgram program;
+  std::string error;
+  if (!format || !assemble_microcode(source_root + "/dv/tests/cases/" + format->microcode, program, error)) {
+    fail(format ? error : "unknown format " + format_name);
+    return false;
+  }
+  if (!load_case(case_name)) return false;
+  pfh::Engine engine;
+  for (uint32_t pc = 0; pc < program.words.size(); ++pc) {
+    pfh::Microword word;
+    std::copy(program.words[pc].begin(), program.words[pc].end(), word.word.begin());
+    engine.write_microword(0, 0, pc, word);
+  }
+  for (unsigned type = 0; type < PFH_JT_ENTRIES; ++type) engine.write_jump(0, 0, type, 0);
+  for (auto &entry : program.jump_table) engine.write_jump(0, 0, entry.first, PFH_JT_ENTRY(entry.second));
+
+  // Static path length of every message type
+  for (auto &entry : program.jump_table)
+    printf("  %s type 0x%02x: %d microwords\n", format_name.c_str(), entry.first,
+           straight_path_length(program, entry.second));
+
+  std::map<unsigned, std::pair<uint64_t, uint64_t>> per_type;  // messages and steps
+  uint64_t messages = 0, steps = 0, bytes = 0;
+  unsigned reports = 0;
+  for (auto &frame : case_lines.begin()->second) {
+    ParsedFrame parsed = parse_frame(frame.bytes);
+    if (!parsed.udp) continue;
+    std::vector<uint8_t> payload(frame.bytes.begin() + parsed.payload_offset,
+                                 frame.bytes.begin() + parsed.payload_offset + parsed.payload_length);
+    PayloadView view = view_payload(*format, payload);
+    if (!view.framing_ok) {
+      fail("case " + case_name + " frame " + std::to_string(&frame - &case_lines.begin()->second[0]) +
+           " does not frame");
+      continue;
+    }
+    for (size_t i = 0; i < view.message_offset.size(); ++i) {
+      std::vector<uint8_t> message(payload.begin() + view.message_offset[i],
+                                   payload.begin() + view.message_offset[i] + view.message_length[i]);
+      pfh::EngineResult result = engine.run(message, 0, 0, program.type_offset, PFH_STEP_LIMIT_RESET);
+      if ((result.error || result.field_error) && reports++ < 5)
+        fail(format_name + " message type " + hex64(result.type) +
+             (result.error ? " gave an error record, cause " + std::to_string(result.cause)
+                           : " set the field-error flag"));
+      // Check the add order layout of bin64 field by field
+      if (format_name == "bin64" && message.size() == 32 && message[2] == 0x41) {
+        auto big = [&](unsigned offset, unsigned width) {
+          uint64_t value = 0;
+          for (unsigned k = 0; k < width; ++k) value = value << 8 | message[offset + k];
+          return value;
+        };
+        auto body = [&](unsigned offset, unsigned width) {
+          uint64_t value = 0;
+          for (unsigned k = width; k-- > 0;) value = value << 8 | result.body[offset + k];
+          return value;
+        };
+        bool good = body(0, 4) == big(4, 4) && body(4, 1) == message[3] && body(8, 8) == big(8, 8) &&
+                    int64_t(body(16, 8)) == int64_t(big(16, 8)) * 10000 && body(24, 4) == big(24, 4);
+        if (!good && reports++ < 5) fail("bin64 add order body does not hold the message fields");
+      }
+      per_type[result.type].first += 1;
+      per_type[result.type].second += result.steps;
+      ++messages;
+      steps += result.steps;
+      bytes += message.size();
+    }
+  }
+  if (messages == 0) {
+    fail("case " + case_name + " holds no message");
+    return false;
+  }
+  double average = double(steps) / double(messages);
+  printf("  %s: %" PRIu64 " messages, %.1f bytes and %.2f microwords per message on average, limit %.1f\n",
+         format_name.c_str(), messages, double(bytes) / double(messages), average, most_words);
+  if (average > most_words) fail(format_name + " needs more microwords per message than allowed");
+  return failures_ == before;
+}
+
+#endif

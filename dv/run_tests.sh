@@ -1,0 +1,135 @@
+#!/usr/bin/env bash
+# Top-level test runner
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+out=$(mkdir -p "${1:-$root/build/dv}" && cd "${1:-$root/build/dv}" && pwd)
+list=${TESTS:-$root/dv/tests/tests.list}
+known=$root/dv/tests/known_issues.txt
+verilator=${VERILATOR:-verilator}
+export TMPDIR=${TMPDIR:-/tmp}
+
+# Check the tools
+for tool in "$verilator" python3 tshark g++; do
+  command -v "$tool" > /dev/null || { echo "run_tests: $tool is missing"; echo "0 passed, 1 failed"; exit 1; }
+done
+python3 -c "import scapy" 2> /dev/null || { echo "run_tests: scapy is missing"; echo "0 passed, 1 failed"; exit 1; }
+
+# Write the case pcaps
+echo "run_tests: generating cases in $out"
+if ! python3 "$root/dv/tests/cases/gen_cases.py" --out "$out"; then
+  echo "run_tests: case generation failed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Build both testbenches
+sources=("$root"/dv/harness/*.cpp)
+model_sources=()
+model_flag=""
+if compgen -G "$root/dv/model/*.cpp" > /dev/null; then
+  for file in "$root"/dv/model/*.cpp; do
+    case $(basename "$file") in
+      *main*.cpp | *test*.cpp) ;;
+      *) model_sources+=("$file") ;;
+    esac
+  done
+else
+  echo "run_tests: no reference model sources, model comparisons will fail"
+  model_flag="-DPFH_WITHOUT_MODEL"
+fi
+checkers=()
+[ -f "$root/rtl/chk.f" ] && checkers=(-f rtl/chk.f)
+
+build() {
+  local name=$1 lines=$2 feeds=$3 engines=$4 kib=$5 banks=$6
+  echo "run_tests: building the $name testbench"
+  (cd "$root" && "$verilator" --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style --top-module pfh_top -f rtl/pfh.f "${checkers[@]}" ${VERILATOR_FLAGS:-} \
+    -GNUM_LINES="$lines" -GNUM_FEEDS="$feeds" -GNUM_ENGINES="$engines" -GSTORE_KIB="$kib" -GSTORE_BANKS="$banks" \
+    -CFLAGS "-O2 -std=c++17 -I$root/sw -I$root/dv/model -I$root/dv/harness $model_flag" \
+    -CFLAGS "-DPFH_NUM_LINES=$lines -DPFH_NUM_FEEDS=$feeds -DPFH_NUM_ENGINES=$engines" \
+    -CFLAGS "-DPFH_STORE_KIB=$kib -DPFH_STORE_BANKS=$banks" \
+    -Mdir "$out/obj_$name" -o "tb_$name" "${sources[@]}" "${model_sources[@]}") \
+    > "$out/build_$name.log" 2>&1
+  local status=$?
+  [ $status -eq 0 ] || { tail -n 40 "$out/build_$name.log"; echo "run_tests: $name build failed"; }
+  return $status
+}
+
+build large 8 4 4 256 4 &
+large_build=$!
+build small 2 1 1 32 2 &
+small_build=$!
+wait $large_build && built_large=1 || built_large=0
+wait $small_build && built_small=1 || built_small=0
+
+# Run the list, several tests at a time
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$out/logs"
+rm -rf "$out/cover"
+names=()
+run_one() {
+  local build_name=$1 test=$2 seed=$3 log=$4
+  (cd "$out" && timeout 900 env PFH_ROOT="$root" PFH_BUILD_DIR="$out" \
+    "$out/obj_$build_name/tb_$build_name" +test="$test" +seed="$seed" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed") > "$log" 2>&1
+  echo $? > "$log.status"
+  echo "run_tests: finished $build_name/$test"
+}
+while read -r test builds seed _; do
+  [[ -z "$test" || "$test" == \#* ]] && continue
+  for build_name in large small; do
+    [[ "$builds" == both || "$builds" == "$build_name" ]] || continue
+    log="$out/logs/$build_name.$test.log"
+    rm -f "$log" "$log.status"
+    names+=("$build_name $test $seed")
+    built_var=built_$build_name
+    if [ "${!built_var}" -ne 1 ]; then
+      echo "run_tests: the $build_name testbench did not build" > "$log"
+      echo 1 > "$log.status"
+      continue
+    fi
+    echo "run_tests: starting $build_name/$test seed $seed"
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    run_one "$build_name" "$test" "$seed" "$log" &
+  done
+done < "$list"
+wait
+
+# Report every test in list order
+passed=0
+failed=0
+listed_failures=0
+for entry in "${names[@]}"; do
+  read -r build_name test seed <<< "$entry"
+  name="$build_name/$test"
+  log="$out/logs/$build_name.$test.log"
+  status=$(cat "$log.status" 2> /dev/null || echo 1)
+  grep -q "^PASS $test " "$log" || status=1
+  echo "run_tests: $name seed $seed"
+  sed 's/^/    /' "$log" | tail -n 40
+  reason=$(awk -v n="$name" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$known" 2> /dev/null)
+  if [ "$status" -eq 0 ]; then
+    passed=$((passed + 1))
+    echo "PASS $name"
+  else
+    failed=$((failed + 1))
+    if [ -n "$reason" ]; then
+      listed_failures=$((listed_failures + 1))
+      echo "FAIL $name (known issue: $reason)"
+    else
+      echo "FAIL $name"
+    fi
+  fi
+done
+
+# Sum the record-level cover points over every test
+if compgen -G "$out/cover/*.txt" > /dev/null; then
+  echo "run_tests: cover points, hits over all tests"
+  awk '{ hits[$1] += $2 } END { for (name in hits) printf "    %-20s %d\n", name, hits[name] }' "$out"/cover/*.txt | sort
+fi
+
+echo "run_tests: $listed_failures of the failures are listed in known_issues.txt"
+echo "$passed passed, $failed failed"
+[ $((failed - listed_failures)) -eq 0 ]

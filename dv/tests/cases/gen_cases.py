@@ -1,0 +1,419 @@
+#!/usr/bin/env python3
+"""Top-level test cases: pcaps of the team wire formats."""
+
+import argparse
+import os
+import random
+import struct
+import sys
+
+from scapy.all import IP, UDP, Dot1AD, Dot1Q, Ether, Raw, wrpcap
+
+# Addressing of feed f, side A or B
+def group(feed, side):
+    return f"239.{1 if side == 'A' else 2}.0.{feed + 1}"
+
+
+def port(feed):
+    return 20000 + feed
+
+
+def lines_of(build, feed):
+    return (2 * feed, 2 * feed + 1) if build == "large" else (0, 1)
+
+
+def frame(feed, side, payload, vlans=(), bad_checksum=False, dst_group=None, dst_port=None):
+    destination = dst_group or group(feed, side)
+    last = int(destination.split(".")[3])
+    packet = Ether(src="02:00:00:00:00:01", dst=f"01:00:5e:00:00:{last:02x}")
+    for index, tag in enumerate(vlans):
+        packet = packet / (Dot1AD(vlan=tag) if index == 0 and len(vlans) == 2 else Dot1Q(vlan=tag))
+    ip = IP(src="10.0.0.1", dst=destination, ttl=8)
+    if bad_checksum:
+        ip.chksum = 0x1234
+    return packet / ip / UDP(sport=40000, dport=dst_port or port(feed)) / Raw(payload)
+
+
+# Format bin64: big-endian, 64-bit packet sequence, message count
+def bin64_message(kind, rng):
+    instrument = rng.randrange(1, 1 << 32)
+    ident = rng.randrange(1, 1 << 63)
+    price = rng.randrange(-(1 << 40), 1 << 40)
+    quantity = rng.randrange(1, 1 << 32)
+    side = rng.choice(b"BS")
+    if kind == "A":
+        return struct.pack(">HBBIQqII", 32, 0x41, side, instrument, ident, price, quantity, 0)
+    if kind == "X":
+        return struct.pack(">HBBIQII", 24, 0x58, 0, instrument, ident, quantity, 0)
+    return struct.pack(">HBBIQqIIQ", 40, 0x54, side, instrument, ident, price, quantity, 0,
+                       rng.randrange(1 << 64))
+
+
+def bin64_packet(session, sequence, messages, count=None):
+    body = b"".join(messages)
+    return struct.pack(">IQI", session, sequence, len(messages) if count is None else count) + body
+
+
+# Format le32: little-endian, 32-bit message sequence
+def le32_message(kind, rng):
+    instrument = rng.randrange(1, 1 << 32)
+    order = rng.randrange(1, 1 << 63)
+    price = rng.randrange(-(1 << 30), 1 << 30)
+    quantity = rng.randrange(1, 1 << 32)
+    flags = rng.randrange(1 << 16)
+    if kind == "a":
+        return struct.pack("<BBHQIiIQ", 32, 0x61, flags, order, instrument, price, quantity,
+                           rng.randrange(1 << 64))
+    if kind == "d":
+        return struct.pack("<BBHQI", 16, 0x64, flags, order, instrument)
+    return struct.pack("<BBHQIiIQQQ", 48, 0x65, flags, order, instrument, price, quantity,
+                       rng.randrange(1 << 64), rng.randrange(1 << 64), rng.randrange(1 << 64))
+
+
+def le32_packet(session, sequence, messages, count=None):
+    body = b"".join(messages)
+    return struct.pack("<III", session, sequence & 0xFFFFFFFF,
+                       len(messages) if count is None else count) + body
+
+
+# Format stopbit: stop-bit integers and ASCII prices, 64-bit message sequence
+def stop_bit(value):
+    groups = []
+    while True:
+        groups.append(value & 0x7F)
+        value >>= 7
+        if value == 0:
+            break
+    groups.reverse()
+    groups[-1] |= 0x80
+    return bytes(groups)
+
+
+def stop_ascii(text):
+    data = bytearray(text.encode())
+    data[-1] |= 0x80
+    return bytes(data)
+
+
+def stopbit_message(kind, rng):
+    instrument = rng.randrange(1, 1 << 28)
+    order = rng.randrange(1, 1 << 56)
+    if kind == "N":
+        price = f"{rng.randrange(0, 100000)}.{rng.randrange(0, 10000):04d}"
+        fields = (stop_bit(instrument) + stop_bit(order) + stop_bit(rng.randrange(1, 1 << 20)) +
+                  stop_ascii(price) + stop_ascii(rng.choice("BS")))
+        return bytes([2 + len(fields), 0x4E]) + fields
+    fields = stop_bit(instrument) + stop_bit(order)
+    return bytes([2 + len(fields), 0x43]) + fields
+
+
+def stopbit_packet(session, sequence, messages, count=None):
+    body = b"".join(messages)
+    return struct.pack("<IQI", session, sequence, len(messages) if count is None else count) + body
+
+
+FORMATS = {
+    "bin64": (bin64_message, bin64_packet, "AXT", True),
+    "le32": (le32_message, le32_packet, "adae", False),
+    "stopbit": (stopbit_message, stopbit_packet, "NNC", False),
+}
+
+
+def stream(fmt, rng, packets, first, session=7, most=4, kinds=None):
+    """Payloads of one feed, in sequence order, with their first units."""
+    message, packet, default_kinds, per_packet = FORMATS[fmt]
+    kinds = kinds or default_kinds
+    result = []
+    unit = first
+    for _ in range(packets):
+        messages = [message(rng.choice(kinds), rng) for _ in range(rng.randint(1, most))]
+        result.append((unit, packet(session, unit, messages)))
+        unit += 1 if per_packet else len(messages)
+    return result
+
+
+class Case:
+    def __init__(self, out, build, name):
+        self.dir = os.path.join(out, "cases", build, name)
+        self.build = build
+        self.name = name
+        self.lines = {}
+        self.copies = {}
+        self.feeds = {}
+        self.params = {}
+        self.match = []
+
+    def feed(self, feed, fmt):
+        self.feeds[feed] = fmt
+        for side in "AB":
+            self.match.append((len(self.match), group(feed, side), port(feed), feed, side))
+
+    def line(self, line, frames, spacing_us=0.0):
+        for index, item in enumerate(frames):
+            item.time = index * spacing_us * 1e-6
+        self.lines[line] = frames
+
+    def write(self):
+        os.makedirs(self.dir, exist_ok=True)
+        with open(os.path.join(self.dir, "case.txt"), "w") as text:
+            text.write(f"# generated by gen_cases.py, case {self.name}\n")
+            for entry in self.match:
+                text.write("match %d %s %d %d %s\n" % entry)
+            for feed, fmt in sorted(self.feeds.items()):
+                text.write(f"feed {feed} {fmt}\n")
+            for line, frames in sorted(self.lines.items()):
+                wrpcap(os.path.join(self.dir, f"line{line}.pcap"), frames)
+                text.write(f"line {line} line{line}.pcap\n")
+            for feed, frames in sorted(self.copies.items()):
+                for index, item in enumerate(frames):
+                    item.time = index * 1e-6
+                wrpcap(os.path.join(self.dir, f"feed{feed}.pcap"), frames)
+                text.write(f"copy {feed} feed{feed}.pcap\n")
+            for key, value in sorted(self.params.items()):
+                text.write(f"param {key} {value}\n")
+        count = sum(len(frames) for frames in self.lines.values())
+        print(f"  {self.build}/{self.name}: {count} frames on {len(self.lines)} lines")
+
+
+def pair_case(out, build, name, fmt, seed, packets=200, feeds=(0,), first=1, spacing_us=0.0,
+              most=4, kinds=None, b_copy=True):
+    rng = random.Random(seed)
+    case = Case(out, build, name)
+    case.params["first_seq"] = first
+    for feed in feeds:
+        case.feed(feed, fmt)
+        payloads = stream(fmt, rng, packets, first, most=most, kinds=kinds)
+        line_a, line_b = lines_of(build, feed)
+        case.line(line_a, [frame(feed, "A", p) for _, p in payloads], spacing_us)
+        if b_copy:
+            case.line(line_b, [frame(feed, "B", p) for _, p in payloads], spacing_us)
+        case.copies[feed] = [frame(feed, "A", p) for _, p in payloads]
+    case.write()
+
+
+def duplicates_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "duplicates")
+    case.params["first_seq"] = 1
+    case.feed(0, "bin64")
+    payloads = [p for _, p in stream("bin64", rng, 120, 1)]
+    a_side, b_side = [], []
+    for index, payload in enumerate(payloads):
+        a_side.append(payload)
+        if index % 17 == 5:
+            a_side.append(payload)
+        b_side.append(payload)
+        if index % 7 == 3:
+            b_side.append(payloads[max(0, index - 3)])
+    line_a, line_b = lines_of(build, 0)
+    case.line(line_a, [frame(0, "A", p) for p in a_side])
+    case.line(line_b, [frame(0, "B", p) for p in b_side])
+    case.copies[0] = [frame(0, "A", p) for p in payloads]
+    case.write()
+
+
+def trim_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "trim")
+    case.params["first_seq"] = 100
+    case.feed(0, "le32")
+    kinds = "adae"
+    a_side = [le32_packet(7, 100, [le32_message(rng.choice(kinds), rng) for _ in range(5)])]
+    b_side = [le32_packet(7, 100, [le32_message(rng.choice(kinds), rng) for _ in range(10)])]
+    tail = stream("le32", rng, 20, 110)
+    a_side += [p for _, p in tail]
+    b_side += [p for _, p in tail]
+    line_a, line_b = lines_of(build, 0)
+
+    # B's long packet must arrive after A's short one has been decided
+    case.line(line_a, [frame(0, "A", p) for p in a_side], spacing_us=2.0)
+    case.line(line_b, [frame(0, "B", p) for p in b_side], spacing_us=2.0)
+    case.params["b_delay_cycles"] = 400
+    case.copies[0] = [frame(0, "B", p) for p in b_side]
+    case.write()
+
+
+def malformed_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "malformed")
+    case.params["first_seq"] = 1
+    case.feed(0, "bin64")
+    payloads = stream("bin64", rng, 40, 1, kinds="A")
+    a_frames = []
+    for unit, payload in payloads:
+        adds = [bin64_message("A", rng) for _ in range(3)]
+        if unit == 5:
+            a_frames.append(frame(0, "A", payload, bad_checksum=True))
+        elif unit == 10:
+            # Count above the messages present, within the bound of 4 x 24 bytes
+            a_frames.append(frame(0, "A", bin64_packet(7, unit, adds, count=4)))
+        elif unit == 15:
+            # Count beyond what the payload could hold at the minimum length
+            a_frames.append(frame(0, "A", bin64_packet(7, unit, adds[:2], count=200)))
+        elif unit == 20:
+            # Count below the messages present
+            a_frames.append(frame(0, "A", bin64_packet(7, unit, adds, count=2)))
+        elif unit == 25:
+            # Payload shorter than HDR_LEN
+            a_frames.append(frame(0, "A", payload[:10]))
+        else:
+            a_frames.append(frame(0, "A", payload))
+    line_a, line_b = lines_of(build, 0)
+    case.line(line_a, a_frames, spacing_us=1.0)
+    case.line(line_b, [frame(0, "B", p) for _, p in payloads], spacing_us=1.0)
+    case.params["b_delay_cycles"] = 300
+    case.copies[0] = [frame(0, "A", p) for _, p in payloads]
+    case.write()
+
+
+def two_ranges_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "two_ranges")
+    case.params["first_seq"] = 100
+    case.feed(0, "le32")
+    messages = [le32_message(rng.choice("adae"), rng) for _ in range(10)]
+    a_side = [le32_packet(7, 100 + 2 * i, messages[2 * i:2 * i + 2]) for i in range(5) if i not in (1, 3)]
+    b_side = [le32_packet(7, 100, messages)]
+    tail = stream("le32", rng, 20, 110)
+    a_side += [p for _, p in tail]
+    b_side += [p for _, p in tail]
+    line_a, line_b = lines_of(build, 0)
+
+    # A packs two units a packet and loses 102 to 103 and 106 to 107
+    case.line(line_a, [frame(0, "A", p) for p in a_side], spacing_us=1.0)
+    case.line(line_b, [frame(0, "B", p) for p in b_side], spacing_us=1.0)
+    case.params["b_delay_cycles"] = 2000
+    case.copies[0] = [frame(0, "B", p) for p in b_side]
+    case.write()
+
+
+def session_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "session_change")
+    case.params["first_seq"] = 1
+    case.feed(0, "le32")
+    old = stream("le32", rng, 30, 1, session=7)
+    new = stream("le32", rng, 30, 1, session=9)
+    line_a, line_b = lines_of(build, 0)
+
+    # Both lines lose the same old-session packet, so data is held at the change
+    frames_a = [frame(0, "A", p) for i, (_, p) in enumerate(old + new) if i != 27]
+    frames_b = [frame(0, "B", p) for i, (_, p) in enumerate(old + new) if i != 27]
+    case.line(line_a, frames_a, spacing_us=0.5)
+    case.line(line_b, frames_b, spacing_us=0.5)
+    case.copies[0] = [frame(0, "A", p) for _, p in old + new]
+    case.write()
+
+
+def framing_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "framing")
+    case.params["first_seq"] = 1
+    case.feed(0, "le32")
+    payloads = stream("le32", rng, 40, 1, kinds="ad")
+    a_frames = []
+    for index, (unit, payload) in enumerate(payloads):
+        count = struct.unpack_from("<I", payload, 8)[0]
+        adds = [le32_message("a", rng) for _ in range(count)]
+        if index == 5:
+            # Last message claims more bytes than the payload holds
+            last = bytearray(adds[-1])
+            last[0] = 60
+            a_frames.append(frame(0, "A", le32_packet(7, unit, adds[:-1] + [bytes(last)])))
+        elif index == 10:
+            # A message of zero length
+            first = bytearray(adds[0])
+            first[0] = 0
+            a_frames.append(frame(0, "A", le32_packet(7, unit, [bytes(first)] + adds[1:])))
+        elif index == 15:
+            # A message longer than 128 bytes
+            big = bytes([130, 0x61]) + bytes(rng.randrange(256) for _ in range(128))
+            a_frames.append(frame(0, "A", le32_packet(7, unit, [big] + adds[1:])))
+        elif index == 20:
+            # A type byte with no jump table entry
+            odd = bytearray(adds[0])
+            odd[1] = 0x7A
+            a_frames.append(frame(0, "A", le32_packet(7, unit, [bytes(odd)] + adds[1:])))
+        else:
+            a_frames.append(frame(0, "A", payload))
+    line_a, line_b = lines_of(build, 0)
+    case.line(line_a, a_frames, spacing_us=1.0)
+    case.line(line_b, [frame(0, "B", p) for _, p in payloads], spacing_us=1.0)
+    case.params["b_delay_cycles"] = 300
+    case.copies[0] = [frame(0, "A", p) for _, p in payloads]
+    case.write()
+
+
+def match_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "match")
+    case.params["first_seq"] = 1
+    feeds = range(4) if build == "large" else range(1)
+    for feed in feeds:
+        case.feed(feed, "bin64")
+
+    # A shadowed entry for the same address and port must lose to the lower index
+    case.match.append((len(case.match), group(0, "A"), port(0), max(feeds), "B"))
+    for feed in feeds:
+        payloads = stream("bin64", rng, 30, 1)
+        line_a, line_b = lines_of(build, feed)
+        a_frames, b_frames = [], []
+        for index, (_, payload) in enumerate(payloads):
+            tags = [(), (100,), (200, 300)][index % 3]
+            a_frames.append(frame(feed, "A", payload, vlans=tags))
+            b_frames.append(frame(feed, "B", payload, vlans=tags[::-1]))
+            if index % 5 == 2:
+                a_frames.append(frame(feed, "A", payload, dst_port=port(feed) + 100))
+                b_frames.append(frame(feed, "B", payload, dst_group="239.9.9.9"))
+        case.line(line_a, a_frames)
+        case.line(line_b, b_frames)
+        case.copies[feed] = [frame(feed, "A", p) for _, p in payloads]
+    case.write()
+
+
+def stage_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "stage")
+    case.params["first_seq"] = 1
+    case.feed(0, "bin64")
+    payloads = stream("bin64", rng, 6, 1)
+    line_a, _ = lines_of(build, 0)
+    frames = []
+    for index, (_, payload) in enumerate(payloads):
+        frames.append(frame(0, "A", payload, dst_group="239.7.7.7" if index % 2 else None))
+    case.line(line_a, frames)
+    case.write()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=20261)
+    args = parser.parse_args()
+    print(f"gen_cases: seed {args.seed}, output {args.out}")
+    for build in ("large", "small"):
+        seed = args.seed + (0 if build == "large" else 1000)
+        pair_case(args.out, build, "pair", "bin64", seed + 1)
+        pair_case(args.out, build, "le32_pair", "le32", seed + 2)
+        pair_case(args.out, build, "stopbit_pair", "stopbit", seed + 3)
+        pair_case(args.out, build, "same_cycle", "bin64", seed + 4, packets=40)
+        pair_case(args.out, build, "wrap", "le32", seed + 5, packets=60, first=0xFFFFFFC0)
+        pair_case(args.out, build, "light", "bin64", seed + 6, packets=100, spacing_us=1.0,
+                  kinds="A", b_copy=False)
+        pair_case(args.out, build, "latch", "bin64", seed + 7, packets=8, first=0x1FFFFFFFE,
+                  spacing_us=1.0, b_copy=False)
+        if build == "large":
+            pair_case(args.out, build, "quad", "bin64", seed + 8, packets=150, feeds=(0, 1, 2, 3))
+        duplicates_case(args.out, build, seed + 9)
+        trim_case(args.out, build, seed + 10)
+        malformed_case(args.out, build, seed + 11)
+        match_case(args.out, build, seed + 12)
+        stage_case(args.out, build, seed + 13)
+        two_ranges_case(args.out, build, seed + 14)
+        session_case(args.out, build, seed + 15)
+        framing_case(args.out, build, seed + 16)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -434,6 +434,12 @@ or a count that disagrees with the lengths) gives the rest back:
 So a frame error on the leading line never publishes a gap when the other
 line delivers the units within the hold time.
 
+Under per-packet numbering a packet is one unit, so a packet that ends short
+after releasing at least one of its messages is not given back, because a
+copy would release those messages again. Its remaining messages are lost,
+and its error record tells the consumer so. A packet that ends short before
+releasing any message is given back like any other unit.
+
 A frame error can only be seen on the last beat. Records of messages that
 were complete before the last beat of the frame's payload, that is whose
 last byte lies within the first ``16 * floor((payload - 1) / 16)`` payload
@@ -502,9 +508,19 @@ first of these faults.
      - Error record for that message only, framing continues
 
 An error record found before or inside the accepted range carries the
-sequence and index of the message where the fault was found, and its body
-gives the first unit and the count of the range given back. A fault after
-the accepted range is complete is not reported.
+sequence of the message where the fault was found and the cause in its
+index field, and its body gives the first unit and the count of the range
+given back. A fault after the accepted range is complete is not reported. A
+message shorter than its own length field (``LEN_OFFSET`` plus the field
+width) is a length past end, and a computed length of zero or less is a zero
+length. The error record of an oversize message gives that message's unit
+and a count of zero.
+
+A frame error record carries the first unit that was not released, or the
+unit after the range when everything was released. A framing fault found
+before the last beat keeps its own error record, and the frame error record
+follows it. Under per-packet numbering the counts in these bodies are 0 or
+1, because the packet is one unit.
 
 Extraction engines
 ------------------

@@ -1,0 +1,173 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no
+part in it and worked concrete cases through it. A second set of cases came
+from a later reading of the plan, and the protocol models added their own
+(see the protocol model document). Each row gives the failing case, its
+severity, the fix or the reason for none, and the test or run that covers
+it. Where a test is not written yet, the README lists it among the known
+issues.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Stall policy, both lines lose a range, recovery outlasts the quota
+       fill time. The next store decision waited for blocks while holding
+       the decision slot, so recovery and the abandon deadline never ran
+       and the shared recovery FIFO blocked every feed.
+     - Critical
+     - No decision waits for blocks. A head-gap fill is emitted without
+       blocks, nearing the quota declares the oldest gap with held data in
+       any state, and a packet that still does not fit is dropped and
+       counted.
+     - ``model/pfh_messages.m`` (quota) and the top-level test
+       ``over_quota_stall``. Another feed's recovery during the stall is
+       not exercised yet.
+   * - A header claims 0x7FFFFFFF messages and holds 10, on both lines. The
+       pointer jumped past 2^31 and every later packet was a duplicate.
+     - Critical
+     - A count that cannot fit the payload at the feed's minimum message
+       length is malformed. Copies overlapping an emitted packet in flight
+       are deferred, and a short end gives the rest back.
+     - Top-level test ``malformed``.
+   * - Session change: the lagging line's old-session packet was dropped
+       as previous session, a lost first packet of the new session put the
+       other line's copy below the pointer, and an old gap was declared
+       although the other line's copy was due.
+     - Critical
+     - The old session stays open for one hold time behind a boundary
+       entry while the new session's packets are held. The new session
+       starts at the configured first sequence, or at the first packet seen
+       if so configured.
+     - ``model/pfh_messages.m`` (session change) and the top-level test
+       ``session_change``. Cases A, B and C one by one, and the change
+       with packets held under both policies, are not written yet.
+   * - Direct mode, A's 100 to 109 emitted, B's copy dropped as a duplicate,
+       then A's last beat carries the frame error. In held mode a stored
+       copy with the flag lost all ten messages.
+     - Major
+     - A packet to be stored is decided at its tail, so a bad frame is
+       never stored. Copies of an emitted packet in flight are deferred,
+       and a short end gives the rest back behind a fence.
+     - ``model/pfh_pipeline.m`` and the top-level test
+       ``frame_error_leading`` (direct mode). The held-mode case is not
+       written yet.
+   * - A packs two messages a packet and loses 102 to 103 and 106 to 107,
+       B delivers 100 to 109. Only 102 to 103 was accepted.
+     - Major
+     - A packet is decided once per useful range, and its FIFO keeps it and
+       is read once per decision.
+     - ``model/pfh_messages.m`` (line B packs two units) and the top-level
+       test ``two_ranges``.
+   * - After one gap each stored packet is handed back only after its copy
+       and drain while the next is already appended, so the feed never
+       leaves held mode and every message misses the latency budget.
+     - Critical
+     - The feed is held only while a gap is open or requested or the run
+       left exceeds a threshold. Below it the tracker fixes the drain's end
+       and emits in-order packets behind the drain.
+     - Top-level test ``return_to_direct``.
+   * - A 32-byte stop-bit message with six integers and an ASCII price took
+       seven microwords, 0.57 messages a cycle against 0.87 needed.
+     - Critical
+     - Stop-bit boundaries are marked on load, extract slots address
+       fields, and the byte-cursor loop is off the field path. Each team
+       format must average at most three microwords for a 32-byte message.
+     - Engine unit testbench (``performance``: 3.0 cycles a message for
+       three microwords) and the top-level tests ``stopbit_pair``,
+       ``le32_pair`` and ``in_order`` for the three team formats. The
+       full-load throughput test per format is not written yet.
+   * - At full load a feed catching up at 16 bytes a cycle offered 1.15
+       records a cycle in all, and other feeds' latency reached about 49
+       cycles.
+     - Major
+     - Dispatch serves direct-mode feeds without backlog first, and
+       catch-up and drains use the capacity left over.
+     - Full-load latency test with a loss on one feed: not written yet.
+   * - Packets of 30 messages of 16 bytes then 15 of 64 bytes average 32
+       bytes but offer 1.5 records a cycle for about 65 cycles on three
+       feeds, and latency reaches about 62 cycles.
+     - Major
+     - None in the design, because the output width is fixed by the
+       requirements. The specification states the traffic mixes the
+       latency target is measured with, and any miss is listed with its
+       figure.
+     - Top-level test ``latency`` at light load in both builds. The
+       full-load mixes are not written yet.
+   * - An equal quota holds about 20 us of one feed in 1,500-byte packets,
+       so longer skew forces gap records, and with one message a packet a
+       17th gap occurs under heavy loss.
+     - Minor
+     - None beyond stating the envelope in the specification.
+     - Top-level test ``loss_skew`` inside the envelope. The edge and past
+       it are not written yet.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A deferred copy B1 heads line B's FIFO while B2 behind it is decided
+       and emitted. After A1's short end B1 becomes an emit queued behind
+       B2, the scheduler waits for B2 at the head of line B, and the feed
+       stops.
+     - Critical
+     - Packets of one source are decided in FIFO order, and a packet is
+       never decided while an earlier packet of the same source is
+       undecided.
+     - ``model/pfh_pipeline.m`` (planted fault reported as the head
+       mismatch). The top-level case is not written yet.
+   * - One shared inserted-record queue lets a drained feed's gap record
+       block another feed's error record, whose feed then blocks every
+       engine output queue.
+     - Critical
+     - The record sequencer keeps one inserted-record queue per feed.
+     - Top-level tests ``backpressure`` and ``overload`` (several feeds
+       with output backpressure). The exact burst of the case is not
+       written yet.
+   * - A frame error on a packet behind which the next packet was already
+       accepted published a gap although line B delivered the message in
+       time.
+     - Major
+     - A short end discards every packet queued behind it up to a fence,
+       returns the pointer to the first unit given back, and lets a later
+       copy fill it in order or opens an ordinary gap with fresh timers.
+     - ``model/pfh_pipeline.m`` (no gap record while a line delivered the
+       unit) and the top-level test ``frame_error_leading``.
+   * - A new session with a long hold time and a full quota dropped healthy
+       traffic for the rest of the hold time.
+     - Major
+     - When the new session's data reaches the high-water mark and only the
+       session boundary is left to declare, the old session ends at once.
+     - Top-level test ``session_change`` with a short hold time. The long
+       hold time with a full quota is not written yet.
+   * - Records released from an errored frame leave with no sign of the
+       error, and the other line's good copy is dropped.
+     - Major
+     - An error record with cause frame error follows the released
+       records and gives the first unit and the number released.
+     - Top-level test ``frame_error_leading``.
+   * - A price with more than eight decimals needs a factor below one,
+       which an integer multiplier cannot apply, and the rounding was not
+       stated.
+     - Major
+     - Values with more than eight decimals are truncated toward zero,
+       implemented with an exact reciprocal multiply or by dropping digits
+       during ASCII accumulation, never a divide.
+     - Engine unit testbench (``ascii`` with more than eight decimals and
+       ``binary`` with a scale above 8).

@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-.PHONY: all lint elab test model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test model mutants test-model test-unit-fx test-unit-store test-top clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -45,6 +45,25 @@ $(addprefix model-,$(MODELS)): model-%: model/pfh_%.m
 # Model self-check, unit testbenches and top-level tests, side by side
 test:
 	dv/test_all.sh $(OUT)/test
+
+# One suite at a time
+test-model:
+	dv/model/run.sh $(OUT)/model_check
+
+test-unit-fx:
+	dv/unit/fx/run.sh $(OUT)/unit_fx
+
+test-unit-store:
+	dv/unit/store/run.sh $(OUT)/unit_store
+
+test-top:
+	dv/run_tests.sh $(OUT)/top
+
+# Mutants of the units whose own tests pass, each run against its test
+MUTANT_UNITS ?= fx
+
+mutants:
+	UNITS="$(MUTANT_UNITS)" OUT=$(OUT) dv/mutants/run.sh dv/mutants/mutants.tsv
 
 clean:
 	rm -rf $(OUT)

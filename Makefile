@@ -26,7 +26,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(OUT)
 	$(YOSYS) -q -l $(OUT)/elab_$*.log -c syn/elab.tcl -- $* > /dev/null
 	@grep -q "Found and reported 0 problems" $(OUT)/elab_$*.log
-	@echo "elab $*: no latch, loop, undriven or multiply driven net
+	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
 # Murphi protocol models, outside CI
 MODELS := messages pipeline

@@ -109,7 +109,7 @@ def main():
                 print(f"drew {name} {kind} {path}:{number}")
 
     with open(args.table, "w", newline="", encoding="utf-8") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(existing + added)
     print(f"table {args.table}: {len(existing)} kept, {len(added)} added")

@@ -46,12 +46,13 @@ PY
   elif [ "$status" -eq 124 ]; then
     echo "mutant $id: wall-clock time-out, not a kill"
     failed=$((failed + 1))
-  elif grep -qE "build error|error: |%Error" "$out/m$id.log" && ! grep -q "FAIL" "$out/m$id.log"; then
-    echo "mutant $id: build error, not a kill"
-    failed=$((failed + 1))
-  else
+  elif grep -qE "^[0-9]+ passed, [1-9][0-9]* failed" "$out/m$id.log" && ! grep -qE "did not build|%Error" "$out/m$id.log"; then
     echo "mutant $id: killed"
     killed=$((killed + 1))
+  else
+    # A build error or a run that reported nothing is no kill
+    echo "mutant $id: test did not run to a result, not a kill"
+    failed=$((failed + 1))
   fi
 done < "$table"
 

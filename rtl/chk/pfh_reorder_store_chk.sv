@@ -1,0 +1,333 @@
+// Reorder store checker
+
+module pfh_reorder_store_chk
+  import pfh_pkg::*;
+#(
+    parameter  int unsigned NUM_SRC      = 9,
+    parameter  int unsigned NUM_FEEDS    = 4,
+    parameter  int unsigned STORE_BLOCKS = 4096,
+    localparam int unsigned ADDR_W       = $clog2(STORE_BLOCKS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Unit ports
+    pfh_path_if.dst        wr        [  NUM_SRC],
+    pfh_drain_if.store     drain     [NUM_FEEDS],
+    pfh_path_if.src        drain_data[NUM_FEEDS],
+    pfh_store_ctl_if.store ctl       [NUM_FEEDS],
+
+    // First blocks and links
+    input logic [NUM_FEEDS-1:0] handle_valid,
+    input blk_t handle[NUM_FEEDS],
+    input logic [NUM_FEEDS-1:0] handle_take,
+    input logic [NUM_FEEDS-1:0] plink_wr_valid,
+
+    // Free list
+    input logic [NUM_FEEDS-1:0] free_grant,
+    input logic [NUM_SRC-1:0] alloc_req,
+    input logic [NUM_SRC-1:0] alloc_grant,
+    input blk_t alloc_blk,
+    input logic release_valid,
+    input blk_t release_blk,
+    input logic [ADDR_W:0] fresh_next,
+    input logic [ADDR_W:0] ring_count,
+    input logic prefetch_valid,
+    input logic [QUOTA_W:0] prefetch_count,
+    input logic ring_resp,
+    input logic [QUOTA_W-1:0] free_blocks
+);
+
+  // Collect the handbacks of every feed
+  logic [NUM_FEEDS-1:0] back_valid;
+  blk_t back_handle[NUM_FEEDS];
+  logic [QUOTA_W:0] handed_back[NUM_FEEDS];
+
+  for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_handed_back
+    assign back_valid[f]  = ctl[f].handback_valid;
+    assign back_handle[f] = ctl[f].handback_handle;
+    assign handed_back[f] = ctl[f].handback_valid ? (QUOTA_W + 1)'(ctl[f].handback_blocks) : '0;
+  end
+
+  // Count held blocks from the port events, a packet's blocks until its handback
+  logic [QUOTA_W:0] held;
+  logic [QUOTA_W:0] held_next;
+
+  always_comb begin
+    held_next = held + (QUOTA_W + 1)'(|alloc_grant);
+    for (int f = 0; f < NUM_FEEDS; f++) begin
+      held_next = held_next + (QUOTA_W + 1)'(handle_take[f] && handle_valid[f]) - handed_back[f];
+    end
+  end
+
+  // Count blocks in use from allocation to release
+  logic [QUOTA_W:0] used;
+  logic [QUOTA_W:0] used_next;
+  logic [STORE_BLOCKS-1:0] owned;
+
+  always_comb begin
+    used_next = used + (QUOTA_W + 1)'(|alloc_grant) - (QUOTA_W + 1)'(release_valid);
+    for (int f = 0; f < NUM_FEEDS; f++) begin
+      used_next = used_next + (QUOTA_W + 1)'(handle_take[f] && handle_valid[f]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held  <= '0;
+      used  <= '0;
+      owned <= '0;
+    end else begin
+      held <= held_next;
+      used <= used_next;
+      for (int f = 0; f < NUM_FEEDS; f++) begin
+        if (handle_take[f] && handle_valid[f]) owned[handle[f][ADDR_W-1:0]] <= 1'b1;
+      end
+      if (|alloc_grant) owned[alloc_blk[ADDR_W-1:0]] <= 1'b1;
+      if (release_valid) owned[release_blk[ADDR_W-1:0]] <= 1'b0;
+    end
+  end
+
+  // Mark first blocks from their take to their handback
+  logic [STORE_BLOCKS-1:0] awaiting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      awaiting <= '0;
+    end else begin
+      for (int f = 0; f < NUM_FEEDS; f++) begin
+        if (back_valid[f]) awaiting[back_handle[f][ADDR_W-1:0]] <= 1'b0;
+      end
+      for (int f = 0; f < NUM_FEEDS; f++) begin
+        if (handle_take[f] && handle_valid[f]) awaiting[handle[f][ADDR_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // Held plus free blocks equal the store
+  a_held_plus_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(held) + 32'(free_blocks) == STORE_BLOCKS);
+
+  // Every block is in use, offered, queued for allocation or never used
+  logic [QUOTA_W:0] offered_count;
+
+  always_comb begin
+    offered_count = '0;
+    for (int f = 0; f < NUM_FEEDS; f++) begin
+      offered_count = offered_count + (QUOTA_W + 1)'(handle_valid[f]);
+    end
+  end
+
+  a_blocks_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(used) + 32'(offered_count) + 32'(ring_count) + 32'(ring_resp) + 32'(prefetch_count) +
+      STORE_BLOCKS - 32'(fresh_next) == STORE_BLOCKS);
+
+  // A block is handed out only while free and returned only while held
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |alloc_grant |-> !owned[alloc_blk[ADDR_W-1:0]]);
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> owned[release_blk[ADDR_W-1:0]]);
+
+  a_block_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(alloc_blk) < STORE_BLOCKS && (!release_valid || 32'(release_blk) < STORE_BLOCKS));
+
+  a_one_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(alloc_grant));
+
+  // The quotas keep the free list from running dry
+  a_never_dry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |alloc_req |-> (32'(fresh_next) != STORE_BLOCKS) || ring_count != '0 || prefetch_valid ||
+      ring_resp);
+
+  for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_feed
+    blk_t offered;
+
+    assign offered = handle[f];
+
+    a_handle_taken_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        handle_take[f] && handle_valid[f] |-> !owned[offered[ADDR_W-1:0]]);
+
+    // A first block is not taken again before its packet is handed back
+    a_handle_not_awaiting :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        handle_take[f] && handle_valid[f] |-> !awaiting[offered[ADDR_W-1:0]]);
+
+    // The tracker takes a first block only while one is offered
+    a_take_offered :
+    assert property (@(posedge clk) disable iff (!rst_n) handle_take[f] |-> handle_valid[f]);
+
+    // Hold the offered block until it is taken. History is kept only from cycles out of reset,
+    // because internal signals need not be low during reset.
+    logic offer_held;
+    blk_t offered_before;
+
+    always_ff @(posedge clk) begin
+      offer_held     <= rst_n && handle_valid[f] && !handle_take[f];
+      offered_before <= offered;
+    end
+
+    a_handle_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        offer_held |-> handle_valid[f] && offered == offered_before);
+
+    // A packet link stays inside the store
+    a_link_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        plink_wr_valid[f] |-> 32'(ctl[f].link_from) < STORE_BLOCKS &&
+        32'(ctl[f].link_to) < STORE_BLOCKS);
+
+    // A packet is handed back only after its blocks are back on the free list
+    logic [QUOTA_W:0] released;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        released <= '0;
+      end else begin
+        released <= released + (QUOTA_W + 1)'(free_grant[f]) - handed_back[f];
+      end
+    end
+
+    a_handback_released :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctl[f].handback_valid |-> handed_back[f] <= released);
+
+    // Hold requests and beats until taken
+    logic start_held;
+    blk_t head_before;
+    blk_t tail_before;
+    logic out_held;
+    logic [PATH_DW-1:0] data_before;
+    logic first_before;
+    logic last_before;
+    path_meta_t meta_before;
+
+    always_ff @(posedge clk) begin
+      start_held   <= rst_n && drain[f].start_valid && !drain[f].start_ready;
+      head_before  <= drain[f].head;
+      tail_before  <= drain[f].tail;
+      out_held     <= rst_n && drain_data[f].valid && !drain_data[f].ready;
+      data_before  <= drain_data[f].data;
+      first_before <= drain_data[f].first;
+      last_before  <= drain_data[f].last;
+      meta_before  <= drain_data[f].meta;
+    end
+
+    a_start_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        start_held |-> drain[f].start_valid && drain[f].head == head_before &&
+        drain[f].tail == tail_before);
+
+    a_out_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_held |-> drain_data[f].valid && drain_data[f].data == data_before &&
+        drain_data[f].first == first_before && drain_data[f].last == last_before &&
+        drain_data[f].meta == meta_before);
+
+    a_handback_blocks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctl[f].handback_valid |-> ctl[f].handback_blocks != '0);
+
+    // Beats of a drained packet run from first to last
+    logic in_packet;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) in_packet <= 1'b0;
+      else if (drain_data[f].valid && drain_data[f].ready) in_packet <= !drain_data[f].last;
+    end
+
+    a_out_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drain_data[f].valid |-> drain_data[f].first == !in_packet);
+  end
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+    // Hold a beat until taken
+    logic held_beat;
+    logic [PATH_DW-1:0] data_before;
+    logic first_before;
+    logic last_before;
+    path_meta_t meta_before;
+
+    always_ff @(posedge clk) begin
+      held_beat    <= rst_n && wr[s].valid && !wr[s].ready;
+      data_before  <= wr[s].data;
+      first_before <= wr[s].first;
+      last_before  <= wr[s].last;
+      meta_before  <= wr[s].meta;
+    end
+
+    a_wr_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held_beat |-> wr[s].valid && wr[s].data == data_before && wr[s].first == first_before &&
+        wr[s].last == last_before && wr[s].meta == meta_before);
+
+    // A stored packet never carries the frame-error flag
+    a_wr_no_error :
+    assert property (@(posedge clk) disable iff (!rst_n) wr[s].valid |-> !wr[s].error);
+
+    // Beats are full except the last, and their number follows the payload length
+    len_t beats;
+    len_t expected;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        beats    <= '0;
+        expected <= '0;
+      end else if (wr[s].valid && wr[s].ready) begin
+        beats <= wr[s].last ? '0 : (wr[s].first ? len_t'(1) : beats + 1'b1);
+        if (wr[s].first)
+          expected <= (wr[s].meta.pay_len + len_t'(PATH_BYTES - 1)) >> $clog2(PATH_BYTES);
+      end
+    end
+
+    a_wr_full_beats :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr[s].valid && !wr[s].last |-> wr[s].nbytes == PATH_NB_W'(PATH_BYTES));
+
+    a_wr_beat_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr[s].valid && wr[s].last && !wr[s].first |-> beats + 1'b1 == expected);
+
+    a_wr_single_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr[s].valid && wr[s].last && wr[s].first |-> wr[s].meta.pay_len <= len_t'(PATH_BYTES));
+  end
+
+endmodule
+
+bind pfh_reorder_store pfh_reorder_store_chk #(
+    .NUM_SRC     (NUM_SRC),
+    .NUM_FEEDS   (NUM_FEEDS),
+    .STORE_BLOCKS(STORE_BLOCKS)
+) u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .wr            (wr),
+    .drain         (drain),
+    .drain_data    (drain_data),
+    .ctl           (ctl),
+    .handle_valid  (handle_valid),
+    .handle        (handle),
+    .handle_take   (handle_take),
+    .plink_wr_valid(plink_wr_valid),
+    .free_grant    (free_grant),
+    .alloc_req     (alloc_req),
+    .alloc_grant   (alloc_grant),
+    .alloc_blk     (alloc_blk),
+    .release_valid (release_valid),
+    .release_blk   (release_blk),
+    .fresh_next    (u_free_list.fresh_next),
+    .ring_count    (u_free_list.ring_count),
+    .prefetch_valid(u_free_list.prefetch_valid),
+    .prefetch_count((QUOTA_W + 1)'(u_free_list.prefetch_count)),
+    .ring_resp     (u_free_list.ring_resp),
+    .free_blocks   (status.free_blocks)
+);

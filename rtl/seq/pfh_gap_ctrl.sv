@@ -1,7 +1,4 @@
 // Gap and recovery controller
-// TEAM RULES, READ BEFORE WRITING THIS FILE: /work/build/common_designer.txt binds you
-// (setting, house rules, style, registries, standards, deadline 09:50 UTC, report). Never commit.
-// Delete these three lines when you write the body.
 
 module pfh_gap_ctrl
   import pfh_pkg::*;
@@ -9,11 +6,207 @@ module pfh_gap_ctrl
     parameter int unsigned NUM_FEEDS  = 4,
     parameter int unsigned FEED_INDEX = 0
 ) (
-    input logic     clk,
-    input logic     rst_n,
-    pfh_cfg_if.unit cfg,
-    pfh_gap_if.gap  gap,
-    pfh_req_if.gap  req
+    input logic           clk,
+    input logic           rst_n,
+          pfh_cfg_if.unit cfg,
+          pfh_gap_if.gap  gap,
+          pfh_req_if.gap  req
 );
+
+  localparam int unsigned GAPS = GAPS_PER_FEED;
+
+  if (FEED_INDEX >= NUM_FEEDS) begin : g_bad_index
+    $error("FEED_INDEX out of range");
+  end
+  localparam int unsigned REQ_DEPTH = 4;
+  localparam int unsigned REQ_W = SESSION_W + SEQ_W + 64;
+
+  typedef struct packed {
+    logic       valid;
+    logic       newer;
+    logic [1:0] state;
+    seq_t       first;
+    seq_t       stop;
+    logic       prev_valid;
+    blk_t       prev;
+    logic       next_valid;
+    blk_t       next;
+    cyc_t       hold_at;
+    cyc_t       abandon_at;
+  } entry_t;
+
+  entry_t table_q   [GAPS];
+  entry_t written   [GAPS];
+  entry_t table_d   [GAPS];
+  entry_t new_entry;
+
+  cyc_t   now;
+  cyc_t   fresh_hold;
+  cyc_t   fresh_abandon;
+  logic   boundary_active;
+  cyc_t   boundary_at;
+
+  // Free-running cycle counter and fresh deadlines
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now           <= '0;
+      fresh_hold    <= '0;
+      fresh_abandon <= '0;
+    end else begin
+      now           <= now + 1'b1;
+      fresh_hold    <= now + cyc_t'(cfg.feed[FEED_INDEX].hold_cycles) + 1'b1;
+      fresh_abandon <= now + cyc_t'(cfg.feed[FEED_INDEX].abandon_cycles) + 1'b1;
+    end
+  end
+
+  // Apply the write to its entry
+  always_comb begin
+    for (int i = 0; i < GAPS; i++) begin
+      written[i] = table_q[i];
+      if (gap.wr_valid && (gap.wr_index == 4'(i))) begin
+        written[i].state      = gap.wr_state;
+        written[i].first      = gap.wr_first;
+        written[i].stop       = gap.wr_stop;
+        written[i].prev_valid = gap.wr_prev_valid;
+        written[i].prev       = gap.wr_prev;
+        written[i].next_valid = gap.wr_next_valid;
+        written[i].next       = gap.wr_next;
+        if (gap.wr_fresh) begin
+          written[i].hold_at    = fresh_hold;
+          written[i].abandon_at = fresh_abandon;
+        end
+      end
+      if (gap.pnext_valid && (gap.pnext_index == 4'(i))) begin
+        written[i].next_valid = 1'b1;
+        written[i].next       = gap.pnext;
+      end
+      if (gap.nprev_valid && (gap.nprev_index == 4'(i))) begin
+        written[i].prev_valid = 1'b1;
+        written[i].prev       = gap.nprev;
+      end
+    end
+  end
+
+  // Build the inserted entry
+  always_comb begin
+    new_entry            = '0;
+    new_entry.valid      = 1'b1;
+    new_entry.newer      = gap.ins_newer;
+    new_entry.state      = gap.ins_state;
+    new_entry.first      = gap.ins_first;
+    new_entry.stop       = gap.ins_stop;
+    new_entry.prev_valid = gap.ins_prev_valid;
+    new_entry.prev       = gap.ins_prev;
+    new_entry.next_valid = gap.ins_next_valid;
+    new_entry.next       = gap.ins_next;
+    if (gap.ins_copy) begin
+      new_entry.hold_at    = written[gap.wr_index].hold_at;
+      new_entry.abandon_at = written[gap.wr_index].abandon_at;
+    end else begin
+      new_entry.hold_at    = fresh_hold;
+      new_entry.abandon_at = fresh_abandon;
+    end
+  end
+
+  // Shift for an insert or a removal
+  always_comb begin
+    for (int i = 0; i < GAPS; i++) begin
+      table_d[i] = written[i];
+      if (gap.ins_valid) begin
+        if (4'(i) == gap.ins_index) table_d[i] = new_entry;
+        else if ((i > 0) && (4'(i) > gap.ins_index)) table_d[i] = written[(i>0)?i-1 : 0];
+      end else if (gap.rm_valid && (4'(i) >= gap.rm_index)) begin
+        if (i == GAPS - 1) table_d[i] = '0;
+        else table_d[i] = written[(i<GAPS-1)?i+1 : i];
+      end
+    end
+  end
+
+  // Table registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < GAPS; i++) table_q[i] <= '0;
+    end else if (gap.clear) begin
+      for (int i = 0; i < GAPS; i++) table_q[i] <= '0;
+    end else begin
+      for (int i = 0; i < GAPS; i++) begin
+        table_q[i] <= table_d[i];
+        if (gap.promote) table_q[i].newer <= 1'b0;
+      end
+    end
+  end
+
+  // Export the table and its deadlines
+  always_comb begin
+    for (int i = 0; i < GAPS; i++) begin
+      cyc_t hold_diff;
+      cyc_t abandon_diff;
+      hold_diff          = now - table_q[i].hold_at;
+      abandon_diff       = now - table_q[i].abandon_at;
+      gap.valid[i]       = table_q[i].valid;
+      gap.newer[i]       = table_q[i].valid && table_q[i].newer;
+      gap.state[i]       = table_q[i].state;
+      gap.first[i]       = table_q[i].first;
+      gap.stop[i]        = table_q[i].stop;
+      gap.prev_valid[i]  = table_q[i].prev_valid;
+      gap.prev[i]        = table_q[i].prev;
+      gap.next_valid[i]  = table_q[i].next_valid;
+      gap.next[i]        = table_q[i].next;
+      gap.hold_due[i]    = table_q[i].valid && !hold_diff[CYC_W-1];
+      gap.abandon_due[i] = table_q[i].valid && !abandon_diff[CYC_W-1];
+    end
+  end
+
+  // Count valid entries
+  always_comb begin
+    gap.count = '0;
+    for (int i = 0; i < GAPS; i++) gap.count = gap.count + 5'(table_q[i].valid);
+  end
+
+  // Session boundary deadline
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      boundary_active <= 1'b0;
+      boundary_at     <= '0;
+    end else if (gap.clear) begin
+      boundary_active <= 1'b0;
+    end else if (gap.boundary_start) begin
+      boundary_active <= 1'b1;
+      boundary_at     <= fresh_hold;
+    end
+  end
+
+  cyc_t boundary_diff;
+  assign boundary_diff    = now - boundary_at;
+  assign gap.boundary_due = boundary_active && !boundary_diff[CYC_W-1];
+
+  // Recovery request queue
+  logic [              REQ_W-1:0] req_in;
+  logic [              REQ_W-1:0] req_out;
+  logic                           req_fifo_ready;
+  // Level is not needed, the ready output gives the room
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(REQ_DEPTH+1)-1:0] req_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign req_in = {gap.req_session, gap.req_first, gap.req_count};
+
+  pfh_fifo #(
+      .WIDTH(REQ_W),
+      .DEPTH(REQ_DEPTH)
+  ) u_req_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (gap.req_push),
+      .in_ready (req_fifo_ready),
+      .in_data  (req_in),
+      .out_valid(req.valid),
+      .out_ready(req.ready),
+      .out_data (req_out),
+      .count    (req_level)
+  );
+
+  assign gap.req_room = req_fifo_ready;
+  assign {req.session, req.first, req.count} = req_out;
 
 endmodule

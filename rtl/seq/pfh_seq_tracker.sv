@@ -1,27 +1,998 @@
 // Line arbiter and sequence tracker
-// TEAM RULES, READ BEFORE WRITING THIS FILE: /work/build/common_designer.txt binds you
-// (setting, house rules, style, registries, standards, deadline 09:50 UTC, report). Never commit.
-// Delete these three lines when you write the body.
 
 module pfh_seq_tracker
   import pfh_pkg::*;
+  import pfh_seq_pkg::*;
 #(
     parameter int unsigned NUM_SRC      = 9,
     parameter int unsigned NUM_FEEDS    = 4,
     parameter int unsigned FEED_INDEX   = 0,
     parameter int unsigned STORE_BLOCKS = 4096
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    pfh_cfg_if.unit         cfg,
-    pfh_desc_if.tracker     desc,
-    pfh_verdict_if.tracker  verdict,
-    pfh_cmd_if.tracker      cmd,
-    pfh_store_ctl_if.tracker store,
-    pfh_end_if.tracker      end_rep,
-    pfh_gap_if.tracker      gap,
-    pfh_status_if.tracker   status,
-    pfh_cnt_if.tracker      cnt
+    input logic                    clk,
+    input logic                    rst_n,
+          pfh_cfg_if.unit          cfg,
+          pfh_desc_if.tracker      desc,
+          pfh_verdict_if.tracker   verdict,
+          pfh_cmd_if.tracker       cmd,
+          pfh_store_ctl_if.tracker store,
+          pfh_end_if.tracker       end_rep,
+          pfh_gap_if.tracker       gap,
+          pfh_status_if.tracker    status,
+          pfh_cnt_if.tracker       cnt
 );
+
+  localparam int unsigned GAPS = GAPS_PER_FEED;
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned RECENT_CYCLES = 4;
+  localparam int unsigned SRC_POS_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
+
+  typedef enum logic [1:0] {
+    STAGE_LOAD    = 2'd0,
+    STAGE_COMPARE = 2'd1,
+    STAGE_COMMIT  = 2'd2
+  } stage_e;
+
+  typedef enum logic [1:0] {
+    JOB_PACKET = 2'd0,
+    JOB_END    = 2'd1,
+    JOB_EVENT  = 2'd2
+  } job_e;
+
+  // Only some configuration fields matter to the tracker
+  /* verilator lint_off UNUSEDSIGNAL */
+  feed_cfg_t fcfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign fcfg = cfg.feed[FEED_INDEX];
+
+  // Quota clipped to the store
+  logic [QUOTA_W-1:0] quota;
+  assign quota = (32'(fcfg.quota_blocks) > STORE_BLOCKS) ? QUOTA_W'(STORE_BLOCKS) :
+      fcfg.quota_blocks;
+
+  if (FEED_INDEX >= NUM_FEEDS) begin : g_bad_index
+    $error("FEED_INDEX out of range");
+  end
+
+  // Feed state
+  seq_t next_seq;
+  seq_t top_seq;
+  seq_t flight_lo;
+  session_t session;
+  logic session_valid;
+  session_t prev_session;
+  logic prev_session_valid;
+  logic pending;
+  session_t new_session;
+  logic new_valid;
+  seq_t new_next;
+  seq_t new_first;
+  logic new_list_valid;
+  blk_t new_head;
+  blk_t new_tail;
+  logic list_valid;
+  blk_t list_tail;
+  logic [QUOTA_W-1:0] held_blocks;
+  logic fencing;
+  logic give_back;
+  logic quota_pending;
+  logic table_full_pending;
+  logic session_ending;
+  logic abandoned_valid;
+  seq_t abandoned_first;
+  seq_t abandoned_stop;
+
+  // Per-source state
+  logic [NUM_SRC-1:0] defer_wait;
+  logic [NUM_SRC-1:0] wait_tail;
+  logic [NUM_SRC-1:0] cont_valid;
+  idx_t cont_idx[NUM_SRC];
+  logic [$clog2(RECENT_CYCLES+1)-1:0] recent[NUM_SRC];
+  logic [NUM_SRC-1:0] head_seen;
+  logic [NUM_SRC-1:0] eligible;
+
+  // Decision pipeline
+  stage_e stage;
+  job_e job;
+
+  // Source eligibility and selection
+  always_comb begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      eligible[s] = desc.head_valid[s] && head_seen[s] &&
+          (desc.head[s].feed == feed_t'(FEED_INDEX)) && !defer_wait[s] &&
+          (!wait_tail[s] || desc.tail_done[s]) && verdict.room[s] && (recent[s] == '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) head_seen <= '0;
+    else head_seen <= desc.head_valid;
+  end
+
+  logic sel_valid;
+  src_t sel_src;
+  logic [SRC_POS_W-1:0] sel_pos;
+  pkt_desc_t sel_desc;
+  logic [31:0] sel_delta;
+  seq_t sel_ref;
+
+  // Extend a session's first sequence against FIRST_SEQ, later ones against P.
+  // A reference of 2^31 zero-extends every 32-bit value, as FIRST_SEEN needs.
+  seq_t extend_ref;
+  assign extend_ref = session_valid ? next_seq :
+      (fcfg.first_seen ? seq_t'(64'h8000_0000) : fcfg.first_seq);
+
+  pfh_seq_arb #(
+      .NUM_SRC(NUM_SRC)
+  ) u_arb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .head        (desc.head),
+      .eligible    (eligible),
+      .next_seq    (extend_ref),
+      .new_valid   (pending && new_valid),
+      .new_session (new_session),
+      .new_next_seq(new_next),
+      .sel_valid   (sel_valid),
+      .sel_src     (sel_src),
+      .sel_desc    (sel_desc),
+      .sel_delta   (sel_delta),
+      .sel_ref     (sel_ref)
+  );
+
+  // Source index sized to the source arrays
+  assign sel_pos = SRC_POS_W'(sel_src);
+
+  // Gap table summary over the current session's entries, which come before the pending ones
+  logic [GAPS-1:0] is_current;
+  logic [GAPS-1:0] is_unpub;
+  logic [4:0] old_count;
+  logic head_valid;
+  logic [3:0] head_index;
+  logic head2_valid;
+  logic [3:0] head2_index;
+  logic table_full;
+  logic [3:0] last_index;
+  logic last_open;
+
+  always_comb begin
+    head_valid = 1'b0;
+    head_index = '0;
+    old_count  = '0;
+    for (int i = GAPS - 1; i >= 0; i--) begin
+      is_current[i] = gap.valid[i] && !gap.newer[i];
+      is_unpub[i]   = is_current[i] && (gap.state[i] != GAP_PUBLISHED);
+      old_count     = old_count + 5'(is_current[i]);
+      if (is_unpub[i]) begin
+        head_valid = 1'b1;
+        head_index = 4'(i);
+      end
+    end
+    last_index  = old_count[3:0] - 1'b1;
+    last_open   = head_valid && !gap.next_valid[last_index];
+    head2_index = head_index + 1'b1;
+    head2_valid = head_valid && (head_index != 4'(GAPS - 1)) && is_current[head2_index];
+    table_full  = (gap.count == 5'(GAPS));
+  end
+
+  // Event candidate, dropped in the cycle after a commit because the table moves
+  event_e ev_next;
+  logic [3:0] ev_next_index;
+  logic window_empty;
+
+  assign window_empty = (flight_lo == next_seq);
+  event_e ev_q;
+  logic [3:0] ev_index_q;
+
+  always_comb begin
+    logic pub_found;
+    logic [3:0] pub_index;
+    logic req_found;
+    logic [3:0] req_index;
+    pub_found = 1'b0;
+    pub_index = '0;
+    req_found = 1'b0;
+    req_index = '0;
+    for (int i = GAPS - 1; i >= 0; i--) begin
+      if (is_current[i] && (gap.state[i] == GAP_PUBLISHED) && gap.abandon_due[i]) begin
+        pub_found = 1'b1;
+        pub_index = 4'(i);
+      end
+      if (is_current[i] && (gap.state[i] == GAP_OPEN) && gap.hold_due[i]) begin
+        req_found = 1'b1;
+        req_index = 4'(i);
+      end
+    end
+
+    ev_next = EV_NONE;
+    ev_next_index = '0;
+    if (fcfg.enable && give_back) begin
+      ev_next = EV_GIVE_BACK;
+      ev_next_index = head_index;
+    end else if (!fcfg.enable || fencing || !session_valid) begin
+      ev_next = EV_NONE;
+    end else if (pub_found) begin
+      ev_next = EV_PUB_ABANDON;
+      ev_next_index = pub_index;
+    end else if (req_found && gap.req_room && !window_empty) begin
+      ev_next = EV_REQUEST;
+      ev_next_index = req_index;
+    end else if (!window_empty) begin
+      // Declare only with no emitted unit in flight, so a later give-back never holds units
+      // that already have a gap record
+      ev_next = EV_NONE;
+    end else if (session_ending || (pending && (gap.boundary_due || (old_count == '0)))) begin
+      if ((old_count == '0) || (gap.state[0] != GAP_FILLING)) ev_next = EV_SESSION_END;
+    end else if (table_full_pending) begin
+      ev_next = EV_TABLE_FULL;
+    end else if ((fcfg.policy == POLICY_STALL) && head_valid &&
+                 (gap.state[head_index] != GAP_FILLING) && gap.abandon_due[head_index]) begin
+      ev_next = EV_HEAD_ABANDON;
+      ev_next_index = head_index;
+    end else if ((fcfg.policy == POLICY_PUBLISH) && head_valid && gap.hold_due[head_index] &&
+                 ((gap.state[head_index] == GAP_REQUESTED) ||
+                  ((gap.state[head_index] == GAP_OPEN) && gap.req_room))) begin
+      ev_next = EV_HEAD_PUBLISH;
+      ev_next_index = head_index;
+    end else if (quota_pending) begin
+      ev_next = EV_QUOTA;
+      ev_next_index = head_index;
+    end else if (req_found && gap.req_room) begin
+      ev_next = EV_REQUEST;
+      ev_next_index = req_index;
+    end
+  end
+
+  // Hold packets back for one cycle after a commit when an event was waiting, to avoid
+  // starving the events under back-to-back decisions
+  logic ev_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev_q       <= EV_NONE;
+      ev_index_q <= '0;
+      ev_hold    <= 1'b0;
+    end else begin
+      ev_q       <= (stage == STAGE_COMMIT) ? EV_NONE : ev_next;
+      ev_index_q <= ev_next_index;
+      ev_hold    <= (stage == STAGE_COMMIT) && (ev_next != EV_NONE);
+    end
+  end
+
+  // Command queue, up to two pushes a cycle
+  cmd_t queue[QUEUE_DEPTH];
+  logic [$clog2(QUEUE_DEPTH)-1:0] queue_wr;
+  logic [$clog2(QUEUE_DEPTH)-1:0] queue_rd;
+  logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  logic push0;
+  logic push1;
+  cmd_t push0_cmd;
+  cmd_t push1_cmd;
+  logic queue_room;
+  logic queue_pop;
+  logic queue_push0;
+  logic queue_push1;
+  cmd_t queue_cmd0;
+  cmd_t queue_cmd1;
+
+  assign queue_room = (queue_count <= ($clog2(QUEUE_DEPTH+1))'(QUEUE_DEPTH - 2));
+  assign queue_pop  = cmd.valid && cmd.ready;
+  assign cmd.valid  = (queue_count != '0);
+  assign cmd.cmd    = queue[queue_rd];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_wr    <= '0;
+      queue_rd    <= '0;
+      queue_count <= '0;
+    end else begin
+      queue_wr    <= queue_wr + 2'(queue_push0) + 2'(queue_push1);
+      queue_rd    <= queue_rd + 2'(queue_pop);
+      queue_count <= queue_count + 3'(queue_push0) + 3'(queue_push1) - 3'(queue_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_push0) queue[queue_wr] <= queue_cmd0;
+    if (queue_push1) queue[queue_push0?queue_wr+1'b1 : queue_wr] <= queue_cmd1;
+  end
+
+  // Held runs handed to the drain reader on a disable, one run a cycle
+  logic enable_q;
+  logic flush_capture;
+  logic flush_active;
+  logic flush_go;
+  logic flush_done;
+  logic [GAPS-1:0] flush_mask;
+  logic flush_lead;
+  blk_t flush_lead_tail;
+  blk_t flush_list_tail;
+  blk_t flush_new_head;
+  blk_t flush_new_tail;
+  logic [GAPS-1:0] run_behind;
+  logic new_gap_valid;
+  logic [3:0] new_gap_index;
+  logic flush_pick_valid;
+  logic [3:0] flush_pick;
+  logic [3:0] flush_pick_next;
+  logic flush_cmd_valid;
+  blk_t flush_cmd_head;
+  blk_t flush_cmd_tail;
+
+  // Find the gaps with held data behind them and the first gap of a pending session
+  always_comb begin
+    new_gap_valid = 1'b0;
+    new_gap_index = '0;
+    for (int i = GAPS - 1; i >= 0; i--) begin
+      run_behind[i] = (is_unpub[i] || gap.newer[i]) && gap.next_valid[i];
+      if (gap.newer[i]) begin
+        new_gap_valid = 1'b1;
+        new_gap_index = 4'(i);
+      end
+    end
+  end
+
+  assign flush_capture = enable_q && !fcfg.enable && !flush_active;
+
+  // Pick the lowest run left to drain
+  always_comb begin
+    flush_pick_valid = 1'b0;
+    flush_pick = '0;
+    for (int i = GAPS - 1; i >= 0; i--) begin
+      if (flush_mask[i]) begin
+        flush_pick_valid = 1'b1;
+        flush_pick = 4'(i);
+      end
+    end
+    flush_pick_next = flush_pick + 1'b1;
+    flush_cmd_valid = flush_lead || flush_pick_valid;
+    flush_cmd_head  = flush_lead ? flush_new_head : gap.next[flush_pick];
+    if (flush_lead) begin
+      flush_cmd_tail = flush_lead_tail;
+    end else if ((flush_pick != 4'(GAPS - 1)) && gap.valid[flush_pick_next] &&
+                 (gap.newer[flush_pick_next] == gap.newer[flush_pick])) begin
+      flush_cmd_tail = gap.prev[flush_pick_next];
+    end else begin
+      flush_cmd_tail = gap.newer[flush_pick] ? flush_new_tail : flush_list_tail;
+    end
+  end
+
+  // Capture in the first disabled cycle, while the feed state is still intact. The gap table is
+  // kept until the last run is queued, and no decision starts meanwhile.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_q     <= 1'b0;
+      flush_active <= 1'b0;
+      flush_mask   <= '0;
+      flush_lead   <= 1'b0;
+    end else begin
+      enable_q <= fcfg.enable;
+      if (flush_capture) begin
+        flush_mask <= run_behind & (list_valid ? '1 : gap.newer);
+        flush_lead   <= pending && new_list_valid && (!new_gap_valid || gap.prev_valid[new_gap_index]);
+        flush_active <= 1'b1;
+      end else if (flush_active) begin
+        if (!flush_cmd_valid) flush_active <= 1'b0;
+        if (flush_go && flush_lead) flush_lead <= 1'b0;
+        else if (flush_go) flush_mask[flush_pick] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_capture) begin
+      flush_lead_tail <= new_gap_valid ? gap.prev[new_gap_index] : new_tail;
+      flush_list_tail <= list_tail;
+      flush_new_head  <= new_head;
+      flush_new_tail  <= new_tail;
+    end
+  end
+
+  assign flush_go   = flush_active && flush_cmd_valid && (stage == STAGE_LOAD) && queue_room;
+  assign flush_done = flush_active && !flush_cmd_valid;
+
+  // Merge the flush into the queue writes
+  always_comb begin
+    queue_push0 = push0;
+    queue_push1 = push1;
+    queue_cmd0  = push0_cmd;
+    queue_cmd1  = push1_cmd;
+    if (flush_go) begin
+      queue_push0     = 1'b1;
+      queue_cmd0      = '0;
+      queue_cmd0.kind = CMD_DRAIN;
+      queue_cmd0.head = flush_cmd_head;
+      queue_cmd0.tail = flush_cmd_tail;
+    end
+  end
+
+  // Job selection in the load stage
+  logic start_end;
+  logic start_event;
+  logic start_packet;
+
+  always_comb begin
+    start_end    = 1'b0;
+    start_event  = 1'b0;
+    start_packet = 1'b0;
+    if ((stage == STAGE_LOAD) && queue_room && !flush_active && !flush_capture) begin
+      if (end_rep.valid) start_end = 1'b1;
+      else if (ev_q != EV_NONE) start_event = 1'b1;
+      else if (sel_valid && eligible[sel_pos] && !fencing && !ev_hold) start_packet = 1'b1;
+    end
+  end
+
+  assign end_rep.ready = start_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage <= STAGE_LOAD;
+      job   <= JOB_PACKET;
+    end else begin
+      unique case (stage)
+        STAGE_LOAD: begin
+          if (start_end) job <= JOB_END;
+          else if (start_event) job <= JOB_EVENT;
+          else job <= JOB_PACKET;
+          if (start_end || start_event || start_packet) stage <= STAGE_COMPARE;
+        end
+        STAGE_COMPARE: stage <= STAGE_COMMIT;
+        default: stage <= STAGE_LOAD;
+      endcase
+    end
+  end
+
+  // Load stage: packet range, end report or event entry
+  src_t cur_src;
+  logic [SRC_POS_W-1:0] cur_pos;
+  assign cur_pos = SRC_POS_W'(cur_src);
+  // Stamp, feed and side are used only by the selection
+  /* verilator lint_off UNUSEDSIGNAL */
+  pkt_desc_t cur;
+  seq_t cur_ext;
+  seq_t cur_a;
+  seq_t cur_b;
+  logic cur_first_decision;
+  logic [QUOTA_W-1:0] cur_blocks;
+  end_report_t rep;
+  /* verilator lint_on UNUSEDSIGNAL */
+  seq_t rep_end;
+  event_e cur_ev;
+  logic [3:0] cur_index;
+
+  always_ff @(posedge clk) begin
+    if (start_packet) begin
+      seq_t ext;
+      idx_t start_idx;
+      start_idx = cont_valid[sel_pos] ? cont_idx[sel_pos] : '0;
+      ext = sel_desc.seq_wide ? sel_desc.seq : sel_ref + {{32{sel_delta[31]}}, sel_delta};
+      cur_src <= sel_src;
+      cur <= sel_desc;
+      cur_ext <= ext;
+      if (fcfg.numbering == NUMBER_PER_PACKET) begin
+        cur_a <= ext;
+        cur_b <= ext + 1'b1;
+      end else begin
+        cur_a <= ext + seq_t'(start_idx);
+        cur_b <= ext + seq_t'(sel_desc.count);
+      end
+      cur_first_decision <= !cont_valid[sel_pos];
+      cur_blocks <= QUOTA_W'((sel_desc.pay_len + len_t'(HELD_DESC_BYTES + BLOCK_BYTES - 1)) >>
+                             $clog2(
+          BLOCK_BYTES
+      ));
+    end
+    if (start_end) begin
+      rep <= end_rep.report;
+      if (fcfg.numbering == NUMBER_PER_PACKET)
+        rep_end <= end_rep.report.seq + seq_t'(end_rep.report.next_idx > end_rep.report.last_idx);
+      else
+        rep_end <= end_rep.report.seq +
+            seq_t'(idx_t'(end_rep.report.next_idx - end_rep.report.first_idx));
+    end
+    if (start_event) begin
+      cur_ev <= ev_q;
+      cur_index <= ((ev_q == EV_TABLE_FULL) || (ev_q == EV_SESSION_END)) ? 4'd0 :
+          (((ev_q == EV_PUB_ABANDON) || (ev_q == EV_REQUEST)) ? ev_index_q : head_index);
+    end
+  end
+
+  // Compare stage, 64-bit compares in their own cycle
+  logic [GAPS-1:0] g0_lt_b;
+  logic [GAPS-1:0] a_lt_g1;
+  logic [GAPS-1:0] g0_lt_a;
+  logic [GAPS-1:0] b_lt_g1;
+  logic a_lt_top;
+  logic top_lt_a;
+  logic top_lt_b;
+  logic in_flight;
+  logic in_abandoned;
+  logic a_lt_new;
+  logic new_lt_a;
+  logic new_lt_b;
+  logic same_session;
+  logic new_session_hit;
+  logic prev_session_hit;
+  logic fits;
+  logic over_high_water;
+  logic rep_in_order;
+  logic rep_closes_fill;
+  logic flight_at_next;
+  seq_t act_count;
+  logic [QUOTA_W:0] after_store;
+
+  // Serial compare of the low words: a precedes b
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic serial32(logic [31:0] a, logic [31:0] b);
+    logic [31:0] diff;
+    diff = a - b;
+    return diff[31];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign after_store = (QUOTA_W + 1)'(held_blocks) + (QUOTA_W + 1)'(cur_blocks);
+
+  always_ff @(posedge clk) begin
+    if (stage == STAGE_COMPARE) begin
+      for (int i = 0; i < GAPS; i++) begin
+        g0_lt_b[i] <= serial32(gap.first[i][31:0], cur_b[31:0]);
+        a_lt_g1[i] <= serial32(cur_a[31:0], gap.stop[i][31:0]);
+        g0_lt_a[i] <= serial32(gap.first[i][31:0], cur_a[31:0]);
+        b_lt_g1[i] <= serial32(cur_b[31:0], gap.stop[i][31:0]);
+      end
+      a_lt_top <= seq_before(cur_a, top_seq);
+      top_lt_a <= seq_before(top_seq, cur_a);
+      top_lt_b <= seq_before(top_seq, cur_b);
+      in_flight <= seq_before(
+          cur_a, next_seq
+      ) && seq_before(
+          flight_lo, cur_b
+      ) && (flight_lo != next_seq);
+      in_abandoned <= abandoned_valid && !seq_before(
+          cur_a, abandoned_first
+      ) && !seq_before(
+          abandoned_stop, cur_b
+      );
+      a_lt_new <= seq_before(cur_a, new_next);
+      new_lt_a <= seq_before(new_next, cur_a);
+      new_lt_b <= seq_before(new_next, cur_b);
+      same_session <= (cur.session == session);
+      new_session_hit <= pending && (cur.session == new_session);
+      prev_session_hit <= prev_session_valid && (cur.session == prev_session);
+      fits <= (after_store <= (QUOTA_W + 1)'(quota));
+      over_high_water <= ((after_store + (QUOTA_W + 1)'(fcfg.high_water)) > (QUOTA_W + 1)'(quota));
+      rep_in_order <= !seq_before(rep.seq, flight_lo) && seq_before(rep.seq, next_seq);
+      rep_closes_fill <= head_valid && (gap.state[head_index] == GAP_FILLING) &&
+          (rep_end == gap.stop[head_index]);
+      flight_at_next <= (flight_lo == next_seq);
+      act_count <= gap.stop[cur_index] - gap.first[cur_index];
+    end
+  end
+
+  // Commit stage
+
+  logic packet_commit;
+  logic end_commit;
+  logic event_commit;
+
+  assign packet_commit = (stage == STAGE_COMMIT) && (job == JOB_PACKET);
+  assign end_commit    = (stage == STAGE_COMMIT) && (job == JOB_END);
+  // An event is dropped in the first disabled cycle so that the flush sees the runs it would move
+  assign event_commit  = (stage == STAGE_COMMIT) && (job == JOB_EVENT) && fcfg.enable;
+
+  // Packet classification
+  logic [3:0] hit_index;
+  logic fill_start;
+  logic fill_stop;
+  seq_t run_first;
+  seq_t run_stop;
+  logic run_more;
+  outcome_e outcome;
+  run_e run;
+  drop_e drop_kind;
+  logic need_insert;
+  idx_t run_first_idx;
+  idx_t run_last_idx;
+  seq_t run_seq;
+  flags_t run_flags;
+
+  pfh_seq_decide u_decide (
+      .gap(gap),
+      .a_lt_g1(a_lt_g1),
+      .a_lt_new(a_lt_new),
+      .a_lt_top(a_lt_top),
+      .b_lt_g1(b_lt_g1),
+      .cur(cur),
+      .cur_a(cur_a),
+      .cur_b(cur_b),
+      .cur_ext(cur_ext),
+      .fcfg(fcfg),
+      .fits(fits),
+      .g0_lt_a(g0_lt_a),
+      .g0_lt_b(g0_lt_b),
+      .head_index(head_index),
+      .head_valid(head_valid),
+      .held_blocks(held_blocks),
+      .in_abandoned(in_abandoned),
+      .in_flight(in_flight),
+      .new_lt_a(new_lt_a),
+      .new_lt_b(new_lt_b),
+      .new_next(new_next),
+      .new_session_hit(new_session_hit),
+      .new_valid(new_valid),
+      .pending(pending),
+      .prev_session_hit(prev_session_hit),
+      .same_session(same_session),
+      .session_valid(session_valid),
+      .table_full(table_full),
+      .top_lt_a(top_lt_a),
+      .top_lt_b(top_lt_b),
+      .top_seq(top_seq),
+      .cur_room(verdict.room[cur_pos]),
+      .cur_tail_done(desc.tail_done[cur_pos]),
+      .cur_frame_error(desc.frame_error[cur_pos]),
+      .handle_valid(store.handle_valid),
+      .hit_index(hit_index),
+      .fill_start(fill_start),
+      .fill_stop(fill_stop),
+      .run_first(run_first),
+      .run_stop(run_stop),
+      .run_more(run_more),
+      .outcome(outcome),
+      .run(run),
+      .drop_kind(drop_kind),
+      .need_insert(need_insert),
+      .run_first_idx(run_first_idx),
+      .run_last_idx(run_last_idx),
+      .run_seq(run_seq),
+      .run_flags(run_flags)
+  );
+
+  // Commit stage next state
+  seq_t next_seq_d;
+  seq_t top_seq_d;
+  seq_t flight_lo_d;
+  logic list_valid_d;
+  blk_t list_tail_d;
+  logic fencing_d;
+  logic give_back_d;
+  logic quota_pending_d;
+  logic table_full_pending_d;
+  logic session_ending_d;
+  logic abandon_set;
+  seq_t abandon_first_d;
+  seq_t abandon_stop_d;
+  logic session_open;
+  logic session_start;
+  logic new_open;
+  logic session_switch;
+  logic new_append;
+  logic new_head_set;
+  seq_t new_next_d;
+  logic pop;
+  logic verdict_push;
+  verdict_t verdict_d;
+  logic take_handle;
+  logic link0_valid;
+  blk_t link0_from;
+  blk_t link0_to;
+  logic link1_valid;
+  blk_t link1_from;
+  blk_t link1_to;
+  logic set_defer;
+  logic set_wait;
+  logic set_cont;
+  logic clear_defer;
+  cnt_evt_t feed_event;
+  cnt_evt_t src_event;
+  seq_t start_seq;
+
+  pfh_seq_commit u_commit (
+      .gap(gap),
+      .abandoned_first(abandoned_first),
+      .abandoned_stop(abandoned_stop),
+      .act_count(act_count),
+      .cur(cur),
+      .cur_blocks(cur_blocks),
+      .cur_ev(cur_ev),
+      .cur_ext(cur_ext),
+      .cur_first_decision(cur_first_decision),
+      .cur_index(cur_index),
+      .cur_src(cur_src),
+      .drop_kind(drop_kind),
+      .end_commit(end_commit),
+      .event_commit(event_commit),
+      .fcfg(fcfg),
+      .fencing(fencing),
+      .fill_start(fill_start),
+      .fill_stop(fill_stop),
+      .flight_at_next(flight_at_next),
+      .flight_lo(flight_lo),
+      .give_back(give_back),
+      .head2_index(head2_index),
+      .head2_valid(head2_valid),
+      .head_index(head_index),
+      .head_valid(head_valid),
+      .hit_index(hit_index),
+      .last_index(last_index),
+      .old_count(old_count),
+      .last_open(last_open),
+      .list_tail(list_tail),
+      .list_valid(list_valid),
+      .need_insert(need_insert),
+      .new_first(new_first),
+      .new_head(new_head),
+      .new_list_valid(new_list_valid),
+      .new_next(new_next),
+      .new_session(new_session),
+      .new_session_hit(new_session_hit),
+      .new_tail(new_tail),
+      .new_valid(new_valid),
+      .next_seq(next_seq),
+      .outcome(outcome),
+      .over_high_water(over_high_water),
+      .packet_commit(packet_commit),
+      .pending(pending),
+      .quota_pending(quota_pending),
+      .rep(rep),
+      .rep_closes_fill(rep_closes_fill),
+      .rep_end(rep_end),
+      .rep_in_order(rep_in_order),
+      .run(run),
+      .run_first(run_first),
+      .run_first_idx(run_first_idx),
+      .run_flags(run_flags),
+      .run_last_idx(run_last_idx),
+      .run_more(run_more),
+      .run_seq(run_seq),
+      .run_stop(run_stop),
+      .session(session),
+      .session_ending(session_ending),
+      .session_valid(session_valid),
+      .table_full(table_full),
+      .table_full_pending(table_full_pending),
+      .top_seq(top_seq),
+      .cur_room(verdict.room[cur_pos]),
+      .store_handle(store.handle),
+      .next_seq_d(next_seq_d),
+      .top_seq_d(top_seq_d),
+      .flight_lo_d(flight_lo_d),
+      .list_valid_d(list_valid_d),
+      .list_tail_d(list_tail_d),
+      .fencing_d(fencing_d),
+      .give_back_d(give_back_d),
+      .quota_pending_d(quota_pending_d),
+      .table_full_pending_d(table_full_pending_d),
+      .session_ending_d(session_ending_d),
+      .abandon_set(abandon_set),
+      .abandon_first_d(abandon_first_d),
+      .abandon_stop_d(abandon_stop_d),
+      .session_open(session_open),
+      .session_start(session_start),
+      .new_open(new_open),
+      .session_switch(session_switch),
+      .new_append(new_append),
+      .new_head_set(new_head_set),
+      .new_next_d(new_next_d),
+      .pop(pop),
+      .verdict_push(verdict_push),
+      .verdict_d(verdict_d),
+      .take_handle(take_handle),
+      .link0_valid(link0_valid),
+      .link0_from(link0_from),
+      .link0_to(link0_to),
+      .link1_valid(link1_valid),
+      .link1_from(link1_from),
+      .link1_to(link1_to),
+      .set_defer(set_defer),
+      .set_wait(set_wait),
+      .set_cont(set_cont),
+      .clear_defer(clear_defer),
+      .feed_event(feed_event),
+      .src_event(src_event),
+      .start_seq(start_seq),
+      .push0(push0),
+      .push1(push1),
+      .push0_cmd(push0_cmd),
+      .push1_cmd(push1_cmd)
+  );
+
+  // Feed state registers
+  always_ff @(posedge clk) begin
+    if (!rst_n || !fcfg.enable) begin
+      next_seq <= '0;
+      top_seq <= '0;
+      flight_lo <= '0;
+      session <= '0;
+      session_valid <= 1'b0;
+      prev_session <= '0;
+      prev_session_valid <= 1'b0;
+      pending <= 1'b0;
+      new_session <= '0;
+      new_valid <= 1'b0;
+      new_next <= '0;
+      new_first <= '0;
+      new_list_valid <= 1'b0;
+      new_head <= '0;
+      new_tail <= '0;
+      list_valid <= 1'b0;
+      list_tail <= '0;
+      fencing <= 1'b0;
+      give_back <= 1'b0;
+      quota_pending <= 1'b0;
+      table_full_pending <= 1'b0;
+      session_ending <= 1'b0;
+      abandoned_valid <= 1'b0;
+      abandoned_first <= '0;
+      abandoned_stop <= '0;
+    end else begin
+      next_seq <= next_seq_d;
+      top_seq <= top_seq_d;
+      flight_lo <= flight_lo_d;
+      list_valid <= list_valid_d;
+      list_tail <= list_tail_d;
+      fencing <= fencing_d;
+      give_back <= give_back_d;
+      quota_pending <= quota_pending_d;
+      table_full_pending <= table_full_pending_d;
+      session_ending <= session_ending_d;
+      if (abandon_set) begin
+        abandoned_valid <= 1'b1;
+        abandoned_first <= abandon_first_d;
+        abandoned_stop  <= abandon_stop_d;
+      end
+
+      if (session_open) begin
+        session <= cur.session;
+        session_valid <= 1'b1;
+      end
+
+      if (session_start) begin
+        pending <= 1'b1;
+        new_session <= cur.session;
+        new_valid <= 1'b0;
+        new_list_valid <= 1'b0;
+      end
+
+      if (new_open) begin
+        new_valid <= 1'b1;
+        new_next  <= start_seq;
+        new_first <= start_seq;
+      end
+
+      if (new_append) begin
+        new_next <= new_next_d;
+        new_list_valid <= 1'b1;
+        new_tail <= store.handle;
+        if (!new_list_valid) new_head <= store.handle;
+      end
+      if (new_head_set) new_head <= store.handle;
+
+      if (session_switch) begin
+        prev_session <= session;
+        prev_session_valid <= 1'b1;
+        session <= new_session;
+        pending <= 1'b0;
+        new_valid <= 1'b0;
+        new_list_valid <= 1'b0;
+        abandoned_valid <= 1'b0;
+      end
+    end
+  end
+
+  assign gap.clear = (!fcfg.enable && !flush_capture && !flush_active) || flush_done;
+  assign gap.boundary_start = session_start;
+
+  // Held blocks, kept across a disable because drained blocks still come back
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_blocks <= '0;
+    end else begin
+      held_blocks <= held_blocks + (take_handle ? cur_blocks : '0) -
+          (store.handback_valid ? store.handback_blocks : '0);
+    end
+  end
+
+  // Per-source decision state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      defer_wait <= '0;
+      wait_tail  <= '0;
+      cont_valid <= '0;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        cont_idx[s] <= '0;
+        recent[s]   <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (recent[s] != '0) recent[s] <= recent[s] - 1'b1;
+      end
+      if (clear_defer) defer_wait <= '0;
+      if (set_defer) defer_wait[cur_pos] <= 1'b1;
+      if (set_wait) wait_tail[cur_pos] <= 1'b1;
+      if (set_cont) begin
+        cont_valid[cur_pos] <= 1'b1;
+        cont_idx[cur_pos]   <= run_last_idx + 1'b1;
+      end
+      if (pop) begin
+        wait_tail[cur_pos] <= 1'b0;
+        cont_valid[cur_pos] <= 1'b0;
+        recent[cur_pos] <= ($clog2(RECENT_CYCLES + 1))'(RECENT_CYCLES);
+      end
+    end
+  end
+
+  // Outputs
+  logic pop_q;
+  src_t pop_src_q;
+  logic verdict_q;
+  src_t verdict_src_q;
+  verdict_t verdict_data_q;
+  logic link1_pending;
+  blk_t link1_from_q;
+  blk_t link1_to_q;
+  cnt_evt_t feed_event_q;
+  cnt_evt_t src_event_q;
+  src_t event_src_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pop_q <= 1'b0;
+      verdict_q <= 1'b0;
+      link1_pending <= 1'b0;
+      feed_event_q <= '0;
+      src_event_q <= '0;
+    end else begin
+      pop_q <= pop;
+      verdict_q <= verdict_push;
+      link1_pending <= link1_valid;
+      feed_event_q <= feed_event;
+      src_event_q <= src_event;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pop_src_q <= '0;
+      verdict_src_q <= '0;
+      verdict_data_q <= '0;
+      link1_from_q <= '0;
+      link1_to_q <= '0;
+      event_src_q <= '0;
+    end else begin
+      pop_src_q <= cur_src;
+      verdict_src_q <= cur_src;
+      event_src_q <= cur_src;
+      if (verdict_push) begin
+        verdict_data_q <= verdict_d;
+        verdict_data_q.feed <= feed_t'(FEED_INDEX);
+      end
+      link1_from_q <= link1_from;
+      link1_to_q   <= link1_to;
+    end
+  end
+
+  assign desc.pop_valid[FEED_INDEX] = pop_q;
+  assign desc.pop_src[FEED_INDEX] = pop_src_q;
+  assign verdict.valid[FEED_INDEX] = verdict_q;
+  assign verdict.src[FEED_INDEX] = verdict_src_q;
+  assign verdict.verdict[FEED_INDEX] = verdict_data_q;
+
+  // Second link write goes out one cycle after the first
+  assign store.handle_take = take_handle;
+  assign store.link_valid = link0_valid || link1_pending;
+  assign store.link_from = link0_valid ? link0_from : link1_from_q;
+  assign store.link_to = link0_valid ? link0_to : link1_to_q;
+
+  assign cnt.feed_tracker[FEED_INDEX] = feed_event_q;
+  assign cnt.src_tracker[FEED_INDEX] = src_event_q;
+  assign cnt.tracker_src[FEED_INDEX] = event_src_q;
+
+  assign status.held_blocks[FEED_INDEX] = held_blocks;
+  assign status.feed_direct[FEED_INDEX] = !head_valid && (held_blocks == '0);
+  // Report the lowest unit not yet committed, the start of the oldest unpublished gap if any
+  assign status.next_seq[FEED_INDEX] = head_valid ? gap.first[head_index] : next_seq;
+  assign status.session[FEED_INDEX] = session;
+  assign status.open_gaps[FEED_INDEX] = gap.count;
 
 endmodule

@@ -1,0 +1,154 @@
+// Sequence tracker checker
+
+module pfh_seq_tracker_chk
+  import pfh_pkg::*;
+#(
+    parameter int unsigned NUM_SRC = 9
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                     enable,
+    input numbering_e               numbering,
+    input logic       [QUOTA_W-1:0] quota,
+
+    input logic                   verdict_valid,
+    input src_t                   verdict_src,
+    // Only the action, the last flag and the indices are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input verdict_t               verdict_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [NUM_SRC-1:0] verdict_room,
+    input logic                   pop_valid,
+    input src_t                   pop_src,
+
+    input logic cmd_valid,
+    input logic cmd_ready,
+    input cmd_t cmd_data,
+    input logic [2:0] queue_count,
+
+    input logic handle_valid,
+    input blk_t handle,
+    input logic handle_take,
+    input logic handback_valid,
+    input blk_t handback_handle,
+
+    input logic [QUOTA_W-1:0] held_blocks,
+    input seq_t               next_seq,
+    input logic               pointer_back,
+
+    input logic pending,
+    input logic newer_any,
+    input logic gap_record,
+    input logic window_empty,
+    input logic flush_active,
+    input logic job_start
+);
+
+  // Verdicts go only to a read queue with room
+  a_verdict_room :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> verdict_room[verdict_src]);
+
+  // A pop comes with the final verdict of the same source, and only then
+  a_pop_with_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_valid |-> verdict_valid && verdict_data.last && (verdict_src == pop_src));
+
+  a_last_pops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && verdict_data.last |-> pop_valid);
+
+  // A dropped packet has one verdict only
+  a_drop_is_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && (verdict_data.action == ACT_DROP) |-> verdict_data.last);
+
+  // An accepted range is never empty
+  a_range_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_valid && (verdict_data.action != ACT_DROP) && (numbering == NUMBER_PER_MESSAGE) |->
+      (verdict_data.desc.last_idx >= verdict_data.desc.first_idx));
+
+  // Commands wait for ready and do not change meanwhile
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd_data
+  ));
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 3'd4);
+
+  // The preallocated handle is taken only when offered
+  a_handle_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) handle_take |-> handle_valid);
+
+  // A packet handed back is never the one offered for the next store
+  a_handback_not_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      handback_valid && handle_valid |-> (handback_handle != handle));
+
+  // Held blocks stay within the quota of an enabled feed
+  a_quota :
+  assert property (@(posedge clk) disable iff (!rst_n) enable |-> (held_blocks <= quota));
+
+  // The pointer only moves forward, except on a give-back or a session start
+  a_pointer_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) enable && $past(
+      enable
+  ) && (next_seq != $past(
+      next_seq
+  )) && !$past(
+      pointer_back
+  ) |-> seq_before(
+      $past(next_seq), next_seq
+  ));
+
+  // Gap entries of a new session exist only while its change is pending
+  a_newer_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) enable && newer_any |-> pending);
+
+  // A gap record is issued only with no emitted unit in flight, so no give-back can reach it
+  a_record_window :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_record |-> window_empty);
+
+  // No decision starts while held runs of a disabled feed are being queued
+  a_flush_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_active |-> !job_start);
+
+endmodule
+
+bind pfh_seq_tracker pfh_seq_tracker_chk #(
+    .NUM_SRC(NUM_SRC)
+) u_pfh_seq_tracker_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(fcfg.enable),
+    .numbering(fcfg.numbering),
+    .quota(quota),
+    .verdict_valid(verdict.valid[FEED_INDEX]),
+    .verdict_src(verdict.src[FEED_INDEX]),
+    .verdict_data(verdict.verdict[FEED_INDEX]),
+    .verdict_room(verdict.room),
+    .pop_valid(desc.pop_valid[FEED_INDEX]),
+    .pop_src(desc.pop_src[FEED_INDEX]),
+    .cmd_valid(cmd.valid),
+    .cmd_ready(cmd.ready),
+    .cmd_data(cmd.cmd),
+    .queue_count(queue_count),
+    .handle_valid(store.handle_valid),
+    .handle(store.handle),
+    .handle_take(store.handle_take),
+    .handback_valid(store.handback_valid),
+    .handback_handle(store.handback_handle),
+    .held_blocks(held_blocks),
+    .next_seq(next_seq),
+    .pointer_back(session_open || session_switch || (event_commit && (cur_ev == EV_GIVE_BACK))),
+    .pending(pending),
+    .newer_any(|gap.newer),
+    .gap_record     (event_commit && push0 && (push0_cmd.kind == CMD_INSERT) &&
+                     (push0_cmd.ins.kind == REC_GAP)),
+    .window_empty(window_empty),
+    .flush_active(flush_active),
+    .job_start(start_packet || start_end || start_event)
+);

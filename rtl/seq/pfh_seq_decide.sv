@@ -1,0 +1,230 @@
+// Tracker packet classification
+
+module pfh_seq_decide
+  import pfh_pkg::*;
+  import pfh_seq_pkg::*;
+(
+    pfh_gap_if.tracker gap,
+
+    input logic [GAPS_PER_FEED-1:0] a_lt_g1,
+    input logic a_lt_new,
+    input logic a_lt_top,
+    input logic [GAPS_PER_FEED-1:0] b_lt_g1,
+    // Only some fields of the packet and the configuration are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pkt_desc_t cur,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input seq_t cur_a,
+    input seq_t cur_b,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input seq_t cur_ext,
+    input feed_cfg_t fcfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic fits,
+    input logic [GAPS_PER_FEED-1:0] g0_lt_a,
+    input logic [GAPS_PER_FEED-1:0] g0_lt_b,
+    input logic [3:0] head_index,
+    input logic head_valid,
+    input logic [QUOTA_W-1:0] held_blocks,
+    input logic in_abandoned,
+    input logic in_flight,
+    input logic new_lt_a,
+    input logic new_lt_b,
+    input seq_t new_next,
+    input logic new_session_hit,
+    input logic new_valid,
+    input logic pending,
+    input logic prev_session_hit,
+    input logic same_session,
+    input logic session_valid,
+    input logic table_full,
+    input logic top_lt_a,
+    input logic top_lt_b,
+    input seq_t top_seq,
+    input logic cur_room,
+    input logic cur_tail_done,
+    input logic cur_frame_error,
+    input logic handle_valid,
+
+    output logic [3:0] hit_index,
+    output logic fill_start,
+    output logic fill_stop,
+    output seq_t run_first,
+    output seq_t run_stop,
+    output logic run_more,
+    output outcome_e outcome,
+    output run_e run,
+    output drop_e drop_kind,
+    output logic need_insert,
+    output idx_t run_first_idx,
+    output idx_t run_last_idx,
+    output seq_t run_seq,
+    output flags_t run_flags
+);
+
+  logic [GAPS_PER_FEED-1:0] hit;
+  logic hit_any;
+  logic hit_more;
+  logic per_packet;
+
+  localparam int unsigned GAPS = GAPS_PER_FEED;
+
+  // Run of the packet inside the gap table
+
+  always_comb begin
+    hit_any   = 1'b0;
+    hit_index = '0;
+    for (int i = GAPS - 1; i >= 0; i--) begin
+      hit[i] = gap.valid[i] && (gap.newer[i] != same_session) && g0_lt_b[i] && a_lt_g1[i] &&
+          (gap.state[i] != GAP_FILLING);
+      if (hit[i]) begin
+        hit_any   = 1'b1;
+        hit_index = 4'(i);
+      end
+    end
+    hit_more = 1'b0;
+    for (int i = 0; i < GAPS; i++) begin
+      if (hit[i] && (4'(i) > hit_index)) hit_more = 1'b1;
+    end
+    fill_start = !g0_lt_a[hit_index];
+    fill_stop  = !b_lt_g1[hit_index];
+    if (hit_any) begin
+      run_first = fill_start ? gap.first[hit_index] : cur_a;
+      run_stop  = fill_stop ? gap.stop[hit_index] : cur_b;
+      run_more  = hit_more || (same_session ? top_lt_b : new_lt_b);
+    end else if (!same_session) begin
+      run_first = a_lt_new ? new_next : cur_a;
+      run_stop  = cur_b;
+      run_more  = 1'b0;
+    end else begin
+      run_first = a_lt_top ? top_seq : cur_a;
+      run_stop  = cur_b;
+      run_more  = 1'b0;
+    end
+  end
+
+  // Packet outcome
+
+  assign per_packet = (fcfg.numbering == NUMBER_PER_PACKET);
+
+  always_comb begin
+    outcome = OUT_NONE;
+    run = RUN_FILL;
+    drop_kind = DROP_QUIET;
+    need_insert = 1'b0;
+
+    if (!cur_room) begin
+      outcome = OUT_NONE;
+    end else if (!fcfg.enable) begin
+      outcome = OUT_DROP;
+    end else if (cur.malformed) begin
+      outcome   = OUT_DROP;
+      drop_kind = DROP_MALFORMED;
+    end else if (!per_packet && (cur.count == '0)) begin
+      outcome = OUT_DROP;
+    end else if (!session_valid) begin
+      outcome = OUT_STATE;
+    end else if (!same_session) begin
+      if (new_session_hit) begin
+        if (!new_valid) begin
+          outcome = OUT_STATE;
+        end else if (hit_any) begin
+          outcome     = OUT_STORE;
+          run         = RUN_FILL;
+          need_insert = !fill_start && !fill_stop;
+        end else if (!new_lt_b) begin
+          outcome   = OUT_DROP;
+          drop_kind = DROP_DUPLICATE;
+        end else if (new_lt_a) begin
+          outcome     = OUT_STORE;
+          run         = RUN_NEW_AHEAD;
+          need_insert = 1'b1;
+        end else begin
+          outcome = OUT_STORE;
+          run     = RUN_NEW_SESSION;
+        end
+      end else if (!pending && !prev_session_hit) begin
+        outcome = OUT_STATE;
+      end else begin
+        outcome   = OUT_DROP;
+        drop_kind = DROP_LATE;
+      end
+    end else if (in_flight) begin
+      outcome = OUT_DEFER;
+    end else if (hit_any) begin
+      if (gap.state[hit_index] == GAP_PUBLISHED) begin
+        outcome     = OUT_EMIT;
+        run         = RUN_PUBLISHED;
+        need_insert = !fill_start && !fill_stop;
+      end else if (head_valid && (hit_index == head_index) && fill_start) begin
+        outcome = OUT_EMIT;
+        run     = RUN_HEAD_FILL;
+      end else begin
+        outcome     = OUT_STORE;
+        run         = RUN_FILL;
+        need_insert = !fill_start && !fill_stop;
+      end
+    end else if (top_lt_b) begin
+      if (!head_valid && !top_lt_a) begin
+        if (held_blocks < fcfg.drain_threshold) begin
+          outcome = OUT_EMIT;
+          run     = RUN_DIRECT;
+        end else begin
+          outcome = OUT_STORE;
+          run     = RUN_IN_ORDER;
+        end
+      end else if (top_lt_a) begin
+        outcome     = OUT_STORE;
+        run         = RUN_NEW_GAP;
+        need_insert = 1'b1;
+      end else begin
+        outcome = OUT_STORE;
+        run     = RUN_APPEND;
+      end
+    end else begin
+      outcome   = OUT_DROP;
+      drop_kind = in_abandoned ? DROP_LATE : DROP_DUPLICATE;
+    end
+
+    // Gate a store on its tail, its frame and its room
+    if (outcome == OUT_STORE) begin
+      if (!cur_tail_done) begin
+        outcome = OUT_WAIT;
+      end else if (cur_frame_error) begin
+        outcome = OUT_DROP;
+      end else if (!fits) begin
+        outcome   = OUT_DROP;
+        drop_kind = DROP_NO_ROOM;
+      end else if (!handle_valid) begin
+        // The quotas fit the store, so a missing handle is only the store refilling its offer
+        outcome = OUT_NONE;
+      end
+    end
+
+    // Free a table entry first for a 17th gap
+    if (((outcome == OUT_STORE) || (outcome == OUT_EMIT)) && need_insert && table_full) begin
+      outcome = OUT_NONE;
+    end
+  end
+
+  // Message indices of the run
+
+  always_comb begin
+    if (per_packet) begin
+      run_first_idx = '0;
+      run_last_idx  = idx_t'(cur.count) - 1'b1;
+      run_seq       = cur_ext;
+    end else begin
+      run_first_idx = idx_t'(run_first[IDX_W-1:0] - cur_ext[IDX_W-1:0]);
+      run_last_idx  = idx_t'(run_stop[IDX_W-1:0] - cur_ext[IDX_W-1:0] - 1'b1);
+      run_seq       = run_first;
+    end
+  end
+
+  always_comb begin
+    run_flags = '0;
+    run_flags[FLAG_RECOVERED] = cur.recovery;
+    run_flags[FLAG_OUT_OF_ORDER] = (run == RUN_PUBLISHED);
+  end
+
+endmodule

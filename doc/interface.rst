@@ -274,7 +274,9 @@ never moves the tracker.
 
 A 32-bit sequence is extended to 64 bits against the feed's next expected
 sequence ``P``: the extended value is ``P + d``, where ``d`` is the 32-bit
-difference ``seq - P[31:0]`` read as a signed number. A 64-bit sequence is
+difference ``seq - P[31:0]`` read as a signed number. The first packet of a
+feed's first session is extended against ``FIRST_SEQ`` in the same way, or
+zero-extended when ``FIRST_SEEN`` is set. A 64-bit sequence is
 used as it is. All sequence comparisons in this document are serial: ``a``
 precedes ``b`` when bit 63 of ``a - b`` is set.
 
@@ -429,7 +431,14 @@ or a count that disagrees with the lengths) gives the rest back:
 2. ``P`` returns to the first unit given back.
 3. The given-back units are then treated like units that were never seen.
    A copy already waiting (deferred) or arriving later fills them in order,
-   otherwise they form an ordinary gap with fresh timers.
+   otherwise they form a gap of their own, in front of the oldest gap, with
+   fresh timers.
+
+A declaration that issues a gap record, or that moves ``P`` past a gap,
+waits until no emitted unit of the feed is still in flight, so a later
+give-back never reaches a unit that already has a gap record. While a long
+drain is in flight this wait can delay a deadline action beyond the 64
+cycles given below.
 
 So a frame error on the leading line never publishes a gap when the other
 line delivers the units within the hold time.
@@ -464,7 +473,10 @@ with cause session, its held data drains, a session record is emitted and
 the new session follows, starting at ``FIRST_SEQ`` or at its first packet's
 sequence. If the new session's data reaches the high-water mark while
 nothing but the session boundary is left to declare, the old session ends
-at once in the same way. Packets of a closed session are dropped as late.
+at once in the same way. Packets of a closed session are dropped as late. When the old session ends
+early because nothing of it is missing, a loss at its very end on the
+leading line is not yet visible, so the lagging line's copy of that unit is
+later dropped as late with no gap record.
 Only one session change can be pending. A packet of a third session
 during it is dropped as late.
 

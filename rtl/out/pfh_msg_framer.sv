@@ -126,6 +126,7 @@ module pfh_msg_framer
   logic        [         63:0] give_back_count;
   idx_t                        next_idx_now;
   idx_t                        released;
+  logic                        kept_unit;
   seq_t                        msg_seq;
 
   // Bank of the packet
@@ -290,10 +291,11 @@ module pfh_msg_framer
   always_comb begin
     msg_seq = per_packet ? ctx.seq : asm_seq;
     give_back_idx = asm_in_range ? asm_idx : ctx.first_idx;
-    give_back_first = (per_packet || !asm_in_range) ? ctx.seq : asm_seq;
-    give_back_count = per_packet ? 64'd1 : 64'(idx_t'(ctx.last_idx - give_back_idx + 1'b1));
     next_idx_now = (asm_state == ASM_DONE) ? done_next_idx : give_back_idx;
     released = next_idx_now - ctx.first_idx;
+    kept_unit = per_packet && (released != '0);
+    give_back_first = (per_packet || !asm_in_range) ? ctx.seq + seq_t'(kept_unit) : asm_seq;
+    give_back_count = per_packet ? 64'(!kept_unit) : 64'(idx_t'(ctx.last_idx - give_back_idx + 1'b1));
   end
 
   // Decide this cycle's action on the older beat
@@ -404,6 +406,10 @@ module pfh_msg_framer
     end else if (discard) begin
       end_next.short_end = 1'b1;
       end_next.next_idx  = ctx.first_idx;
+    end else if (kept_unit && (fault_seen || (asm_state == ASM_RUN))) begin
+      // A per-packet unit with released messages is kept, as a copy would repeat them
+      end_next.short_end = 1'b0;
+      end_next.next_idx  = ctx.last_idx + 1'b1;
     end else if (asm_state == ASM_RUN) begin
       end_next.short_end = 1'b1;
       end_next.next_idx  = give_back_idx;

@@ -67,3 +67,38 @@ mutants:
 
 clean:
 	rm -rf $(OUT)
+
+# ASAP7 synthesis and layout, outside CI
+FLOW_HOME ?= /opt/orfs/flow
+SYN_OUT ?= $(abspath $(OUT))/syn
+SYN_BUILD ?= large
+PNR_UNITS ?= pfh_ingress_filter pfh_msg_framer pfh_seq_tracker pfh_fx_engine \
+             pfh_record_seq pfh_reorder_store pfh_csr
+ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+       DESIGN_CONFIG=$(abspath syn/config.mk) BUILD=$(SYN_BUILD) NUM_CORES=$(shell nproc)
+PATHS = run RUN_SCRIPT=$(abspath syn/paths.tcl)
+
+.PHONY: synth pnr $(addprefix pnr-,$(PNR_UNITS))
+
+# Synthesize and time the full-size top
+synth:
+	@echo "synth: pfh_top $(SYN_BUILD) build"
+	$(ORFS) UNIT=pfh_top WORK_HOME=$(SYN_OUT)/pfh_top_$(SYN_BUILD) synth-report
+	@echo "synth: first floorplan step"
+	$(ORFS) UNIT=pfh_top WORK_HOME=$(SYN_OUT)/pfh_top_$(SYN_BUILD) do-2_1_floorplan
+	@echo "synth: worst paths"
+	$(ORFS) UNIT=pfh_top WORK_HOME=$(SYN_OUT)/pfh_top_$(SYN_BUILD) $(PATHS) \
+		PATHS_ODB=2_1_floorplan.odb PATHS_SDC=2_1_floorplan.sdc RUN_LOG_NAME_STEM=paths_floorplan
+
+# Lay out units one by one
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@echo "pnr: $* $(SYN_BUILD) build"
+	$(ORFS) UNIT=$* WORK_HOME=$(SYN_OUT)/$*_$(SYN_BUILD)
+	@echo "pnr: $* routed timing"
+	$(ORFS) UNIT=$* WORK_HOME=$(SYN_OUT)/$*_$(SYN_BUILD) $(PATHS) \
+		PATHS_ODB=6_final.odb PATHS_SDC=6_final.sdc PATHS_SPEF=6_final.spef PATHS_STRICT=1 \
+		RUN_LOG_NAME_STEM=paths_final
+	@echo "pnr: $* router violations"
+	test ! -s $(SYN_OUT)/$*_$(SYN_BUILD)/reports/asap7/$*_$(SYN_BUILD)/base/5_route_drc.rpt

@@ -1,0 +1,48 @@
+# Pigeonhole-FH ORFS configuration
+
+PFH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# Select build and design
+BUILD ?= large
+UNIT  ?= pfh_top
+
+export PLATFORM    = asap7
+export DESIGN_NICKNAME = $(UNIT)_$(BUILD)
+
+# Units with interface ports are synthesized through their flat-port wrapper
+ifeq ($(UNIT),pfh_top)
+export DESIGN_NAME = pfh_top
+else
+export DESIGN_NAME = $(UNIT)_wrap
+endif
+
+# Read sources from the shipped file list
+PFH_SOURCES := $(shell grep -v '^\s*-' $(PFH_ROOT)/rtl/pfh.f)
+export VERILOG_FILES = $(addprefix $(PFH_ROOT)/,$(PFH_SOURCES)) \
+                       $(wildcard $(PFH_ROOT)/syn/wrappers/$(DESIGN_NAME).sv)
+export VERILOG_TOP_PARAMS = $(shell sed -n 's/^-G\([A-Za-z_]*\)=\(.*\)$$/\1 \2/p' $(PFH_ROOT)/rtl/pfh_$(BUILD).f)
+export SDC_FILE = $(PFH_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# Add RAM macros
+PFH_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 \
+             fakeram7_256x32 fakeram_256x128 fakeram_256x64 fakeram_512x8 \
+             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(PFH_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(PFH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Set slow and fast corners
+export CORNER  = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Size the floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export PLACE_DENSITY ?= 0.55

@@ -1,0 +1,120 @@
+// Message framer synthesis wrapper
+
+module pfh_msg_framer_wrap
+  import pfh_pkg::*;
+#(
+    parameter int unsigned NUM_LINES   = 8,
+    parameter int unsigned NUM_FEEDS   = 4,
+    parameter int unsigned NUM_ENGINES = 4,
+    parameter int unsigned STORE_KIB   = 256,
+    parameter int unsigned STORE_BANKS = 4
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  feed_cfg_t    [   NUM_FEEDS-1:0] cfg_feed,
+    input  slot_cfg_t    [ PROTO_SLOTS-1:0] cfg_slot,
+    input  logic         [STEP_LIMIT_W-1:0] cfg_step_limit,
+    input  logic                            cfg_mt_wr_valid,
+    input  logic         [ MATCH_IDX_W-1:0] cfg_mt_wr_index,
+    input  match_entry_t                    cfg_mt_wr_entry,
+    input  logic                            in_valid,
+    output logic                            in_ready,
+    input  logic         [     PATH_DW-1:0] in_data,
+    input  logic         [   PATH_NB_W-1:0] in_nbytes,
+    input  logic                            in_first,
+    input  logic                            in_last,
+    input  logic                            in_error,
+    input  path_meta_t                      in_meta,
+    output logic                            msg_valid,
+    input  logic                            msg_ready,
+    output msg_meta_t                       msg_meta,
+    output logic         [      MSG_DW-1:0] msg_data,
+    output logic                            ins_valid,
+    input  logic                            ins_ready,
+    output ins_meta_t                       ins_meta,
+    output logic                            end_valid,
+    input  logic                            end_ready,
+    output end_report_t                     end_report,
+    input  logic         [ PROTO_SLOTS-1:0] active_bank,
+    output logic                            pkt_busy,
+    output slot_t                           pkt_slot,
+    output logic                            pkt_bank,
+    output logic                            issue_valid,
+    output slot_t                           issue_slot,
+    output logic                            issue_bank,
+    output cnt_evt_t                        cnt_feed_framer
+);
+
+  pfh_cfg_if #(.NUM_FEEDS(NUM_FEEDS)) cfg ();
+  pfh_path_if in ();
+  pfh_msg_if msg ();
+  pfh_ins_if ins ();
+  pfh_end_if end_rep ();
+  pfh_ucode_if #(
+      .NUM_FEEDS  (NUM_FEEDS),
+      .NUM_ENGINES(NUM_ENGINES)
+  ) ucode ();
+  pfh_cnt_if #(
+      .NUM_SRC  (NUM_LINES + 1),
+      .NUM_FEEDS(NUM_FEEDS)
+  ) cnt ();
+
+  // Drive configuration
+  for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_feed
+    assign cfg.feed[feed] = cfg_feed[feed];
+  end
+  for (genvar slot = 0; slot < PROTO_SLOTS; slot++) begin : g_slot
+    assign cfg.slot[slot] = cfg_slot[slot];
+  end
+  assign cfg.step_limit    = cfg_step_limit;
+  assign cfg.mt_wr_valid   = cfg_mt_wr_valid;
+  assign cfg.mt_wr_index   = cfg_mt_wr_index;
+  assign cfg.mt_wr_entry   = cfg_mt_wr_entry;
+
+  // Connect packet path
+  assign in.valid          = in_valid;
+  assign in.data           = in_data;
+  assign in.nbytes         = in_nbytes;
+  assign in.first          = in_first;
+  assign in.last           = in_last;
+  assign in.error          = in_error;
+  assign in.meta           = in_meta;
+  assign in_ready          = in.ready;
+
+  // Connect framed outputs
+  assign msg_valid         = msg.valid;
+  assign msg.ready         = msg_ready;
+  assign msg_meta          = msg.meta;
+  assign msg_data          = msg.data;
+  assign ins_valid         = ins.valid;
+  assign ins.ready         = ins_ready;
+  assign ins_meta          = ins.meta;
+  assign end_valid         = end_rep.valid;
+  assign end_rep.ready     = end_ready;
+  assign end_report        = end_rep.report;
+
+  // Connect bank use of feed 0
+  assign ucode.active_bank = active_bank;
+  assign pkt_busy          = ucode.pkt_busy[0];
+  assign pkt_slot          = ucode.pkt_slot[0];
+  assign pkt_bank          = ucode.pkt_bank[0];
+  assign issue_valid       = ucode.issue_valid[0];
+  assign issue_slot        = ucode.issue_slot[0];
+  assign issue_bank        = ucode.issue_bank[0];
+  assign cnt_feed_framer   = cnt.feed_framer[0];
+
+  pfh_msg_framer #(
+      .NUM_FEEDS (NUM_FEEDS),
+      .FEED_INDEX(0)
+  ) u_framer (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg),
+      .in     (in),
+      .msg    (msg),
+      .ins    (ins),
+      .end_rep(end_rep),
+      .ucode  (ucode),
+      .cnt    (cnt)
+  );
+endmodule

@@ -33,7 +33,7 @@ module pfh_req_out_chk
 
   // No valid in the cycle after a reset edge
   a_reset_quiet :
-  assert property (@(posedge clk) $past(!rst_n) |-> !m_tvalid);
+  assert property (@(posedge clk) !rst_n |=> !m_tvalid);
 
   // Data and last hold until accepted
   a_hold :

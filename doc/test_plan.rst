@@ -110,6 +110,15 @@ but it does not make the run fail. Any other failure does. A missing tool, a
 testbench that does not build, a time-out or a test that prints no ``PASS``
 line counts as a failure.
 
+Both testbenches are built at the same time, each with ``make -j`` over
+every core (``BUILD_JOBS`` overrides the count). Verilator splits the
+generated C++ into small files (``--output-split 5000
+--output-split-cfuncs 500``) so that the compile spreads over the cores, and
+everything but the Verilator runtime library is compiled at ``-O1``. The
+object folders stay in the output folder, so a run in the same folder
+compiles only the files that changed since the last one. The assertion and
+random initial-state options are the same as above.
+
 To run one test by hand after a build::
 
    build/dv/obj_small/tb_small +test=trim +seed=21 +verilator+rand+reset+2 +verilator+seed+21
@@ -362,6 +371,44 @@ has a fixed seed in ``tests.list``, and the generator's seed is printed.
    * - ``return_to_direct``
      - The light-load case with one packet recovered. Messages well after the
        recovery must again meet the 40-cycle limit
+   * - ``bank_swap``
+     - One feed of 40-message packets back to back, with ``bin64`` active and
+       ``bin64_alt`` (other body layout and action codes) in the shadow bank.
+       The bank is swapped 100 beats into packet 3. Packet 3 must use the old
+       bank and later packets the new one. Writes to the old bank and a second
+       swap are made while packet 3 still arrives and must be refused.
+       ``BANK_BUSY`` is polled until free. It must read busy before packet 3's
+       last beat and free once packet 3's last record has left
+   * - ``gap_table_stall``, ``gap_table_publish``
+     - One message a packet, every other packet lost from the second to the
+       34th, no recovery. Stall holds all 17 gaps, so the 17th declares the
+       oldest with a gap record. Publish-through with a hold of 2,337 cycles
+       has published the oldest, so it gets an abandoned-gap record. Both end
+       after every abandon deadline
+   * - ``defer_head``
+     - A sends 30 units in one packet with a frame error on its last beat. B's
+       copy of its last five units is deferred, and B's next packet is ready
+       behind it. The copy must fill the unit given back, then B's next packet
+       follows. A second round repeats this without the frame error
+   * - ``session_high_water``
+     - Stall policy, a hold of 200,000 cycles, a quota of 96 blocks, one
+       old-session packet lost on both lines and 80 new-session packets. The
+       old session must end through the high-water mark, long before its hold
+       time
+   * - ``inserted_backpressure``
+     - Large build. Four feeds under publish-through with packets lost on both
+       lines of every feed, ``m_rec_tready`` high in 35% of cycles, and a
+       recovery server that loses 30% of its answers, so gap, abandoned-gap and
+       out-of-order records of several feeds meet at the output
+   * - ``full_load_latency``
+     - Every feed at full line rate on both lines, 20 to 40 add orders of 32
+       bytes a packet (four feeds in the large build, one in the small).
+       Prints the worst and mean latency against the 40-cycle limit, and every
+       message must be measured
+   * - ``catch_up``
+     - Large build. The full-load case with ten packets of feed 0 lost on both
+       lines and recovered under the stall policy. Prints the worst and mean
+       latency of feeds 1 to 3 during the catch-up against the 40-cycle limit
 
 Requirements and review findings
 --------------------------------
@@ -398,15 +445,18 @@ Requirements and review findings
    * - Team formats within 3 microwords per 32-byte message
      - ``microcode``
    * - Latency at full load, four feeds on both lines
-     - Not yet written
+     - ``full_load_latency``
    * - Full-rate throughput of four feeds without drops
-     - Not yet written
+     - ``full_load_latency`` with 32-byte messages. Every record and counter is
+       compared with the model, which admits every packet, so a drop fails
    * - Session change while packets are held
      - ``session_change``
    * - A full feed quota forces early gap declaration
      - ``over_quota_stall``. A full shared store is not yet written
    * - A bank swap between two packets of a busy feed
-     - Not yet written
+     - ``bank_swap``
+   * - More than 16 open gaps under each policy
+     - ``gap_table_stall``, ``gap_table_publish``
    * - Random formats from a generator, 95% agreement
      - Not yet written
 
@@ -421,7 +471,8 @@ Requirements and review findings
      - ``malformed``
    * - Session change
      - ``session_change`` covers a change with an old-session packet missing on
-       both lines. A new session reaching the high-water mark is not yet written
+       both lines, and ``session_high_water`` a new session reaching the
+       high-water mark with a long hold time
    * - Frame error on the winning copy
      - ``frame_error_leading``
    * - One range per packet
@@ -432,17 +483,19 @@ Requirements and review findings
      - ``microcode`` counts the microwords, and ``stopbit_pair`` runs one feed pair
        at line rate. Four stop-bit feeds at full rate are not yet written
    * - Catch-up against other feeds
-     - Not yet written
+     - ``catch_up``
    * - Latency against the one-record output
-     - ``latency`` at light load. The full-load mixes are not yet written
+     - ``latency`` at light load and ``full_load_latency`` with uniform 32-byte
+       messages. Mixed message sizes at full load are not yet written
    * - Skew and gap envelope
      - ``loss_skew`` with 1,500 cycles of skew. Skew at and past the edge of the
        envelope is not yet written
    * - Deferred copy at the head of a line while a later packet is emitted
-     - Not yet written
+     - ``defer_head``
    * - One inserted-record queue per feed under output backpressure
-     - ``backpressure`` runs four feeds with backpressure but no inserted
-       records. A case with gap records on one feed is not yet written
+     - ``inserted_backpressure`` runs gap, abandoned-gap and out-of-order
+       records of four feeds against a stalled output. A burst of error
+       records on one feed behind another feed's gap record is not yet written
 
 Cover points
 ------------
@@ -464,7 +517,7 @@ model, but they are not summed as cover points.
    * - Record kind session, cause session
      - ``session_change``
    * - Record kind abandoned gap, cause abandon
-     - Not reached yet
+     - ``gap_table_publish``, ``inserted_backpressure``
    * - Cause hold expiry
      - ``recovery_publish``
    * - Cause quota
@@ -475,7 +528,9 @@ model, but they are not summed as cover points.
      - ``frame_error_leading``
    * - Causes length past end, zero length, oversize and unknown type
      - ``framing``
-   * - Causes gap table full, short packet and step limit, field-error flag
+   * - Cause gap table full
+     - ``gap_table_stall``, ``gap_table_publish``
+   * - Causes short packet and step limit, field-error flag
      - Not reached yet
    * - Recovered and out-of-order flags
      - ``recovery_stall``, ``recovery_publish``

@@ -43,20 +43,29 @@ checkers=()
 
 build() {
   local name=$1 lines=$2 feeds=$3 engines=$4 kib=$5 banks=$6
-  echo "run_tests: building the $name testbench"
-  (cd "$root" && "$verilator" --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style --top-module pfh_top -f rtl/pfh.f "${checkers[@]}" ${VERILATOR_FLAGS:-} \
+  local start=$SECONDS
+  echo "run_tests: building the $name testbench with $build_jobs jobs, load $(cut -d' ' -f1 /proc/loadavg)"
+
+  # Split the C++ finely and compile it at -O1, so that the large build fits CI.
+  # The object folder is kept, so a later run compiles only what changed.
+  (cd "$root" && "$verilator" --cc --exe --build -j "$build_jobs" --assert --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style --top-module pfh_top -f rtl/pfh_$name.f "${checkers[@]}" ${VERILATOR_FLAGS:-} \
+    --output-split 5000 --output-split-cfuncs 500 \
     -GNUM_LINES="$lines" -GNUM_FEEDS="$feeds" -GNUM_ENGINES="$engines" -GSTORE_KIB="$kib" -GSTORE_BANKS="$banks" \
-    -CFLAGS "-O2 -std=c++17 -I$root/sw -I$root/dv/model -I$root/dv/harness $model_flag" \
+    -CFLAGS "-std=c++17 -I$root/sw -I$root/dv/model -I$root/dv/harness $model_flag" \
     -CFLAGS "-DPFH_NUM_LINES=$lines -DPFH_NUM_FEEDS=$feeds -DPFH_NUM_ENGINES=$engines" \
     -CFLAGS "-DPFH_STORE_KIB=$kib -DPFH_STORE_BANKS=$banks" \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
     -Mdir "$out/obj_$name" -o "tb_$name" "${sources[@]}" "${model_sources[@]}") \
     > "$out/build_$name.log" 2>&1
   local status=$?
+  echo "run_tests: $name build took $((SECONDS - start)) s, load $(cut -d' ' -f1 /proc/loadavg)"
   [ $status -eq 0 ] || { tail -n 40 "$out/build_$name.log"; echo "run_tests: $name build failed"; }
   return $status
 }
 
+# Build both at once, each with every core
+build_jobs=${BUILD_JOBS:-$(nproc)}
 build large 8 4 4 256 4 &
 large_build=$!
 build small 2 1 1 32 2 &

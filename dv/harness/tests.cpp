@@ -602,6 +602,291 @@ void test_return_to_direct(Bench &bench) {
   end_checks(bench);
 }
 
+// Load a program into a slot's shadow bank and leave the active bank alone
+unsigned load_shadow(Bench &bench, unsigned slot, const MicroProgram &program) {
+  unsigned refused = 0;
+  for (uint32_t p = 0; p < program.words.size(); ++p)
+    for (uint32_t w = 0; w < 4; ++w)
+      refused += bench.write(PFH_REG_UC(slot, p, w), program.words[p][w]) != PFH_RESP_OKAY;
+  for (auto &entry : program.jump_table)
+    refused += bench.write(PFH_REG_JT(slot, entry.first), PFH_JT_ENTRY(entry.second)) != PFH_RESP_OKAY;
+  return refused;
+}
+
+// Bank swap inside a busy feed, between two long packets
+void test_bank_swap(Bench &bench) {
+  if (!begin_case(bench, "bank_swap")) return;
+  MicroProgram alternate;
+  std::string error;
+  if (!assemble_microcode(bench.source_root + "/dv/tests/cases/bin64_alt.uc", alternate, error)) {
+    bench.fail(error);
+    return;
+  }
+
+  // Fill the shadow bank with the alternate program
+  bench.note("loading bin64_alt into the shadow bank of slot 0");
+  unsigned refused = load_shadow(bench, 0, alternate);
+  if (refused) bench.fail(std::to_string(refused) + " writes to the idle shadow bank refused");
+  uint32_t active_before = bench.read(PFH_REG_BANK_ACTIVE) & 1;
+
+  // Run until the chosen packet is well under way
+  unsigned swap_packet = unsigned(param(bench, "swap_packet", 3));
+  unsigned line = bench.case_lines.begin()->first;
+  uint32_t line_bit = 1u << line;
+  bench.start_lines(pair_settings(bench, 0));
+  bench.run_until([&] { return bench.log.frames.size() >= swap_packet; }, 200000, "the packets before the swap");
+  bench.run_until([&] { return (bench.top->s_line_tvalid & line_bit) != 0; }, 5000, "the swap packet");
+  uint64_t packet_start = bench.cycle();
+  unsigned beats = 0;
+  bench.run_until(
+      [&] {
+        beats += (bench.top->s_line_tvalid & bench.top->s_line_tready & line_bit) != 0;
+        return beats >= 100;
+      },
+      5000, "100 beats of the swap packet");
+  printf("  packet %u started at cycle %" PRIu64 ", swapping at cycle %" PRIu64 "\n", swap_packet, packet_start,
+         bench.cycle());
+
+  // Swap, then try the old bank while its packet is still arriving
+  bench.note("swapping slot 0 mid-packet");
+  expect_equal(bench, "BANK_SWAP response", bench.write(PFH_REG_BANK_SWAP, 1), PFH_RESP_OKAY);
+  expect_equal(bench, "BANK_ACTIVE after the swap", bench.read(PFH_REG_BANK_ACTIVE) & 1, active_before ^ 1);
+  uint64_t busy_write_cycle = bench.cycle();
+  unsigned word_response = bench.write(PFH_REG_UC(0, 500, 3), 0);
+  unsigned jump_response = bench.write(PFH_REG_JT(0, 0x41), PFH_JT_ENTRY(0));
+  unsigned swap_response = bench.write(PFH_REG_BANK_SWAP, 1);
+  printf("  writes to the busy bank at cycles %" PRIu64 " to %" PRIu64 ": microword %u, jump %u, swap %u\n",
+         busy_write_cycle, bench.cycle(), word_response, jump_response, swap_response);
+  uint64_t refused_until = bench.cycle();
+
+  // Poll BANK_BUSY until the old bank is free
+  std::vector<std::pair<uint64_t, uint32_t>> polls;
+  bench.run_until(
+      [&] {
+        uint32_t busy = bench.read(PFH_REG_BANK_BUSY);
+        polls.push_back({bench.log.accesses.back().address_cycle, busy & 1});
+        return (busy & 1) == 0;
+      },
+      20000, "the old bank to become free");
+  bench.run_until([&] { return bench.idle_inputs(); }, 400000, "the lines to finish");
+  bench.drain(2000, 200000);
+
+  // Find the swap packet's last byte and its last record
+  uint64_t swap_sequence = 1 + swap_packet;
+  uint64_t last_byte = 0, last_record = 0;
+  for (auto &frame : bench.log.frames)
+    if (frame.line == line && frame.number == swap_packet) last_byte = frame.beat_cycles.back();
+  for (auto &record : bench.records)
+    if (record.kind() == PFH_KIND_MESSAGE && record.sequence() == swap_sequence)
+      last_record = std::max(last_record, record.valid_cycle);
+  printf("  packet %u: last beat at cycle %" PRIu64 ", last record at cycle %" PRIu64 ", %zu BANK_BUSY reads\n",
+         swap_packet, last_byte, last_record, polls.size());
+  if (refused_until >= last_byte) bench.fail("the busy-bank writes did not finish before the old packet ended");
+  if (polls.empty() || polls.front().second != 1) bench.fail("BANK_BUSY did not show the old bank busy after the swap");
+  for (auto &poll : polls) {
+    if (poll.second == 1 && last_record && poll.first > last_record)
+      bench.fail("BANK_BUSY read at cycle " + std::to_string(poll.first) +
+                 " still busy after the old bank's last record");
+    if (poll.second == 0 && poll.first <= last_byte)
+      bench.fail("BANK_BUSY read at cycle " + std::to_string(poll.first) + " free before the old packet's last beat");
+  }
+
+  // The freed bank takes writes again
+  expect_equal(bench, "microword write to the freed bank", bench.write(PFH_REG_UC(0, 500, 3), 0), PFH_RESP_OKAY);
+
+  // Every message keeps the bank of its packet
+  unsigned old_bank = 0, new_bank = 0;
+  for (auto &record : bench.records) {
+    if (record.kind() != PFH_KIND_MESSAGE) continue;
+    bool alternate_action = record.action() >= 0x11 && record.action() <= 0x13;
+    bool expect_alternate = record.sequence() > swap_sequence;
+    (alternate_action ? new_bank : old_bank)++;
+    if (alternate_action != expect_alternate) {
+      bench.fail("message of packet " + std::to_string(record.sequence()) + " ran from the wrong bank: " +
+                 record.describe());
+      break;
+    }
+  }
+  printf("  %u records from the old bank, %u from the new bank\n", old_bank, new_bank);
+  end_checks(bench);
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.kind() == PFH_KIND_MESSAGE && r.sequence() == swap_sequence + 1 && r.action() == 0x11;
+      },
+      "record of the packet after the swap from bin64_alt");
+}
+
+// Seventeen gaps open on one feed, one message a packet
+void test_gap_table(Bench &bench, uint32_t policy) {
+  if (!begin_case(bench, "gap_table", policy)) return;
+
+  // Stall holds every gap. Publish-through publishes each gap before the next
+  // packet, and the hold time puts its deadlines midway between packets.
+  bench.enable_feed(0, false);
+  bench.write(PFH_REG_HOLD(0), policy ? 2337 : 20000);
+  bench.write(PFH_REG_ABANDON(0), 30000);
+  bench.enable_feed(0, true);
+  bench.server.settings.enabled = false;
+  std::map<unsigned, MacSettings> settings = pair_settings(bench, 0);
+  for (auto &entry : settings)
+    for (unsigned n = 1; n <= 33; n += 2) entry.second.lose.insert(n);
+  run_traffic(bench, settings, 2000000);
+
+  // Let every abandon deadline pass
+  bench.run(32000);
+  bench.drain(2000, 200000);
+  end_checks(bench);
+  unsigned kind = policy ? PFH_KIND_ABANDON : PFH_KIND_GAP;
+  expect_model_reaches(
+      bench, [&](const Record &r) { return r.kind() == kind && r.index() == PFH_CAUSE_TABLE_FULL; },
+      std::string(policy ? "abandoned-gap" : "gap") + " record with cause gap table full");
+}
+
+void test_gap_table_stall(Bench &bench) { test_gap_table(bench, 0); }
+void test_gap_table_publish(Bench &bench) { test_gap_table(bench, PFH_FEED_CTRL_PUBLISH); }
+
+// A deferred copy at the head of line B with B's next packet ready behind it
+void test_defer_head(Bench &bench) {
+  if (!begin_case(bench, "defer_head")) return;
+  std::map<unsigned, MacSettings> settings = pair_settings(bench, param(bench, "b_skew_cycles", 68));
+
+  // A's first long packet ends with a frame error, its second is clean
+  for (auto &entry : settings)
+    if (entry.first % 2 == 0) entry.second.error.insert(0);
+  run_traffic(bench, settings, 2000000);
+  end_checks(bench);
+  expect_model_reaches(
+      bench, [](const Record &r) { return r.kind() == PFH_KIND_ERROR && r.index() == PFH_CAUSE_FRAME_ERROR; },
+      "frame error record");
+  for (uint64_t unit : {129u, 130u, 170u})
+    expect_model_reaches(
+        bench, [&](const Record &r) { return r.kind() == PFH_KIND_MESSAGE && r.sequence() == unit && r.source() % 2; },
+        "record of unit " + std::to_string(unit) + " from line B");
+}
+
+// New-session data reaches the high-water mark with only the boundary left
+void test_session_high_water(Bench &bench) {
+  if (!begin_case(bench, "session_high_water")) return;
+  const uint32_t hold = 200000;
+  bench.enable_feed(0, false);
+  bench.write(PFH_REG_HOLD(0), hold);
+  bench.write(PFH_REG_ABANDON(0), 2 * hold);
+  bench.write(PFH_REG_QUOTA(0), 96);
+  bench.enable_feed(0, true);
+  bench.server.settings.enabled = false;
+  run_traffic(bench, pair_settings(bench, 200), 2000000);
+
+  // The session must end long before its hold time
+  uint64_t first_new = 0;
+  unsigned old_packets = unsigned(param(bench, "old_packets", 20));
+  for (auto &frame : bench.log.frames)
+    if (frame.number == old_packets - 1 && frame.line % 2 == 0) first_new = frame.beat_cycles.front();
+  uint64_t session_cycle = 0;
+  for (auto &record : bench.records)
+    if (record.kind() == PFH_KIND_SESSION && !session_cycle) session_cycle = record.valid_cycle;
+  printf("  new session from cycle %" PRIu64 ", session record at cycle %" PRIu64 ", hold %u\n", first_new,
+         session_cycle, hold);
+  if (!session_cycle) bench.fail("no session record");
+  else if (session_cycle - first_new >= hold) bench.fail("the old session ran its whole hold time");
+  bench.read(PFH_REG_STATE(0));
+  end_checks(bench);
+  expect_model_reaches(bench, [](const Record &r) { return r.kind() == PFH_KIND_SESSION; }, "session record");
+}
+
+// Gap records of several feeds under output backpressure
+void test_inserted_backpressure(Bench &bench) {
+  if (!begin_case(bench, "quad", PFH_FEED_CTRL_PUBLISH)) return;
+  bench.sink_ready = 0.35;
+  bench.server.settings.delay_cycles = 1500;
+  bench.server.settings.loss = 0.3;
+  std::map<unsigned, MacSettings> settings = pair_settings(bench, 200);
+  for (auto &entry : settings) {
+    unsigned feed = entry.first / 2;
+    entry.second.min_idle_cycles = 60;
+    for (unsigned n : {20 + 7 * feed, 70 + 5 * feed, 120u}) entry.second.lose.insert(n);
+  }
+  run_traffic(bench, settings, 4000000);
+
+  // Let every abandon deadline pass
+  bench.run(45000);
+  bench.drain(2000, 400000);
+  std::map<unsigned, unsigned> inserted;
+  for (auto &record : bench.records)
+    if (record.kind() != PFH_KIND_MESSAGE) inserted[record.feed()]++;
+  for (auto &entry : inserted) printf("  feed %u: %u inserted records\n", entry.first, entry.second);
+  end_checks(bench);
+  std::set<unsigned> feeds_with_gaps;
+  for (auto &record : bench.model_records)
+    if (record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON) feeds_with_gaps.insert(record.feed());
+  if (bench.model_ran && feeds_with_gaps.size() < 2) bench.fail("the model has gap records on fewer than two feeds");
+}
+
+// Print and check latency of the message records of the given feeds
+void check_latency(Bench &bench, const std::string &what, const std::set<unsigned> &feeds, size_t expected) {
+  std::vector<LatencySample> samples = bench.message_latency();
+  uint64_t worst = 0, total = 0;
+  size_t measured = 0, over = 0;
+  for (auto &sample : samples) {
+    if (!feeds.count(sample.feed)) continue;
+    ++measured;
+    worst = std::max(worst, sample.cycles);
+    total += sample.cycles;
+    over += sample.cycles > 40;
+  }
+  printf("  %s latency, %s build, make test: %zu of %zu messages measured, worst %" PRIu64
+         " cycles, mean %.1f, limit 40, %zu over\n",
+         what.c_str(), compiled_build_name(), measured, expected, worst, measured ? double(total) / measured : 0.0,
+         over);
+  if (measured != expected) bench.fail("not every message was measured");
+  if (over) bench.fail(std::to_string(over) + " messages took more than 40 cycles");
+}
+
+// Messages of the A-line frames of the given feeds, 32 bytes each after a 16-byte header
+size_t bin64_messages(Bench &bench, const std::set<unsigned> &feeds, const std::map<unsigned, MacSettings> &settings) {
+  size_t messages = 0;
+  for (unsigned feed : feeds) {
+    unsigned line = bench.shape.lines == 8 ? 2 * feed : 0;
+    const auto &frames = bench.case_lines.at(line);
+    for (unsigned n = 0; n < frames.size(); ++n) {
+      if (settings.at(line).lose.count(n)) continue;
+      ParsedFrame parsed = parse_frame(frames[n].bytes);
+      messages += parsed.udp ? (parsed.payload_length - 16) / 32 : 0;
+    }
+  }
+  return messages;
+}
+
+// Uniform 32-byte messages at full rate on every feed, both lines
+void test_full_load_latency(Bench &bench) {
+  if (!begin_case(bench, "full_load")) return;
+  std::map<unsigned, MacSettings> settings = pair_settings(bench, 200);
+  run_traffic(bench, settings, 4000000);
+  std::set<unsigned> feeds;
+  for (auto &entry : bench.case_formats) feeds.insert(entry.first);
+  check_latency(bench, "full-load", feeds, bin64_messages(bench, feeds, settings));
+  end_checks(bench);
+}
+
+// Feed 0 catches up after a recovery while the other feeds run at full rate
+void test_catch_up(Bench &bench) {
+  if (!begin_case(bench, "full_load")) return;
+  bench.server.settings.delay_cycles = 1500;
+  std::map<unsigned, MacSettings> settings = pair_settings(bench, 200);
+  for (unsigned line : {0u, 1u})
+    for (unsigned n = 10; n < 20; ++n) settings[line].lose.insert(n);
+  run_traffic(bench, settings, 4000000);
+  bench.drain(20000, 400000);
+  unsigned recovered = 0;
+  for (auto &record : bench.records)
+    recovered += record.kind() == PFH_KIND_MESSAGE && (record.flags() & PFH_FLAG_RECOVERED);
+  printf("  feed 0: %zu requests, %zu recovered packets, %u recovered records\n", bench.log.requests.size(),
+         bench.log.recovered.size(), recovered);
+  if (bench.log.recovered.empty()) bench.fail("feed 0 recovered nothing");
+  check_latency(bench, "other feeds' catch-up", {1, 2, 3}, bin64_messages(bench, {1, 2, 3}, settings));
+  end_checks(bench);
+}
+
 // Team microcode run through the model's engine
 void test_microcode(Bench &bench) {
   bench.check_microcode("bin64", "pair", 3.0);
@@ -639,6 +924,14 @@ const std::vector<TestEntry> &all_tests() {
       {"return_to_direct", test_return_to_direct},
       {"recovery_stall", test_recovery_stall},
       {"recovery_publish", test_recovery_publish},
+      {"bank_swap", test_bank_swap},
+      {"gap_table_stall", test_gap_table_stall},
+      {"gap_table_publish", test_gap_table_publish},
+      {"defer_head", test_defer_head},
+      {"session_high_water", test_session_high_water},
+      {"inserted_backpressure", test_inserted_backpressure},
+      {"full_load_latency", test_full_load_latency},
+      {"catch_up", test_catch_up},
   };
   return tests;
 }

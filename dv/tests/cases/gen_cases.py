@@ -385,6 +385,103 @@ def stage_case(out, build, seed):
     case.write()
 
 
+def timed_line(case, line, frames, times_cycles):
+    """Place frames at given cycles, 425 cycles a microsecond."""
+    for item, cycle in zip(frames, times_cycles):
+        item.time = cycle / 425.0 * 1e-6
+    case.lines[line] = frames
+
+
+def bank_swap_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "bank_swap")
+    case.params["first_seq"] = 1
+    case.feed(0, "bin64")
+
+    # Long packets back to back, so the swap lands inside one of them
+    payloads = [bin64_packet(7, 1 + n, [bin64_message("A", rng) for _ in range(40)]) for n in range(8)]
+    line_a, _ = lines_of(build, 0)
+    case.line(line_a, [frame(0, "A", p) for p in payloads])
+    case.params["swap_packet"] = 3
+    case.copies[0] = [frame(0, "A", p) for p in payloads]
+    case.write()
+
+
+def defer_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "defer_head")
+    case.params["first_seq"] = 100
+    case.feed(0, "le32")
+    line_a, line_b = lines_of(build, 0)
+    a_frames, a_times, b_frames, b_times, copies = [], [], [], [], []
+
+    # A's long packet is emitted while B's short copy of its end is decided,
+    # and B's next packet is ready behind that deferred copy
+    def round_trip(first, start):
+        long_messages = [le32_message("e", rng) for _ in range(30)]
+        follow = [le32_message("a", rng) for _ in range(10)]
+        a_frames.append(frame(0, "A", le32_packet(7, first, long_messages)))
+        a_times.append(start)
+        b_frames.append(frame(0, "B", le32_packet(7, first + 25, long_messages[25:])))
+        b_times.append(start + 68)
+        b_frames.append(frame(0, "B", le32_packet(7, first + 30, follow)))
+        b_times.append(start + 68)
+        copies.append(frame(0, "A", le32_packet(7, first, long_messages)))
+        copies.append(frame(0, "B", le32_packet(7, first + 30, follow)))
+
+    round_trip(100, 0)
+    round_trip(140, 3000)
+
+    # Tail on both lines
+    for index, (_, payload) in enumerate(stream("le32", rng, 20, 180)):
+        a_frames.append(frame(0, "A", payload))
+        a_times.append(6000 + 425 * index)
+        b_frames.append(frame(0, "B", payload))
+        b_times.append(6200 + 425 * index)
+        copies.append(frame(0, "A", payload))
+    # The MAC model times every line from its own first frame, so B's lead-in is a skew
+    timed_line(case, line_a, a_frames, a_times)
+    timed_line(case, line_b, b_frames, [time - 68 for time in b_times])
+    case.params["b_skew_cycles"] = 68
+    case.copies[0] = copies
+    case.write()
+
+
+def session_high_water_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "session_high_water")
+    case.params["first_seq"] = 1
+    case.feed(0, "le32")
+    old = stream("le32", rng, 20, 1, session=7)
+    new = stream("le32", rng, 80, 1, session=9)
+    line_a, line_b = lines_of(build, 0)
+
+    # Both lines lose one old-session packet, so the new session piles up behind it
+    frames_a = [frame(0, "A", p) for i, (_, p) in enumerate(old + new) if i != 17]
+    frames_b = [frame(0, "B", p) for i, (_, p) in enumerate(old + new) if i != 17]
+    case.line(line_a, frames_a, spacing_us=0.5)
+    case.line(line_b, frames_b, spacing_us=0.5)
+    case.params["old_packets"] = len(old)
+    case.copies[0] = [frame(0, "A", p) for _, p in old + new]
+    case.write()
+
+
+def full_load_case(out, build, seed, packets):
+    rng = random.Random(seed)
+    case = Case(out, build, "full_load")
+    case.params["first_seq"] = 1
+    feeds = (0, 1, 2, 3) if build == "large" else (0,)
+    for feed in feeds:
+        case.feed(feed, "bin64")
+        payloads = [bin64_packet(7, 1 + n, [bin64_message("A", rng) for _ in range(rng.randint(20, 40))])
+                    for n in range(packets)]
+        line_a, line_b = lines_of(build, feed)
+        case.line(line_a, [frame(feed, "A", p) for p in payloads])
+        case.line(line_b, [frame(feed, "B", p) for p in payloads])
+        case.copies[feed] = [frame(feed, "A", p) for p in payloads]
+    case.write()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -412,6 +509,12 @@ def main():
         two_ranges_case(args.out, build, seed + 14)
         session_case(args.out, build, seed + 15)
         framing_case(args.out, build, seed + 16)
+        bank_swap_case(args.out, build, seed + 17)
+        pair_case(args.out, build, "gap_table", "le32", seed + 18, packets=44, spacing_us=1.0, most=1,
+                  b_copy=False)
+        defer_case(args.out, build, seed + 19)
+        session_high_water_case(args.out, build, seed + 20)
+        full_load_case(args.out, build, seed + 21, 60 if build == "large" else 30)
     return 0
 
 

@@ -371,9 +371,10 @@ packets.
 
 When a store decision brings the feed's held blocks to within
 ``HIGH_WATER`` blocks of its quota, the oldest gap that has held data
-behind it is declared at once with cause quota (a gap record under either
-policy), and the held run behind it drains, including the packet whose
-decision triggered it. A packet that still does not fit
+behind it is declared at once with a gap record of cause quota, and the
+held run behind it drains, including the packet whose decision triggered
+it. Under the stall policy the declared gap is given up, as at its abandon
+deadline, and under publish-through it becomes published. A packet that still does not fit
 is dropped and counted as dropped on its feed, and its units stay missing as
 if the packet had been lost.
 

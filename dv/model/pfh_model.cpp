@@ -685,12 +685,20 @@ struct Model::Impl {
   // Declare the oldest gap with held data behind it, cause quota
   bool declare_for_quota(unsigned f) {
     FeedState& fs = feeds[f];
-    for (Gap& gap : fs.gaps) {
+    for (size_t index = 0; index < fs.gaps.size(); ++index) {
+      Gap& gap = fs.gaps[index];
       if (gap.published) continue;
       auto held = fs.held.lower_bound(gap.end);
       if (held == fs.held.end()) continue;
       gap_record(f, gap, PFH_CAUSE_QUOTA);
-      gap.published = true;
+      if (regs[f].publish()) {
+        gap.published = true;
+      } else {
+        // Under the stall policy the declared gap is given up, as at its abandon deadline
+        Gap copy = gap;
+        abandon_units(fs, copy.start, copy.end);
+        fs.gaps.erase(fs.gaps.begin() + long(index));
+      }
       settle(f);
       return true;
     }

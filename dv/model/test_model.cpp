@@ -685,11 +685,10 @@ void test_quota() {
                   expected_message(0, 102, 0, 1100), expected_message(0, 103, 0, 1200),
                   expected_message(0, 104, 0, 1300)},
                  "high water declares the gap");
+  // Under the stall policy the declared gap is given up, so it is neither requested nor abandoned again
   model.advance_to(1107 + 3000 + pfh::kRaceGuard);
-  check(model.requests(0).size() == 1 && model.requests(0).front() == pfh::Request{0, 0, 101, 1},
-        "declared gap still requested");
-  expect_records(model, {expected_inserted(PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, 101, 1)},
-                 "declared gap abandoned");
+  check(model.requests(0).empty(), "declared gap given up, no request");
+  expect_records(model, {}, "declared gap gives no further record");
   check_value(model.held_blocks(0), 0, "nothing held");
 
   // A packet larger than the quota is dropped and its units stay missing

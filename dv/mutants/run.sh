@@ -15,6 +15,9 @@ while IFS=$'\t' read -r id unit file line class old new test; do
   if [ -n "$units" ] && ! grep -qw "$unit" <<< "$units"; then
     continue
   fi
+  if [ -n "${IDS:-}" ] && ! grep -qw "$id" <<< "$IDS"; then
+    continue
+  fi
   copy="$out/m$id"
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -46,7 +49,7 @@ PY
   elif [ "$status" -eq 124 ]; then
     echo "mutant $id: wall-clock time-out, not a kill"
     failed=$((failed + 1))
-  elif grep -qE "^[0-9]+ passed, [1-9][0-9]* failed" "$out/m$id.log" && ! grep -qE "did not build|%Error" "$out/m$id.log"; then
+  elif grep -qE "^[0-9]+ passed, [1-9][0-9]* failed" "$out/m$id.log" && ! grep -qE "build failed|did not build" "$out/m$id.log"; then
     echo "mutant $id: killed"
     killed=$((killed + 1))
   else

@@ -3,6 +3,7 @@
 #include "bench.h"
 
 #include <cstdio>
+#include <cstdlib>
 
 #include "Vpfh_fx_tb.h"
 #include "verilated.h"
@@ -12,6 +13,8 @@ namespace fxtb {
 namespace {
 
 constexpr uint64_t kWriteTimeout = 2000;
+// Longest test is about 160,000 cycles, so a run past this bound is hung
+constexpr uint64_t kWatchdogCycles = 2000000;
 
 // Width of one slot_cfg_t in the packed slot_cfg port
 constexpr unsigned kSlotConfigBits = 7;
@@ -83,6 +86,14 @@ void Bench::step() {
   ++cycle_;
   if (in_reset_) ++reset_edges_;
   if (context_->gotFinish()) fail("simulation finished early");
+
+  // End a hung test as a failure
+  if (cycle_ > kWatchdogCycles) {
+    std::printf("  error at cycle %llu: cycle watchdog of %llu cycles\n", (unsigned long long)cycle_,
+                (unsigned long long)kWatchdogCycles);
+    std::fflush(stdout);
+    std::exit(1);
+  }
 
   drive_message();
   drive_write();

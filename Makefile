@@ -62,8 +62,9 @@ test-top:
 # Mutants of the units whose own tests pass, each run against its test
 MUTANT_UNITS ?= fx
 
+# A mutant that hangs ends at the testbench's cycle watchdog, test by test, so allow half an hour
 mutants:
-	UNITS="$(MUTANT_UNITS)" OUT=$(OUT) dv/mutants/run.sh dv/mutants/mutants.tsv
+	UNITS="$(MUTANT_UNITS)" OUT=$(OUT) MUTANT_TIMEOUT=1800 dv/mutants/run.sh dv/mutants/mutants.tsv
 
 clean:
 	rm -rf $(OUT)

@@ -92,7 +92,8 @@ Plan review
      - Major
      - Dispatch serves direct-mode feeds without backlog first, and
        catch-up and drains use the capacity left over.
-     - Full-load latency test with a loss on one feed: not written yet.
+     - Top-level test ``catch_up`` (large build): the other feeds' worst
+       latency while one feed catches up after a loss.
    * - Packets of 30 messages of 16 bytes then 15 of 64 bytes average 32
        bytes but offer 1.5 records a cycle for about 65 cycles on three
        feeds, and latency reaches about 62 cycles.
@@ -101,15 +102,17 @@ Plan review
        requirements. The specification states the traffic mixes the
        latency target is measured with, and any miss is listed with its
        figure.
-     - Top-level test ``latency`` at light load in both builds. The
-       full-load mixes are not written yet.
+     - Top-level tests ``latency`` (light load) and ``full_load_latency``
+       (uniform 32-byte messages on every feed), both builds. The mixes of
+       16-byte and 64-byte messages are not written yet.
    * - An equal quota holds about 20 us of one feed in 1,500-byte packets,
        so longer skew forces gap records, and with one message a packet a
        17th gap occurs under heavy loss.
      - Minor
      - None beyond stating the envelope in the specification.
-     - Top-level test ``loss_skew`` inside the envelope. The edge and past
-       it are not written yet.
+     - Top-level tests ``loss_skew`` inside the envelope and
+       ``gap_table_stall`` and ``gap_table_publish`` for the 17th gap. The
+       skew at and past the envelope edge is not written yet.
 
 Second review
 -------------
@@ -131,15 +134,15 @@ Second review
        never decided while an earlier packet of the same source is
        undecided.
      - ``model/pfh_pipeline.m`` (planted fault reported as the head
-       mismatch). The top-level case is not written yet.
+       mismatch) and the top-level test ``defer_head``.
    * - One shared inserted-record queue lets a drained feed's gap record
        block another feed's error record, whose feed then blocks every
        engine output queue.
      - Critical
      - The record sequencer keeps one inserted-record queue per feed.
-     - Top-level tests ``backpressure`` and ``overload`` (several feeds
-       with output backpressure). The exact burst of the case is not
-       written yet.
+     - Top-level tests ``inserted_backpressure``, ``backpressure`` and
+       ``overload`` (several feeds with output backpressure). The exact
+       burst of the case is not written yet.
    * - A frame error on a packet behind which the next packet was already
        accepted published a gap although line B delivered the message in
        time.
@@ -154,8 +157,8 @@ Second review
      - Major
      - When the new session's data reaches the high-water mark and only the
        session boundary is left to declare, the old session ends at once.
-     - Top-level test ``session_change`` with a short hold time. The long
-       hold time with a full quota is not written yet.
+     - Top-level tests ``session_change`` (short hold time) and
+       ``session_high_water`` (long hold time with a small quota).
    * - Records released from an errored frame leave with no sign of the
        error, and the other line's good copy is dropped.
      - Major

@@ -513,7 +513,7 @@ first of these faults.
    * - A message length of zero
      - zero length
      - Error record, rest of the range given back, next packet
-   * - Fewer messages than the count, or bytes left after the counted messages
+   * - Fewer messages than the count, or bytes left after the counted messages when the accepted range ends at the last counted message
      - count mismatch
      - Error record, rest of the range given back, next packet
    * - A message longer than 128 bytes

@@ -750,10 +750,18 @@ struct Model::Impl {
     // declares the oldest unpublished one, and with none left the old session ends
     if (within_high_water(f, fs.held_blocks + fs.pending_blocks + packet->blocks)) {
       bool declared = false;
-      for (Gap& gap : fs.gaps) {
+      for (size_t index = 0; index < fs.gaps.size(); ++index) {
+        Gap& gap = fs.gaps[index];
         if (gap.published) continue;
         gap_record(f, gap, PFH_CAUSE_QUOTA);
-        gap.published = true;
+        if (regs[f].publish()) {
+          gap.published = true;
+        } else {
+          // Under the stall policy the declared gap is given up
+          Gap copy = gap;
+          abandon_units(fs, copy.start, copy.end);
+          fs.gaps.erase(fs.gaps.begin() + long(index));
+        }
         declared = true;
         break;
       }

@@ -759,8 +759,7 @@ void test_session() {
   expect_records(full,
                  {expected_message(0, 100, 0, 1000),
                   expected_inserted(PFH_KIND_GAP, PFH_CAUSE_QUOTA, 101, 1),
-                  expected_message(0, 102, 0, 1100),
-                  expected_inserted(PFH_KIND_ABANDON, PFH_CAUSE_SESSION, 101, 1), session,
+                  expected_message(0, 102, 0, 1100), session,
                   expected_message(0, 500, 0, 1300), expected_message(0, 501, 0, 1400)},
                  "high water ends the old session");
 }

@@ -376,7 +376,7 @@ module pfh_msg_framer
       ins_next.rec.first = give_back_first;
       ins_next.rec.count = give_back_count;
     end else if (act_end) begin
-      ins_next.seq = give_back_first;
+      ins_next.seq = per_packet ? ctx.seq : give_back_first;
       ins_next.index = CAUSE_FRAME_ERROR;
       ins_next.flags[FLAG_FRAME_ERROR] = 1'b1;
       ins_next.rec.cause = CAUSE_FRAME_ERROR;

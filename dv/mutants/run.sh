@@ -3,9 +3,10 @@
 set -uo pipefail
 
 table=${1:-dv/mutants/mutants.tsv}
-out=${OUT:-build}/mutants
 units=${UNITS:-}
-mkdir -p "$out"
+mkdir -p "${OUT:-build}/mutants"
+# Keep the folder absolute, because each test runs inside its copy
+out=$(cd "${OUT:-build}/mutants" && pwd)
 killed=0
 survived=0
 failed=0

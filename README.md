@@ -85,10 +85,13 @@ These work today and are exercised by the tests named in the test plan:
   32-bit sequence wrap.
 - Gaps with hold and abandon timers under the stall and publish-through
   policies, recovery requests and recovered packets, the 17th gap, the
-  store quota with early declaration, and a session change.
+  store quota with early declaration, and a session change. Held mode under
+  loss on several feeds of the large build still has failures (see the
+  known issues).
 - The reorder store with per-feed quotas, held-list links and drains at
   16 bytes a cycle.
-- Message framing with the four framing faults and the frame-error rule.
+- Message framing with the framing faults and the frame-error rule, except
+  a count smaller than the packet's messages (see the known issues).
 - Microcoded extraction with the full microword: byte and stop-bit field
   slots, ASCII, varint and binary conversion with rescaling to 1e-8,
   branches, the step limit, and double-banked microcode with bank swaps

@@ -62,9 +62,9 @@ test-top:
 # Mutants of the units whose own tests pass, each run against its test
 MUTANT_UNITS ?= fx
 
-# A mutant that hangs ends at the testbench's cycle watchdog, test by test, so allow half an hour
+# A mutant's test stops at its first unlisted failure, and a hang ends at the cycle watchdog
 mutants:
-	UNITS="$(MUTANT_UNITS)" OUT=$(OUT) MUTANT_TIMEOUT=1800 dv/mutants/run.sh dv/mutants/mutants.tsv
+	UNITS="$(MUTANT_UNITS)" OUT=$(OUT) MUTANT_TIMEOUT=1800 FAIL_FAST=1 dv/mutants/run.sh dv/mutants/mutants.tsv
 
 clean:
 	rm -rf $(OUT)

@@ -58,6 +58,11 @@ while read -r test seed _; do
       echo "FAIL $test $seed (known issue: $reason)"
     else
       echo "FAIL $test $seed"
+      # A mutant run needs only the first failure
+      if [ -n "${FAIL_FAST:-}" ]; then
+        echo "unit_fx: stopping at the first unlisted failure"
+        break
+      fi
     fi
   fi
 done < "$list"

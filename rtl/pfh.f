@@ -1,24 +1,37 @@
 rtl/pkg/pfh_pkg.sv
 rtl/seq/pfh_seq_pkg.sv
+rtl/if/pfh_backlog_if.sv
+rtl/if/pfh_bank_use_if.sv
 rtl/if/pfh_cfg_if.sv
 rtl/if/pfh_cmd_if.sv
+rtl/if/pfh_cnt_evt_if.sv
 rtl/if/pfh_cnt_if.sv
 rtl/if/pfh_desc_if.sv
 rtl/if/pfh_drain_if.sv
 rtl/if/pfh_end_if.sv
+rtl/if/pfh_engine_done_if.sv
+rtl/if/pfh_feed_verdict_if.sv
 rtl/if/pfh_feedpath_if.sv
 rtl/if/pfh_gap_if.sv
+rtl/if/pfh_head_if.sv
 rtl/if/pfh_ingress_if.sv
 rtl/if/pfh_ins_if.sv
 rtl/if/pfh_match_if.sv
+rtl/if/pfh_match_req_if.sv
 rtl/if/pfh_msg_if.sv
 rtl/if/pfh_path_if.sv
+rtl/if/pfh_pop_if.sv
+rtl/if/pfh_read_port_if.sv
+rtl/if/pfh_read_sel_if.sv
 rtl/if/pfh_req_if.sv
 rtl/if/pfh_res_if.sv
 rtl/if/pfh_status_if.sv
 rtl/if/pfh_store_ctl_if.sv
+rtl/if/pfh_tracker_cnt_if.sv
+rtl/if/pfh_tracker_status_if.sv
 rtl/if/pfh_ucode_if.sv
 rtl/if/pfh_verdict_if.sv
+rtl/if/pfh_verdict_room_if.sv
 rtl/common/pfh_fifo.sv
 rtl/common/pfh_ram_1p.sv
 rtl/common/pfh_ram_1r1w.sv

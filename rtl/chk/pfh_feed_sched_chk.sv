@@ -2,9 +2,7 @@
 
 module pfh_feed_sched_chk
   import pfh_pkg::*;
-#(
-    parameter int unsigned FEED_INDEX = 0
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -13,8 +11,8 @@ module pfh_feed_sched_chk
     pfh_drain_if.sched    drain,
     pfh_path_if.dst       drain_data,
     pfh_path_if.src       out,
-    pfh_feedpath_if.sched feedpath,
-    pfh_status_if.sched   status,
+    pfh_read_sel_if.sched read_sel,
+    pfh_backlog_if.sched  backlog,
 
     // Command queue
     input logic head_valid,
@@ -81,13 +79,11 @@ module pfh_feed_sched_chk
 
   // A feed path read goes only to the selected source
   a_feedpath_selected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      feedpath.ready[FEED_INDEX] |-> feedpath.sel_valid[FEED_INDEX]);
+  assert property (@(posedge clk) disable iff (!rst_n) read_sel.ready |-> read_sel.valid);
 
   // Backlog follows the command queue
   a_backlog :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      status.feed_backlog[FEED_INDEX] == head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) backlog.pending == head_valid);
 
   a_done_has_head :
   assert property (@(posedge clk) disable iff (!rst_n) head_done |-> head_valid);
@@ -115,17 +111,15 @@ module pfh_feed_sched_chk
 
 endmodule
 
-bind pfh_feed_sched pfh_feed_sched_chk #(
-    .FEED_INDEX(FEED_INDEX)
-) u_chk (
+bind pfh_feed_sched pfh_feed_sched_chk u_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .cmd         (cmd),
     .drain       (drain),
     .drain_data  (drain_data),
     .out         (out),
-    .feedpath    (feedpath),
-    .status      (status),
+    .read_sel    (read_sel),
+    .backlog     (backlog),
     .head_valid  (head_valid),
     .head_done   (head_done),
     .drain_cmd   (drain_cmd),

@@ -171,7 +171,7 @@ bind pfh_fx_engine pfh_fx_engine_chk u_chk (
     .res_result(res.result),
     .uc_valid  (ucode.uc_valid),
     .jt_valid  (ucode.jt_valid),
-    .wr_done   (ucode.wr_done[ENGINE_INDEX]),
+    .wr_done   (done.wr_done),
     .buf_full  (buf_full),
     .load_ptr  (load_ptr),
     .run_ptr   (run_ptr),

@@ -91,8 +91,8 @@ bind pfh_hdr_decoder pfh_hdr_decoder_chk #(
     .beat_last (in.beat_last),
     .desc_room (in.desc_room),
     .q_count   (q_count),
-    .head_valid(desc.head_valid[SRC_INDEX]),
-    .head_stamp(desc.head[SRC_INDEX].stamp),
+    .head_valid(head.valid),
+    .head_stamp(head.desc.stamp),
     .pop       (pop),
     .y_valid   (y_valid),
     .y_idx     (y_idx)

@@ -6,12 +6,13 @@ module pfh_fx_engine
     parameter int unsigned NUM_ENGINES  = 4,
     parameter int unsigned ENGINE_INDEX = 0
 ) (
-    input logic               clk,
-    input logic               rst_n,
-          pfh_cfg_if.unit     cfg,
-          pfh_ucode_if.engine ucode,
-          pfh_msg_if.dst      msg,
-          pfh_res_if.src      res
+    input logic                     clk,
+    input logic                     rst_n,
+          pfh_cfg_if.unit           cfg,
+          pfh_ucode_if.engine       ucode,
+          pfh_engine_done_if.engine done,
+          pfh_msg_if.dst            msg,
+          pfh_res_if.src            res
 );
 
   localparam int unsigned BUFFERS = 2;
@@ -66,12 +67,11 @@ module pfh_fx_engine
   uword_t                                                      uw;
   logic                                                        fetch_stolen;
 
-  pfh_fx_ucode_store #(
-      .ENGINE_INDEX(ENGINE_INDEX)
-  ) u_store (
+  pfh_fx_ucode_store u_store (
       .clk         (clk),
       .rst_n       (rst_n),
       .ucode       (ucode),
+      .write_done  (done.wr_done),
       .fetch_en    (fetch_en),
       .fetch_addr  (fetch_addr),
       .fetch_data  (uw),
@@ -600,8 +600,8 @@ module pfh_fx_engine
       .done_bank        (done_bank)
   );
 
-  assign ucode.done_valid[ENGINE_INDEX] = done_valid;
-  assign ucode.done_slot[ENGINE_INDEX]  = done_slot;
-  assign ucode.done_bank[ENGINE_INDEX]  = done_bank;
+  assign done.done_valid = done_valid;
+  assign done.done_slot  = done_slot;
+  assign done.done_bank  = done_bank;
 
 endmodule

@@ -2,12 +2,11 @@
 
 module pfh_fx_ucode_store
   import pfh_pkg::*;
-#(
-    parameter int unsigned ENGINE_INDEX = 0
-) (
-    input logic               clk,
-    input logic               rst_n,
-          pfh_ucode_if.engine ucode,
+(
+    input  logic               clk,
+    input  logic               rst_n,
+           pfh_ucode_if.engine ucode,
+    output logic               write_done,
 
     // Microword fetch, data the next cycle
     input  logic                 fetch_en,
@@ -37,7 +36,6 @@ module pfh_fx_ucode_store
   jt_entry_t               jt_data;
   logic                    uc_write;
   logic                    jt_write;
-  logic                    write_done;
 
   // Take each request once, whether the CSR pulses it or holds it until every engine is done
   assign uc_take = ucode.uc_valid && !uc_seen;
@@ -82,8 +80,6 @@ module pfh_fx_ucode_store
       jt_data <= ucode.jt_data;
     end
   end
-
-  assign ucode.wr_done[ENGINE_INDEX] = write_done;
 
   // Microcode RAM
   logic [UWORD_W-1:0] uc_rdata;

@@ -7,12 +7,12 @@ interface pfh_cnt_if #(
   import pfh_pkg::*;
 
   // Ingress events per source
-  cnt_evt_t src_ingress [NUM_SRC];
+  cnt_evt_t src_ingress [  NUM_SRC];
 
   // Tracker and gap controller events per feed, and per source of the decided packet
-  cnt_evt_t feed_tracker [NUM_FEEDS];
-  cnt_evt_t src_tracker  [NUM_FEEDS];
-  src_t     tracker_src  [NUM_FEEDS];
+  cnt_evt_t feed_tracker[NUM_FEEDS];
+  cnt_evt_t src_tracker [NUM_FEEDS];
+  src_t     tracker_src [NUM_FEEDS];
 
   // Framer events per feed
   cnt_evt_t feed_framer [NUM_FEEDS];
@@ -20,10 +20,13 @@ interface pfh_cnt_if #(
   // Records leaving, per feed
   cnt_evt_t feed_output [NUM_FEEDS];
 
-  modport ingress(output src_ingress);
-  modport tracker(output feed_tracker, output src_tracker, output tracker_src);
-  modport framer(output feed_framer);
   modport output_(output feed_output);
-  modport counters(input src_ingress, input feed_tracker, input src_tracker, input tracker_src,
-                   input feed_framer, input feed_output);
+  modport counters(
+      input src_ingress,
+      input feed_tracker,
+      input src_tracker,
+      input tracker_src,
+      input feed_framer,
+      input feed_output
+  );
 endinterface

@@ -7,30 +7,16 @@ interface pfh_desc_if #(
   import pfh_pkg::*;
 
   // Oldest undecided packet of each source
-  logic      [NUM_SRC-1:0] head_valid;
-  pkt_desc_t               head       [NUM_SRC];
-  logic      [NUM_SRC-1:0] tail_done;
-  logic      [NUM_SRC-1:0] frame_error;
+  logic      [  NUM_SRC-1:0] head_valid;
+  pkt_desc_t                 head        [  NUM_SRC];
+  logic      [  NUM_SRC-1:0] tail_done;
+  logic      [  NUM_SRC-1:0] frame_error;
 
   // Final decision of a head, one per feed and cycle
-  logic [NUM_FEEDS-1:0] pop_valid;
-  src_t                 pop_src   [NUM_FEEDS];
+  logic      [NUM_FEEDS-1:0] pop_valid;
+  src_t                      pop_src     [NUM_FEEDS];
 
-  modport decoder(
-      output head_valid,
-      output head,
-      output tail_done,
-      output frame_error,
-      input pop_valid,
-      input pop_src
-  );
+  modport decoder(input pop_valid, input pop_src);
 
-  modport tracker(
-      input head_valid,
-      input head,
-      input tail_done,
-      input frame_error,
-      output pop_valid,
-      output pop_src
-  );
+  modport tracker(input head_valid, input head, input tail_done, input frame_error);
 endinterface

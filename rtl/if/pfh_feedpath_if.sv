@@ -7,31 +7,20 @@ interface pfh_feedpath_if #(
   import pfh_pkg::*;
 
   // Head read of each source, addressed to one feed
-  logic       [NUM_SRC-1:0] valid;
-  feed_t                    dest      [NUM_SRC];
-  logic       [PATH_DW-1:0] data      [NUM_SRC];
-  logic     [PATH_NB_W-1:0] nbytes    [NUM_SRC];
-  logic       [NUM_SRC-1:0] first;
-  logic       [NUM_SRC-1:0] last;
-  logic       [NUM_SRC-1:0] error;
+  logic  [  NUM_SRC-1:0] valid;
+  feed_t                 dest      [  NUM_SRC];
+  logic  [  PATH_DW-1:0] data      [  NUM_SRC];
+  logic  [PATH_NB_W-1:0] nbytes    [  NUM_SRC];
+  logic  [  NUM_SRC-1:0] first;
+  logic  [  NUM_SRC-1:0] last;
+  logic  [  NUM_SRC-1:0] error;
 
   // Source each scheduler is reading
-  logic [NUM_FEEDS-1:0] sel_valid;
-  src_t                 sel_src   [NUM_FEEDS];
-  logic [NUM_FEEDS-1:0] ready;
+  logic  [NUM_FEEDS-1:0] sel_valid;
+  src_t                  sel_src   [NUM_FEEDS];
+  logic  [NUM_FEEDS-1:0] ready;
 
-  modport fifo(
-      output valid,
-      output dest,
-      output data,
-      output nbytes,
-      output first,
-      output last,
-      output error,
-      input sel_valid,
-      input sel_src,
-      input ready
-  );
+  modport fifo(input sel_valid, input sel_src, input ready);
 
   modport sched(
       input valid,
@@ -40,9 +29,6 @@ interface pfh_feedpath_if #(
       input nbytes,
       input first,
       input last,
-      input error,
-      output sel_valid,
-      output sel_src,
-      output ready
+      input error
   );
 endinterface

@@ -5,18 +5,22 @@ interface pfh_status_if #(
 );
   import pfh_pkg::*;
 
-  logic [NUM_FEEDS-1:0] feed_direct;
-  logic [NUM_FEEDS-1:0] feed_backlog;
-  seq_t                 next_seq     [NUM_FEEDS];
-  session_t             session      [NUM_FEEDS];
-  logic [4:0]           open_gaps    [NUM_FEEDS];
-  logic [QUOTA_W-1:0]   held_blocks  [NUM_FEEDS];
-  logic [QUOTA_W-1:0]   free_blocks;
+  logic     [NUM_FEEDS-1:0] feed_direct;
+  logic     [NUM_FEEDS-1:0] feed_backlog;
+  seq_t                     next_seq     [NUM_FEEDS];
+  session_t                 session      [NUM_FEEDS];
+  logic     [          4:0] open_gaps    [NUM_FEEDS];
+  logic     [  QUOTA_W-1:0] held_blocks  [NUM_FEEDS];
+  logic     [  QUOTA_W-1:0] free_blocks;
 
-  modport tracker(output feed_direct, output next_seq, output session, output open_gaps,
-                  output held_blocks);
-  modport sched(output feed_backlog);
   modport store(output free_blocks);
-  modport reader(input feed_direct, input feed_backlog, input next_seq, input session,
-                 input open_gaps, input held_blocks, input free_blocks);
+  modport reader(
+      input feed_direct,
+      input feed_backlog,
+      input next_seq,
+      input session,
+      input open_gaps,
+      input held_blocks,
+      input free_blocks
+  );
 endinterface

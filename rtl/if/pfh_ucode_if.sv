@@ -7,29 +7,29 @@ interface pfh_ucode_if #(
   import pfh_pkg::*;
 
   // Shadow bank writes, broadcast to every engine
-  logic               uc_valid;
-  logic [UADDR_W-1:0] uc_addr;
-  uword_t             uc_data;
-  logic               jt_valid;
-  logic [JADDR_W-1:0] jt_addr;
-  jt_entry_t          jt_data;
-  logic [NUM_ENGINES-1:0] wr_done;
+  logic                        uc_valid;
+  logic      [    UADDR_W-1:0] uc_addr;
+  uword_t                      uc_data;
+  logic                        jt_valid;
+  logic      [    JADDR_W-1:0] jt_addr;
+  jt_entry_t                   jt_data;
+  logic      [NUM_ENGINES-1:0] wr_done;
 
   // Active bank of each protocol slot
-  logic [PROTO_SLOTS-1:0] active_bank;
+  logic      [PROTO_SLOTS-1:0] active_bank;
 
   // Packet in a framer, by slot and bank
-  logic [NUM_FEEDS-1:0] pkt_busy;
-  slot_t                pkt_slot  [NUM_FEEDS];
-  logic [NUM_FEEDS-1:0] pkt_bank;
+  logic      [  NUM_FEEDS-1:0] pkt_busy;
+  slot_t                       pkt_slot    [  NUM_FEEDS];
+  logic      [  NUM_FEEDS-1:0] pkt_bank;
 
   // Messages issued by framers and completed by engines
-  logic [NUM_FEEDS-1:0]   issue_valid;
-  slot_t                  issue_slot  [NUM_FEEDS];
-  logic [NUM_FEEDS-1:0]   issue_bank;
-  logic [NUM_ENGINES-1:0] done_valid;
-  slot_t                  done_slot   [NUM_ENGINES];
-  logic [NUM_ENGINES-1:0] done_bank;
+  logic      [  NUM_FEEDS-1:0] issue_valid;
+  slot_t                       issue_slot  [  NUM_FEEDS];
+  logic      [  NUM_FEEDS-1:0] issue_bank;
+  logic      [NUM_ENGINES-1:0] done_valid;
+  slot_t                       done_slot   [NUM_ENGINES];
+  logic      [NUM_ENGINES-1:0] done_bank;
 
   modport csr(
       output uc_valid,
@@ -58,20 +58,8 @@ interface pfh_ucode_if #(
       input jt_valid,
       input jt_addr,
       input jt_data,
-      output wr_done,
-      input active_bank,
-      output done_valid,
-      output done_slot,
-      output done_bank
+      input active_bank
   );
 
-  modport framer(
-      input active_bank,
-      output pkt_busy,
-      output pkt_slot,
-      output pkt_bank,
-      output issue_valid,
-      output issue_slot,
-      output issue_bank
-  );
+  modport framer(input active_bank);
 endinterface

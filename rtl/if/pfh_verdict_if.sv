@@ -7,13 +7,13 @@ interface pfh_verdict_if #(
   import pfh_pkg::*;
 
   logic     [NUM_FEEDS-1:0] valid;
-  src_t                     src     [NUM_FEEDS];
-  verdict_t                 verdict [NUM_FEEDS];
+  src_t                     src    [NUM_FEEDS];
+  verdict_t                 verdict[NUM_FEEDS];
 
   // Read queue has room for one more verdict
-  logic [NUM_SRC-1:0] room;
+  logic     [  NUM_SRC-1:0] room;
 
-  modport tracker(output valid, output src, output verdict, input room);
+  modport tracker(input room);
 
-  modport fifo(input valid, input src, input verdict, output room);
+  modport fifo(input valid, input src, input verdict);
 endinterface

@@ -15,7 +15,8 @@ module pfh_hdr_decoder
     input logic                rst_n,
           pfh_ingress_if.snoop in,
           pfh_cfg_if.unit      cfg,
-          pfh_desc_if.decoder  desc
+          pfh_desc_if.decoder  desc,
+          pfh_head_if.decoder  head
 );
 
   localparam int unsigned QDEPTH = 16;
@@ -325,9 +326,9 @@ module pfh_hdr_decoder
   assign in.desc_room = (q_count < (Q_W + 1)'(QDEPTH));
 
   // Show the oldest packet
-  assign desc.head_valid[SRC_INDEX] = (q_count != '0) && q_hdr[q_rd];
-  assign desc.head[SRC_INDEX] = q_desc[q_rd];
-  assign desc.tail_done[SRC_INDEX] = q_tail[q_rd];
-  assign desc.frame_error[SRC_INDEX] = q_err[q_rd];
+  assign head.valid = (q_count != '0) && q_hdr[q_rd];
+  assign head.desc = q_desc[q_rd];
+  assign head.tail_done = q_tail[q_rd];
+  assign head.frame_error = q_err[q_rd];
 
 endmodule

@@ -9,18 +9,19 @@ module pfh_ingress_filter
     /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned LINE_INDEX = 0
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                 [LINE_DW-1:0] s_tdata,
-    input  logic                 [LINE_KW-1:0] s_tkeep,
-    input  logic                               s_tlast,
-    input  logic                               s_tuser,
-    input  logic                               s_tvalid,
-    output logic                               s_tready,
-    input  logic                 [ TIME_W-1:0] ptp_tod,
-           pfh_match_if.filter                 match,
-           pfh_ingress_if.filter               out,
-           pfh_cnt_if.ingress                  cnt
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                   [LINE_DW-1:0] s_tdata,
+    input  logic                   [LINE_KW-1:0] s_tkeep,
+    input  logic                                 s_tlast,
+    input  logic                                 s_tuser,
+    input  logic                                 s_tvalid,
+    output logic                                 s_tready,
+    input  logic                   [ TIME_W-1:0] ptp_tod,
+           pfh_match_if.filter                   match,
+           pfh_match_req_if.filter               match_req,
+           pfh_ingress_if.filter                 out,
+           pfh_cnt_evt_if.src                    cnt
 );
 
   localparam int unsigned WORDS = LINE_DW / 16;
@@ -280,9 +281,9 @@ module pfh_ingress_filter
 
   // Look up the port
   always_comb begin
-    match.req_valid[LINE_INDEX] = beat_ok && port_seen;
-    match.req_group[LINE_INDEX] = hdr.group;
-    match.req_port[LINE_INDEX]  = port_word;
+    match_req.valid = beat_ok && port_seen;
+    match_req.group = hdr.group;
+    match_req.port  = port_word;
   end
 
   // Second stage registers
@@ -610,7 +611,7 @@ module pfh_ingress_filter
   assign out.beat_bytes = beat_bytes_q;
   assign out.beat_last = beat_last_q;
   assign out.beat_error = beat_error_q;
-  assign cnt.src_ingress[LINE_INDEX] = cnt_q;
+  assign cnt.events = cnt_q;
 
   // The line FIFO reserves room at admission, so its ready is only checked by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */

@@ -10,12 +10,14 @@ module pfh_line_fifo
     parameter int unsigned NUM_FEEDS = 4,
     parameter int unsigned SRC_INDEX = 0
 ) (
-    input logic                clk,
-    input logic                rst_n,
-          pfh_ingress_if.fifo  in,
-          pfh_verdict_if.fifo  verdict,
-          pfh_feedpath_if.fifo feedpath,
-          pfh_path_if.src      store_wr
+    input logic                    clk,
+    input logic                    rst_n,
+          pfh_ingress_if.fifo      in,
+          pfh_verdict_if.fifo      verdict,
+          pfh_verdict_room_if.fifo verdict_room,
+          pfh_feedpath_if.fifo     feedpath,
+          pfh_read_port_if.fifo    read_port,
+          pfh_path_if.src          store_wr
 );
 
   localparam int unsigned WORD_BYTES = LINE_DW / 8;
@@ -152,7 +154,7 @@ module pfh_line_fifo
       .count    (vq_count)
   );
 
-  assign verdict.room[SRC_INDEX] = vq_ready;
+  assign verdict_room.room = vq_ready;
 
   // Head packet
   logic hp_valid;
@@ -309,13 +311,13 @@ module pfh_line_fifo
 
   // Feed read port
   always_comb begin
-    feedpath.valid[SRC_INDEX]  = out_valid && to_feed;
-    feedpath.dest[SRC_INDEX]   = head.feed;
-    feedpath.data[SRC_INDEX]   = out_data;
-    feedpath.nbytes[SRC_INDEX] = out_nbytes;
-    feedpath.first[SRC_INDEX]  = out_first;
-    feedpath.last[SRC_INDEX]   = out_last;
-    feedpath.error[SRC_INDEX]  = out_error;
+    read_port.valid  = out_valid && to_feed;
+    read_port.dest   = head.feed;
+    read_port.data   = out_data;
+    read_port.nbytes = out_nbytes;
+    read_port.first  = out_first;
+    read_port.last   = out_last;
+    read_port.error  = out_error;
   end
 
   // Fields of the verdict that the FIFO does not use

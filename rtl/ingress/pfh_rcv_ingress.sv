@@ -6,8 +6,8 @@ module pfh_rcv_ingress
     // Kept for the common instance signature
     /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned NUM_SRC   = 9,
-    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned SRC_INDEX = 8,
+    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned NUM_FEEDS = FEEDS_MAX
 ) (
     input  logic                               clk,
@@ -20,7 +20,7 @@ module pfh_rcv_ingress
     output logic                               s_tready,
     input  logic                 [ TIME_W-1:0] ptp_tod,
            pfh_ingress_if.filter               out,
-           pfh_cnt_if.ingress                  cnt
+           pfh_cnt_evt_if.src                  cnt
 );
 
   localparam int unsigned RCV_MAX_BYTES = 2048;
@@ -151,6 +151,6 @@ module pfh_rcv_ingress
     end
   end
 
-  assign cnt.src_ingress[SRC_INDEX] = cnt_q;
+  assign cnt.events = cnt_q;
 
 endmodule

@@ -6,15 +6,16 @@ module pfh_msg_framer
     parameter int unsigned NUM_FEEDS  = 4,
     parameter int unsigned FEED_INDEX = 0
 ) (
-    input logic               clk,
-    input logic               rst_n,
-          pfh_cfg_if.unit     cfg,
-          pfh_path_if.dst     in,
-          pfh_msg_if.src      msg,
-          pfh_ins_if.src      ins,
-          pfh_end_if.framer   end_rep,
-          pfh_ucode_if.framer ucode,
-          pfh_cnt_if.framer   cnt
+    input logic                  clk,
+    input logic                  rst_n,
+          pfh_cfg_if.unit        cfg,
+          pfh_path_if.dst        in,
+          pfh_msg_if.src         msg,
+          pfh_ins_if.src         ins,
+          pfh_end_if.framer      end_rep,
+          pfh_ucode_if.framer    ucode,
+          pfh_bank_use_if.framer bank_use,
+          pfh_cnt_evt_if.src     cnt
 );
 
   localparam int unsigned POS_W = LEN_W + 2;
@@ -556,23 +557,23 @@ module pfh_msg_framer
     end
   end
 
-  assign msg.valid                     = msg_valid_q;
-  assign msg.meta                      = msg_meta_q;
-  assign msg.data                      = msg_data_q;
-  assign ins.valid                     = ins_valid_q;
-  assign ins.meta                      = ins_meta_q;
-  assign end_rep.valid                 = end_valid_q;
-  assign end_rep.report                = end_report_q;
+  assign msg.valid            = msg_valid_q;
+  assign msg.meta             = msg_meta_q;
+  assign msg.data             = msg_data_q;
+  assign ins.valid            = ins_valid_q;
+  assign ins.meta             = ins_meta_q;
+  assign end_rep.valid        = end_valid_q;
+  assign end_rep.report       = end_report_q;
 
   // Bank use
-  assign ucode.pkt_busy[FEED_INDEX]    = bank_valid || msg_valid_q;
-  assign ucode.pkt_slot[FEED_INDEX]    = bank_valid ? ctx_slot : msg_meta_q.slot;
-  assign ucode.pkt_bank[FEED_INDEX]    = bank_valid ? bank_latched : msg_meta_q.bank;
-  assign ucode.issue_valid[FEED_INDEX] = msg_valid_q && msg.ready;
-  assign ucode.issue_slot[FEED_INDEX]  = msg_meta_q.slot;
-  assign ucode.issue_bank[FEED_INDEX]  = msg_meta_q.bank;
+  assign bank_use.pkt_busy    = bank_valid || msg_valid_q;
+  assign bank_use.pkt_slot    = bank_valid ? ctx_slot : msg_meta_q.slot;
+  assign bank_use.pkt_bank    = bank_valid ? bank_latched : msg_meta_q.bank;
+  assign bank_use.issue_valid = msg_valid_q && msg.ready;
+  assign bank_use.issue_slot  = msg_meta_q.slot;
+  assign bank_use.issue_bank  = msg_meta_q.bank;
 
   // Error and gap counts are taken at the record output
-  assign cnt.feed_framer[FEED_INDEX]   = '0;
+  assign cnt.events           = '0;
 
 endmodule

@@ -5,6 +5,7 @@ module pfh_seq_commit
   import pfh_seq_pkg::*;
 (
     pfh_gap_if.tracker gap,
+    input logic table_clear,
 
     input seq_t abandoned_first,
     input seq_t abandoned_stop,
@@ -123,6 +124,9 @@ module pfh_seq_commit
 );
 
   assign start_seq = fcfg.first_seen ? cur_ext : fcfg.first_seq;
+
+  assign gap.clear = table_clear;
+  assign gap.boundary_start = session_start;
 
   // Insert record command
   function automatic cmd_t insert_cmd(rec_kind_e kind, cause_e cause, seq_t first,

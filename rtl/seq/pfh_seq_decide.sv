@@ -4,7 +4,11 @@ module pfh_seq_decide
   import pfh_pkg::*;
   import pfh_seq_pkg::*;
 (
-    pfh_gap_if.tracker gap,
+    input logic [GAPS_PER_FEED-1:0] gap_valid,
+    input logic [GAPS_PER_FEED-1:0] gap_newer,
+    input logic [1:0] gap_state[GAPS_PER_FEED],
+    input seq_t gap_first[GAPS_PER_FEED],
+    input seq_t gap_stop[GAPS_PER_FEED],
 
     input logic [GAPS_PER_FEED-1:0] a_lt_g1,
     input logic a_lt_new,
@@ -75,8 +79,8 @@ module pfh_seq_decide
     hit_any   = 1'b0;
     hit_index = '0;
     for (int i = GAPS - 1; i >= 0; i--) begin
-      hit[i] = gap.valid[i] && (gap.newer[i] != same_session) && g0_lt_b[i] && a_lt_g1[i] &&
-          (gap.state[i] != GAP_FILLING);
+      hit[i] = gap_valid[i] && (gap_newer[i] != same_session) && g0_lt_b[i] && a_lt_g1[i] &&
+          (gap_state[i] != GAP_FILLING);
       if (hit[i]) begin
         hit_any   = 1'b1;
         hit_index = 4'(i);
@@ -89,8 +93,8 @@ module pfh_seq_decide
     fill_start = !g0_lt_a[hit_index];
     fill_stop  = !b_lt_g1[hit_index];
     if (hit_any) begin
-      run_first = fill_start ? gap.first[hit_index] : cur_a;
-      run_stop  = fill_stop ? gap.stop[hit_index] : cur_b;
+      run_first = fill_start ? gap_first[hit_index] : cur_a;
+      run_stop  = fill_stop ? gap_stop[hit_index] : cur_b;
       run_more  = hit_more || (same_session ? top_lt_b : new_lt_b);
     end else if (!same_session) begin
       run_first = a_lt_new ? new_next : cur_a;
@@ -152,7 +156,7 @@ module pfh_seq_decide
     end else if (in_flight) begin
       outcome = OUT_DEFER;
     end else if (hit_any) begin
-      if (gap.state[hit_index] == GAP_PUBLISHED) begin
+      if (gap_state[hit_index] == GAP_PUBLISHED) begin
         outcome     = OUT_EMIT;
         run         = RUN_PUBLISHED;
         need_insert = !fill_start && !fill_stop;

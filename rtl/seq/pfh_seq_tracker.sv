@@ -9,17 +9,19 @@ module pfh_seq_tracker
     parameter int unsigned FEED_INDEX   = 0,
     parameter int unsigned STORE_BLOCKS = 4096
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-          pfh_cfg_if.unit          cfg,
-          pfh_desc_if.tracker      desc,
-          pfh_verdict_if.tracker   verdict,
-          pfh_cmd_if.tracker       cmd,
-          pfh_store_ctl_if.tracker store,
-          pfh_end_if.tracker       end_rep,
-          pfh_gap_if.tracker       gap,
-          pfh_status_if.tracker    status,
-          pfh_cnt_if.tracker       cnt
+    input logic                         clk,
+    input logic                         rst_n,
+          pfh_cfg_if.unit               cfg,
+          pfh_desc_if.tracker           desc,
+          pfh_pop_if.tracker            desc_pop,
+          pfh_verdict_if.tracker        verdict,
+          pfh_feed_verdict_if.tracker   feed_verdict,
+          pfh_cmd_if.tracker            cmd,
+          pfh_store_ctl_if.tracker      store,
+          pfh_end_if.tracker            end_rep,
+          pfh_gap_if.tracker            gap,
+          pfh_tracker_status_if.tracker status,
+          pfh_tracker_cnt_if.tracker    cnt
 );
 
   localparam int unsigned GAPS = GAPS_PER_FEED;
@@ -597,7 +599,11 @@ module pfh_seq_tracker
   flags_t run_flags;
 
   pfh_seq_decide u_decide (
-      .gap(gap),
+      .gap_valid(gap.valid),
+      .gap_newer(gap.newer),
+      .gap_state(gap.state),
+      .gap_first(gap.first),
+      .gap_stop(gap.stop),
       .a_lt_g1(a_lt_g1),
       .a_lt_new(a_lt_new),
       .a_lt_top(a_lt_top),
@@ -664,6 +670,7 @@ module pfh_seq_tracker
   seq_t abandon_stop_d;
   logic session_open;
   logic session_start;
+  logic table_clear;
   logic new_open;
   logic session_switch;
   logic new_append;
@@ -689,6 +696,7 @@ module pfh_seq_tracker
 
   pfh_seq_commit u_commit (
       .gap(gap),
+      .table_clear(table_clear),
       .abandoned_first(abandoned_first),
       .abandoned_stop(abandoned_stop),
       .act_count(act_count),
@@ -880,8 +888,7 @@ module pfh_seq_tracker
     end
   end
 
-  assign gap.clear = (!fcfg.enable && !flush_capture && !flush_active) || flush_done;
-  assign gap.boundary_start = session_start;
+  assign table_clear = (!fcfg.enable && !flush_capture && !flush_active) || flush_done;
 
   // Held blocks, kept across a disable because drained blocks still come back
   always_ff @(posedge clk) begin
@@ -972,11 +979,11 @@ module pfh_seq_tracker
     end
   end
 
-  assign desc.pop_valid[FEED_INDEX] = pop_q;
-  assign desc.pop_src[FEED_INDEX] = pop_src_q;
-  assign verdict.valid[FEED_INDEX] = verdict_q;
-  assign verdict.src[FEED_INDEX] = verdict_src_q;
-  assign verdict.verdict[FEED_INDEX] = verdict_data_q;
+  assign desc_pop.valid = pop_q;
+  assign desc_pop.src = pop_src_q;
+  assign feed_verdict.valid = verdict_q;
+  assign feed_verdict.src = verdict_src_q;
+  assign feed_verdict.verdict = verdict_data_q;
 
   // Second link write goes out one cycle after the first
   assign store.handle_take = take_handle;
@@ -984,15 +991,15 @@ module pfh_seq_tracker
   assign store.link_from = link0_valid ? link0_from : link1_from_q;
   assign store.link_to = link0_valid ? link0_to : link1_to_q;
 
-  assign cnt.feed_tracker[FEED_INDEX] = feed_event_q;
-  assign cnt.src_tracker[FEED_INDEX] = src_event_q;
-  assign cnt.tracker_src[FEED_INDEX] = event_src_q;
+  assign cnt.feed_events = feed_event_q;
+  assign cnt.src_events = src_event_q;
+  assign cnt.src = event_src_q;
 
-  assign status.held_blocks[FEED_INDEX] = held_blocks;
-  assign status.feed_direct[FEED_INDEX] = !head_valid && (held_blocks == '0);
+  assign status.held_blocks = held_blocks;
+  assign status.direct = !head_valid && (held_blocks == '0);
   // Report the lowest unit not yet committed, the start of the oldest unpublished gap if any
-  assign status.next_seq[FEED_INDEX] = head_valid ? gap.first[head_index] : next_seq;
-  assign status.session[FEED_INDEX] = session;
-  assign status.open_gaps[FEED_INDEX] = gap.count;
+  assign status.next_seq = head_valid ? gap.first[head_index] : next_seq;
+  assign status.session = session;
+  assign status.open_gaps = gap.count;
 
 endmodule

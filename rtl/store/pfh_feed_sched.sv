@@ -11,10 +11,11 @@ module pfh_feed_sched
     input logic                 rst_n,
           pfh_cmd_if.sched      cmd,
           pfh_feedpath_if.sched feedpath,
+          pfh_read_sel_if.sched read_sel,
           pfh_drain_if.sched    drain,
           pfh_path_if.dst       drain_data,
           pfh_path_if.src       out,
-          pfh_status_if.sched   status
+          pfh_backlog_if.sched  backlog
 );
 
   // Queue pointers wrap, so the depth is a power of two
@@ -76,7 +77,7 @@ module pfh_feed_sched
     if (push) queue[wr_ptr] <= cmd.cmd;
   end
 
-  assign status.feed_backlog[FEED_INDEX] = head_valid;
+  assign backlog.pending = head_valid;
 
   logic emit_cmd;
   logic drain_cmd;
@@ -139,9 +140,9 @@ module pfh_feed_sched
     end
   end
 
-  assign feedpath.sel_valid[FEED_INDEX] = rst_n && emit_cmd;
-  assign feedpath.sel_src[FEED_INDEX] = head.src;
-  assign feedpath.ready[FEED_INDEX] = rst_n && emit_cmd && beat_ready;
+  assign read_sel.valid = rst_n && emit_cmd;
+  assign read_sel.src   = head.src;
+  assign read_sel.ready = rst_n && emit_cmd && beat_ready;
 
   // Start each drain once, the next one as soon as the store reader is free
   logic head_started;

@@ -67,7 +67,8 @@ module pfh_top
   localparam int unsigned RCV_SRC = NUM_LINES;
   localparam int unsigned STORE_BLOCKS = STORE_KIB * 1024 / BLOCK_BYTES;
 
-  // Shared buses
+  // Shared buses. Units only read them, because an output modport makes every instance a driver
+  // of the whole array. Each instance drives its own link below, and the links are gathered here.
   pfh_cfg_if #(.NUM_FEEDS(NUM_FEEDS)) cfg ();
   pfh_ucode_if #(
       .NUM_FEEDS  (NUM_FEEDS),
@@ -92,9 +93,16 @@ module pfh_top
       .NUM_FEEDS(NUM_FEEDS)
   ) feedpath ();
 
+  // Per-line links
+  pfh_match_req_if match_req[NUM_LINES] ();
+
   // Per-source links
   pfh_ingress_if ingress[NUM_SRC] ();
   pfh_path_if store_wr[NUM_SRC] ();
+  pfh_head_if heads[NUM_SRC] ();
+  pfh_verdict_room_if verdict_room[NUM_SRC] ();
+  pfh_read_port_if read_port[NUM_SRC] ();
+  pfh_cnt_evt_if ingress_events[NUM_SRC] ();
 
   // Per-feed links
   pfh_cmd_if commands[NUM_FEEDS] ();
@@ -107,10 +115,79 @@ module pfh_top
   pfh_msg_if framed[NUM_FEEDS] ();
   pfh_ins_if inserted[NUM_FEEDS] ();
   pfh_req_if recovery_req[NUM_FEEDS] ();
+  pfh_pop_if desc_pop[NUM_FEEDS] ();
+  pfh_feed_verdict_if feed_verdict[NUM_FEEDS] ();
+  pfh_read_sel_if read_sel[NUM_FEEDS] ();
+  pfh_backlog_if backlog[NUM_FEEDS] ();
+  pfh_tracker_status_if tracker_status[NUM_FEEDS] ();
+  pfh_tracker_cnt_if tracker_events[NUM_FEEDS] ();
+  pfh_cnt_evt_if framer_events[NUM_FEEDS] ();
+  pfh_bank_use_if bank_use[NUM_FEEDS] ();
 
   // Per-engine links
   pfh_msg_if engine_msg[NUM_ENGINES] ();
   pfh_res_if engine_res[NUM_ENGINES] ();
+  pfh_engine_done_if engine_done[NUM_ENGINES] ();
+
+  // Gather line lookups
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_line_bus
+    assign match.req_valid[line] = match_req[line].valid;
+    assign match.req_group[line] = match_req[line].group;
+    assign match.req_port[line]  = match_req[line].port;
+  end
+
+  // Gather source heads, verdict room, read ports and ingress events
+  for (genvar src = 0; src < NUM_SRC; src++) begin : g_source_bus
+    assign desc.head_valid[src]  = heads[src].valid;
+    assign desc.head[src]        = heads[src].desc;
+    assign desc.tail_done[src]   = heads[src].tail_done;
+    assign desc.frame_error[src] = heads[src].frame_error;
+    assign verdicts.room[src]    = verdict_room[src].room;
+    assign feedpath.valid[src]   = read_port[src].valid;
+    assign feedpath.dest[src]    = read_port[src].dest;
+    assign feedpath.data[src]    = read_port[src].data;
+    assign feedpath.nbytes[src]  = read_port[src].nbytes;
+    assign feedpath.first[src]   = read_port[src].first;
+    assign feedpath.last[src]    = read_port[src].last;
+    assign feedpath.error[src]   = read_port[src].error;
+    assign cnt.src_ingress[src]  = ingress_events[src].events;
+  end
+
+  // Gather tracker, scheduler and framer outputs
+  for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_feed_bus
+    assign desc.pop_valid[feed]      = desc_pop[feed].valid;
+    assign desc.pop_src[feed]        = desc_pop[feed].src;
+    assign verdicts.valid[feed]      = feed_verdict[feed].valid;
+    assign verdicts.src[feed]        = feed_verdict[feed].src;
+    assign verdicts.verdict[feed]    = feed_verdict[feed].verdict;
+    assign feedpath.sel_valid[feed]  = read_sel[feed].valid;
+    assign feedpath.sel_src[feed]    = read_sel[feed].src;
+    assign feedpath.ready[feed]      = read_sel[feed].ready;
+    assign status.feed_direct[feed]  = tracker_status[feed].direct;
+    assign status.next_seq[feed]     = tracker_status[feed].next_seq;
+    assign status.session[feed]      = tracker_status[feed].session;
+    assign status.open_gaps[feed]    = tracker_status[feed].open_gaps;
+    assign status.held_blocks[feed]  = tracker_status[feed].held_blocks;
+    assign status.feed_backlog[feed] = backlog[feed].pending;
+    assign cnt.feed_tracker[feed]    = tracker_events[feed].feed_events;
+    assign cnt.src_tracker[feed]     = tracker_events[feed].src_events;
+    assign cnt.tracker_src[feed]     = tracker_events[feed].src;
+    assign cnt.feed_framer[feed]     = framer_events[feed].events;
+    assign ucode.pkt_busy[feed]      = bank_use[feed].pkt_busy;
+    assign ucode.pkt_slot[feed]      = bank_use[feed].pkt_slot;
+    assign ucode.pkt_bank[feed]      = bank_use[feed].pkt_bank;
+    assign ucode.issue_valid[feed]   = bank_use[feed].issue_valid;
+    assign ucode.issue_slot[feed]    = bank_use[feed].issue_slot;
+    assign ucode.issue_bank[feed]    = bank_use[feed].issue_bank;
+  end
+
+  // Gather engine completions
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine_bus
+    assign ucode.wr_done[engine]    = engine_done[engine].wr_done;
+    assign ucode.done_valid[engine] = engine_done[engine].done_valid;
+    assign ucode.done_slot[engine]  = engine_done[engine].done_slot;
+    assign ucode.done_bank[engine]  = engine_done[engine].done_bank;
+  end
 
   // Handshake outputs, held low while rst_n is low
   logic [NUM_LINES-1:0] line_tready;
@@ -183,18 +260,19 @@ module pfh_top
         .NUM_LINES (NUM_LINES),
         .LINE_INDEX(line)
     ) u_filter (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .s_tdata (s_line_tdata[line]),
-        .s_tkeep (s_line_tkeep[line]),
-        .s_tlast (s_line_tlast[line]),
-        .s_tuser (s_line_tuser[line]),
-        .s_tvalid(s_line_tvalid[line]),
-        .s_tready(line_tready[line]),
-        .ptp_tod (ptp_tod),
-        .match   (match),
-        .out     (ingress[line]),
-        .cnt     (cnt)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .s_tdata  (s_line_tdata[line]),
+        .s_tkeep  (s_line_tkeep[line]),
+        .s_tlast  (s_line_tlast[line]),
+        .s_tuser  (s_line_tuser[line]),
+        .s_tvalid (s_line_tvalid[line]),
+        .s_tready (line_tready[line]),
+        .ptp_tod  (ptp_tod),
+        .match    (match),
+        .match_req(match_req[line]),
+        .out      (ingress[line]),
+        .cnt      (ingress_events[line])
     );
 
     pfh_line_fifo #(
@@ -202,12 +280,14 @@ module pfh_top
         .NUM_FEEDS(NUM_FEEDS),
         .SRC_INDEX(line)
     ) u_fifo (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .in      (ingress[line]),
-        .verdict (verdicts),
-        .feedpath(feedpath),
-        .store_wr(store_wr[line])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in          (ingress[line]),
+        .verdict     (verdicts),
+        .verdict_room(verdict_room[line]),
+        .feedpath    (feedpath),
+        .read_port   (read_port[line]),
+        .store_wr    (store_wr[line])
     );
 
     pfh_hdr_decoder #(
@@ -220,7 +300,8 @@ module pfh_top
         .rst_n(rst_n),
         .in   (ingress[line]),
         .cfg  (cfg),
-        .desc (desc)
+        .desc (desc),
+        .head (heads[line])
     );
   end
 
@@ -240,7 +321,7 @@ module pfh_top
       .s_tready(rcv_tready),
       .ptp_tod (ptp_tod),
       .out     (ingress[RCV_SRC]),
-      .cnt     (cnt)
+      .cnt     (ingress_events[RCV_SRC])
   );
 
   pfh_line_fifo #(
@@ -248,12 +329,14 @@ module pfh_top
       .NUM_FEEDS(NUM_FEEDS),
       .SRC_INDEX(RCV_SRC)
   ) u_rcv_fifo (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in      (ingress[RCV_SRC]),
-      .verdict (verdicts),
-      .feedpath(feedpath),
-      .store_wr(store_wr[RCV_SRC])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in          (ingress[RCV_SRC]),
+      .verdict     (verdicts),
+      .verdict_room(verdict_room[RCV_SRC]),
+      .feedpath    (feedpath),
+      .read_port   (read_port[RCV_SRC]),
+      .store_wr    (store_wr[RCV_SRC])
   );
 
   pfh_hdr_decoder #(
@@ -266,7 +349,8 @@ module pfh_top
       .rst_n(rst_n),
       .in   (ingress[RCV_SRC]),
       .cfg  (cfg),
-      .desc (desc)
+      .desc (desc),
+      .head (heads[RCV_SRC])
   );
 
   // Sequencing core and feed path
@@ -277,17 +361,19 @@ module pfh_top
         .FEED_INDEX  (feed),
         .STORE_BLOCKS(STORE_BLOCKS)
     ) u_tracker (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .cfg    (cfg),
-        .desc   (desc),
-        .verdict(verdicts),
-        .cmd    (commands[feed]),
-        .store  (store_ctl[feed]),
-        .end_rep(end_rep[feed]),
-        .gap    (gap[feed]),
-        .status (status),
-        .cnt    (cnt)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .cfg         (cfg),
+        .desc        (desc),
+        .desc_pop    (desc_pop[feed]),
+        .verdict     (verdicts),
+        .feed_verdict(feed_verdict[feed]),
+        .cmd         (commands[feed]),
+        .store       (store_ctl[feed]),
+        .end_rep     (end_rep[feed]),
+        .gap         (gap[feed]),
+        .status      (tracker_status[feed]),
+        .cnt         (tracker_events[feed])
     );
 
     pfh_gap_ctrl #(
@@ -310,10 +396,11 @@ module pfh_top
         .rst_n     (rst_n),
         .cmd       (commands[feed]),
         .feedpath  (feedpath),
+        .read_sel  (read_sel[feed]),
         .drain     (drain[feed]),
         .drain_data(drain_data[feed]),
         .out       (framer_in[feed]),
-        .status    (status)
+        .backlog   (backlog[feed])
     );
 
     pfh_msg_framer #(
@@ -328,7 +415,8 @@ module pfh_top
         .ins     (inserted[feed]),
         .end_rep (end_rep[feed]),
         .ucode   (ucode),
-        .cnt     (cnt)
+        .bank_use(bank_use[feed]),
+        .cnt     (framer_events[feed])
     );
   end
 
@@ -380,6 +468,7 @@ module pfh_top
         .rst_n(rst_n),
         .cfg  (cfg),
         .ucode(ucode),
+        .done (engine_done[engine]),
         .msg  (engine_msg[engine]),
         .res  (engine_res[engine])
     );

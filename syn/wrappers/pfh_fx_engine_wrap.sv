@@ -42,6 +42,7 @@ module pfh_fx_engine_wrap
       .NUM_FEEDS  (NUM_FEEDS),
       .NUM_ENGINES(NUM_ENGINES)
   ) ucode ();
+  pfh_engine_done_if done ();
   pfh_msg_if msg ();
   pfh_res_if res ();
 
@@ -65,10 +66,10 @@ module pfh_fx_engine_wrap
   assign ucode.jt_addr     = jt_addr;
   assign ucode.jt_data     = jt_data;
   assign ucode.active_bank = active_bank;
-  assign wr_done           = ucode.wr_done[0];
-  assign done_valid        = ucode.done_valid[0];
-  assign done_slot         = ucode.done_slot[0];
-  assign done_bank         = ucode.done_bank[0];
+  assign wr_done           = done.wr_done;
+  assign done_valid        = done.done_valid;
+  assign done_slot         = done.done_slot;
+  assign done_bank         = done.done_bank;
 
   // Connect message and result
   assign msg.valid         = msg_valid;
@@ -87,6 +88,7 @@ module pfh_fx_engine_wrap
       .rst_n(rst_n),
       .cfg  (cfg),
       .ucode(ucode),
+      .done (done),
       .msg  (msg),
       .res  (res)
   );

@@ -38,15 +38,13 @@ module pfh_ingress_filter_wrap
 
   pfh_match_if #(.NUM_LINES(NUM_LINES)) match ();
   pfh_ingress_if out ();
-  pfh_cnt_if #(
-      .NUM_SRC  (NUM_LINES + 1),
-      .NUM_FEEDS(NUM_FEEDS)
-  ) cnt ();
+  pfh_match_req_if match_req ();
+  pfh_cnt_evt_if cnt ();
 
   // Connect match lookup of line 0
-  assign match_req_valid  = match.req_valid[0];
-  assign match_req_group  = match.req_group[0];
-  assign match_req_port   = match.req_port[0];
+  assign match_req_valid  = match_req.valid;
+  assign match_req_group  = match_req.group;
+  assign match_req_port   = match_req.port;
   assign match.resp_valid = {{(NUM_LINES - 1) {1'b0}}, match_resp_valid};
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_resp
     assign match.resp[line] = match_resp;
@@ -63,23 +61,24 @@ module pfh_ingress_filter_wrap
   assign out_beat_bytes  = out.beat_bytes;
   assign out_beat_last   = out.beat_last;
   assign out_beat_error  = out.beat_error;
-  assign cnt_src_ingress = cnt.src_ingress[0];
+  assign cnt_src_ingress = cnt.events;
 
   pfh_ingress_filter #(
       .NUM_LINES (NUM_LINES),
       .LINE_INDEX(0)
   ) u_filter (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .s_tdata (s_tdata),
-      .s_tkeep (s_tkeep),
-      .s_tlast (s_tlast),
-      .s_tuser (s_tuser),
-      .s_tvalid(s_tvalid),
-      .s_tready(s_tready),
-      .ptp_tod (ptp_tod),
-      .match   (match),
-      .out     (out),
-      .cnt     (cnt)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_tdata  (s_tdata),
+      .s_tkeep  (s_tkeep),
+      .s_tlast  (s_tlast),
+      .s_tuser  (s_tuser),
+      .s_tvalid (s_tvalid),
+      .s_tready (s_tready),
+      .ptp_tod  (ptp_tod),
+      .match    (match),
+      .match_req(match_req),
+      .out      (out),
+      .cnt      (cnt)
   );
 endmodule

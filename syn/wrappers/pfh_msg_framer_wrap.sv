@@ -54,10 +54,8 @@ module pfh_msg_framer_wrap
       .NUM_FEEDS  (NUM_FEEDS),
       .NUM_ENGINES(NUM_ENGINES)
   ) ucode ();
-  pfh_cnt_if #(
-      .NUM_SRC  (NUM_LINES + 1),
-      .NUM_FEEDS(NUM_FEEDS)
-  ) cnt ();
+  pfh_bank_use_if bank_use ();
+  pfh_cnt_evt_if cnt ();
 
   // Drive configuration
   for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_feed
@@ -95,26 +93,27 @@ module pfh_msg_framer_wrap
 
   // Connect bank use of feed 0
   assign ucode.active_bank = active_bank;
-  assign pkt_busy          = ucode.pkt_busy[0];
-  assign pkt_slot          = ucode.pkt_slot[0];
-  assign pkt_bank          = ucode.pkt_bank[0];
-  assign issue_valid       = ucode.issue_valid[0];
-  assign issue_slot        = ucode.issue_slot[0];
-  assign issue_bank        = ucode.issue_bank[0];
-  assign cnt_feed_framer   = cnt.feed_framer[0];
+  assign pkt_busy          = bank_use.pkt_busy;
+  assign pkt_slot          = bank_use.pkt_slot;
+  assign pkt_bank          = bank_use.pkt_bank;
+  assign issue_valid       = bank_use.issue_valid;
+  assign issue_slot        = bank_use.issue_slot;
+  assign issue_bank        = bank_use.issue_bank;
+  assign cnt_feed_framer   = cnt.events;
 
   pfh_msg_framer #(
       .NUM_FEEDS (NUM_FEEDS),
       .FEED_INDEX(0)
   ) u_framer (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cfg    (cfg),
-      .in     (in),
-      .msg    (msg),
-      .ins    (ins),
-      .end_rep(end_rep),
-      .ucode  (ucode),
-      .cnt    (cnt)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg),
+      .in      (in),
+      .msg     (msg),
+      .ins     (ins),
+      .end_rep (end_rep),
+      .ucode   (ucode),
+      .bank_use(bank_use),
+      .cnt     (cnt)
   );
 endmodule

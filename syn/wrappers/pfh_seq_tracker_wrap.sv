@@ -65,19 +65,18 @@ module pfh_seq_tracker_wrap
       .NUM_SRC  (NUM_SRC),
       .NUM_FEEDS(NUM_FEEDS)
   ) desc ();
+  pfh_pop_if desc_pop ();
   pfh_verdict_if #(
       .NUM_SRC  (NUM_SRC),
       .NUM_FEEDS(NUM_FEEDS)
   ) verdict ();
+  pfh_feed_verdict_if feed_verdict ();
   pfh_cmd_if commands ();
   pfh_store_ctl_if store_ctl ();
   pfh_end_if end_rep ();
   pfh_gap_if gap ();
-  pfh_status_if #(.NUM_FEEDS(NUM_FEEDS)) status ();
-  pfh_cnt_if #(
-      .NUM_SRC  (NUM_SRC),
-      .NUM_FEEDS(NUM_FEEDS)
-  ) cnt ();
+  pfh_tracker_status_if status ();
+  pfh_tracker_cnt_if cnt ();
   pfh_req_if req ();
 
   // Drive configuration
@@ -99,13 +98,13 @@ module pfh_seq_tracker_wrap
   assign desc.head_valid           = desc_head_valid;
   assign desc.tail_done            = desc_tail_done;
   assign desc.frame_error          = desc_frame_error;
-  assign desc_pop_valid            = desc.pop_valid[0];
-  assign desc_pop_src              = desc.pop_src[0];
+  assign desc_pop_valid            = desc_pop.valid;
+  assign desc_pop_src              = desc_pop.src;
 
   // Connect verdicts and commands
-  assign verdict_valid             = verdict.valid[0];
-  assign verdict_src               = verdict.src[0];
-  assign verdict_data              = verdict.verdict[0];
+  assign verdict_valid             = feed_verdict.valid;
+  assign verdict_src               = feed_verdict.src;
+  assign verdict_data              = feed_verdict.verdict;
   assign verdict.room              = verdict_room;
   assign cmd_valid                 = commands.valid;
   assign commands.ready            = cmd_ready;
@@ -128,14 +127,14 @@ module pfh_seq_tracker_wrap
   assign end_ready                 = end_rep.ready;
 
   // Connect status and counters of feed 0
-  assign status_feed_direct        = status.feed_direct[0];
-  assign status_next_seq           = status.next_seq[0];
-  assign status_session            = status.session[0];
-  assign status_open_gaps          = status.open_gaps[0];
-  assign status_held_blocks        = status.held_blocks[0];
-  assign cnt_feed_tracker          = cnt.feed_tracker[0];
-  assign cnt_src_tracker           = cnt.src_tracker[0];
-  assign cnt_tracker_src           = cnt.tracker_src[0];
+  assign status_feed_direct        = status.direct;
+  assign status_next_seq           = status.next_seq;
+  assign status_session            = status.session;
+  assign status_open_gaps          = status.open_gaps;
+  assign status_held_blocks        = status.held_blocks;
+  assign cnt_feed_tracker          = cnt.feed_events;
+  assign cnt_src_tracker           = cnt.src_events;
+  assign cnt_tracker_src           = cnt.src;
 
   // Connect recovery requests
   assign req_valid                 = req.valid;
@@ -150,17 +149,19 @@ module pfh_seq_tracker_wrap
       .FEED_INDEX  (0),
       .STORE_BLOCKS(STORE_BLOCKS)
   ) u_tracker (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cfg    (cfg),
-      .desc   (desc),
-      .verdict(verdict),
-      .cmd    (commands),
-      .store  (store_ctl),
-      .end_rep(end_rep),
-      .gap    (gap),
-      .status (status),
-      .cnt    (cnt)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .desc        (desc),
+      .desc_pop    (desc_pop),
+      .verdict     (verdict),
+      .feed_verdict(feed_verdict),
+      .cmd         (commands),
+      .store       (store_ctl),
+      .end_rep     (end_rep),
+      .gap         (gap),
+      .status      (status),
+      .cnt         (cnt)
   );
 
   pfh_gap_ctrl #(

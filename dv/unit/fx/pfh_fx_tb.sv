@@ -68,6 +68,7 @@ module pfh_fx_tb
       .NUM_FEEDS  (NUM_FEEDS),
       .NUM_ENGINES(NUM_ENGINES)
   ) ucode ();
+  pfh_engine_done_if done ();
   pfh_msg_if msg ();
   pfh_res_if res ();
 
@@ -89,10 +90,10 @@ module pfh_fx_tb
   assign ucode.jt_addr = jt_addr;
   assign ucode.jt_data = jt_data;
   assign ucode.active_bank = active_bank;
-  assign wr_done = ucode.wr_done[ENGINE_INDEX];
-  assign done_valid = ucode.done_valid[ENGINE_INDEX];
-  assign done_slot = ucode.done_slot[ENGINE_INDEX];
-  assign done_bank = ucode.done_bank[ENGINE_INDEX];
+  assign wr_done = done.wr_done;
+  assign done_valid = done.done_valid;
+  assign done_slot = done.done_slot;
+  assign done_bank = done.done_bank;
 
   // Tie off the framer side
   always_comb begin
@@ -149,6 +150,7 @@ module pfh_fx_tb
       .rst_n(rst_n),
       .cfg  (cfg.unit),
       .ucode(ucode.engine),
+      .done (done.engine),
       .msg  (msg.dst),
       .res  (res.src)
   );

@@ -1,0 +1,7 @@
+// Room in the verdict queue of one source
+
+interface pfh_verdict_room_if;
+  logic room;
+
+  modport fifo(output room);
+endinterface

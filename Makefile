@@ -22,10 +22,14 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 # Yosys structural checks of each shipped build
 elab: $(addprefix elab-,$(BUILDS))
 
+# A conflict between instance ports is only seen with the hierarchy kept, so its warning fails the check
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(OUT)
-	$(YOSYS) -q -l $(OUT)/elab_$*.log -c syn/elab.tcl -- $* > /dev/null
-	@grep -q "Found and reported 0 problems" $(OUT)/elab_$*.log
+	@echo "elab $*: hierarchical and flat checks"
+	$(YOSYS) -q -l $(OUT)/elab_$*.log -c syn/elab.tcl -- $* > /dev/null 2>&1 || \
+		{ grep -m 20 -A 2 "Warning\|ERROR" $(OUT)/elab_$*.log; exit 1; }
+	@! grep -m 20 "multiple conflicting drivers" $(OUT)/elab_$*.log
+	@test "$$(grep -c "Found and reported 0 problems" $(OUT)/elab_$*.log)" = 2
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
 # Murphi protocol models, outside CI

@@ -61,7 +61,7 @@ make lint test elab mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make test` | The model's self-check, both unit testbenches and the top-level tests of both builds |
-| `make elab` | Yosys structural checks of each build (no latch, loop, undriven or multiply driven net) |
+| `make elab` | Yosys structural checks of each build, with the hierarchy kept as synthesis keeps it and then flattened (no latch, loop, undriven net, or net driven by two instances) |
 | `make mutants` | The mutants of the table whose unit's own tests pass (today the engine's), each against its test |
 | `make model` | The Murphi protocol models (Debian package `rumur`), outside CI |
 | `make synth`, `make pnr` | ASAP7 synthesis of the top and layout unit by unit (see `syn/README.rst`), outside CI |

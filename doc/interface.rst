@@ -155,6 +155,10 @@ While ``rst_n`` is low, every ``tready``, ``tvalid``, ``awready``,
 the first cycle after ``rst_n`` rises, the line ports, the recovered-packet
 input and the AXI4-Lite slave accept transfers.
 
+Each of these outputs is gated with ``rst_n`` at the top level, after its
+last register, and is not gated again inside the units. It is therefore low
+from the moment ``rst_n`` falls, before the first clock edge of reset.
+
 Reset clears all control state. It empties every FIFO and the reorder
 store, drops every packet and record in flight, invalidates every match
 table entry, disables every feed, sets every register to its reset value

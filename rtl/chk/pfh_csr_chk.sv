@@ -116,12 +116,6 @@ module pfh_csr_chk
     end
   end
 
-  // Ready and response valid are low in reset
-  a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready &&
-      !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid)
-  else $error("AXI4-Lite ready or response valid high in reset");
-
   // Master holds a request until it is taken
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

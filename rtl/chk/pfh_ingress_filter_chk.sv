@@ -40,10 +40,7 @@ module pfh_ingress_filter_chk
 
   assign need = (LEN_W + 1)'(((LEN_W + 1)'(out.start.pay_len) + (LEN_W + 1)'(7)) & ~(LEN_W + 1)'(7));
 
-  // The line is never held off outside reset and always held off in it
-  a_tready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_tready);
-
+  // The line is never held off outside reset
   a_tready_outside_reset :
   assert property (@(posedge clk) rst_n |-> s_tready);
 

@@ -56,16 +56,15 @@ module pfh_csr_axil #(
   assign unused_wstrb = s_axil_wstrb;
 
   // Accept one address and one data beat per write, from the first cycle out of reset
-  assign s_axil_awready = rst_n && !aw_full;
-  assign s_axil_wready = rst_n && !w_full;
-  assign s_axil_arready = rst_n && !ar_full;
+  assign s_axil_awready = !aw_full;
+  assign s_axil_wready = !w_full;
+  assign s_axil_arready = !ar_full;
 
   assign wr_valid = aw_full && w_full && !b_pending;
   assign rd_valid = ar_full && !r_pending;
 
-  // Hold responses low during reset, including the cycles before the first clock edge of reset
-  assign s_axil_bvalid = rst_n && b_pending;
-  assign s_axil_rvalid = rst_n && r_pending;
+  assign s_axil_bvalid = b_pending;
+  assign s_axil_rvalid = r_pending;
 
   // Write channels
   always_ff @(posedge clk) begin

@@ -83,8 +83,8 @@ module pfh_ingress_filter
   } dec_t;
 
   // Line handshake
-  // The port must take a beat in the first cycle rst_n is high, so tready follows rst_n directly.
-  assign s_tready = rst_n;
+  // Take a beat in every cycle, the top holds the port off in reset
+  assign s_tready = 1'b1;
 
   // Track frames across reset
   // A line that shows no valid beat during reset has no frame in progress. This flop is not cleared

@@ -61,14 +61,11 @@ module pfh_rcv_ingress
 
   // Input handshake
   always_comb begin
-    s_tready = 1'b0;
-    if (rst_n) begin
-      case (state)
-        RCV_PREFIX:  s_tready = admit_ok;
-        RCV_PAYLOAD: s_tready = out.beat_ready || (full && !s_tlast);
-        default:     s_tready = 1'b1;
-      endcase
-    end
+    case (state)
+      RCV_PREFIX:  s_tready = admit_ok;
+      RCV_PAYLOAD: s_tready = out.beat_ready || (full && !s_tlast);
+      default:     s_tready = 1'b1;
+    endcase
   end
 
   assign fire = s_tvalid && s_tready;

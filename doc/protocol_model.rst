@@ -25,11 +25,14 @@ about a second.
    * - ``model/pfh_pipeline.m``
      - Two lines of two-unit packets with FIFOs read in order, decisions of
        line heads only, one decision or end report per tracker slot, a
-       command queue of three, a framer that emits one unit a step
+       command queue of three of which decisions and deadlines leave two
+       entries to end reports, a framer that emits one unit a step
        concurrently with the tracker, a frame error on one packet, deferred
        copies, end reports with give-back behind a fence, one gap with the
-       being-filled mark, and drains of the held run.
-     - 72,582
+       being-filled mark, a give-up that waits until no emitted unit is in
+       flight, and drains of the held run that report the end of every unit
+       and leave the queue after the last.
+     - 41,479
 
 Both models check that a unit leaves at most once, that live units leave in
 increasing order, and that every unit below the tracker's tail is emitted,
@@ -75,6 +78,12 @@ directed test that repeats it at the top level.
        discarding, and the other line's good copy ends in a gap record.
      - The tracker pushes one fence per short end and none for given-back
        reports of discarded packets.
+   * - A drain of several packets stays at the head of the command queue
+       until its last packet ends, and packets emitted behind it fill the
+       queue. The end report of the drain's first packet then waits for
+       the room a decision needs, and the framer waits for the report.
+     - An end report needs room only when it pushes a fence or a drain.
+       Decisions and declarations leave two entries free for such reports.
 
 Planted faults
 --------------
@@ -85,8 +94,9 @@ non-oldest gap in order, a split gap that restarts as open, a published gap
 that holds the feed, a run ahead of the tail that opens no gap, and
 dropping the emitted check of a useful unit were each reported. In the
 pipeline model, dropping instead of deferring a copy, a missing fence,
-deciding a packet behind a deferred head (the line FIFO deadlock) and a gap
-without the being-filled mark were each reported.
+deciding a packet behind a deferred head (the line FIFO deadlock), a gap
+without the being-filled mark and an end report that waits for the room of
+a decision were each reported.
 
 What the models leave out
 -------------------------
@@ -94,7 +104,8 @@ What the models leave out
 The models use unit indices and a 16-value sequence space, so the 64-bit
 extension of 32-bit sequences is not modeled. Message framing, the engines,
 records other than gap records, counters and the record sequencer are out
-of scope. The message model treats a decision and its output as one atomic
+of scope. The pipeline model lets each unit of a drain stand for one stored
+packet, so a run of several packets fits in four units. The message model treats a decision and its output as one atomic
 step, and the pipeline model has one gap entry, the stall policy only, no
 recovery input and no session change. Timers are nondeterministic, so the
 models say nothing about latency. Quota declaration only affects how long

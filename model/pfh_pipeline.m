@@ -8,6 +8,8 @@ const
   PACKETS: 2;
   FIFO_DEPTH: 2;
   QUEUE_DEPTH: 3;
+  -- Entries a decision or a deadline leaves free for end reports
+  END_RESERVE: 2;
 
 type
   unit_t: 0..UNITS-1;
@@ -346,7 +348,7 @@ ruleset l: line_t do
   -- Decisions in FIFO order: only the head of a line is decided
   rule "tracker decides a head"
     !end_pending & fifo[l][0].valid
-    & (fifo[l][0].verdict = UNDECIDED) & queue_count() < QUEUE_DEPTH - 1
+    & (fifo[l][0].verdict = UNDECIDED) & queue_count() < QUEUE_DEPTH - END_RESERVE
   ==>
   begin
     decide(l, 0);
@@ -361,6 +363,7 @@ ruleset l: line_t do
 
   rule "stored head is copied"
     fifo[l][0].valid & fifo[l][0].verdict = TO_STORE
+    & (gap_open | queue_count() < QUEUE_DEPTH - END_RESERVE)
   ==>
   begin
     pop_fifo(l);
@@ -368,9 +371,18 @@ ruleset l: line_t do
   end;
 end;
 
--- End reports take the tracker slot before any new decision
+-- End reports take the tracker slot before any new decision. The framer and
+-- a drain that spans several packets wait for the report, so a report needs
+-- room only when it pushes a fence or the drain behind a closed fill.
+function end_may_push(): boolean;
+begin
+  if end_fence then return false; endif;
+  if end_short then return !fence_outstanding; endif;
+  return gap_open & gap_filling & end_first = gap_first;
+end;
+
 rule "tracker takes an end report"
-  end_pending & queue_count() < QUEUE_DEPTH
+  end_pending & (queue_count() < QUEUE_DEPTH | !end_may_push())
 ==>
 begin
   take_end_report();
@@ -412,6 +424,7 @@ end;
 
 rule "framer emits a unit"
   framing & frame_pos <= queue[0].last
+  & !(queue[0].kind = DRAIN & frame_pos < queue[0].last & end_pending)
   & (queue[0].kind = DRAIN
      | (fifo[queue[0].line][0].valid & fifo[queue[0].line][0].verdict = TO_EMIT
         & (frame_pos % 2 = 0 | fifo[queue[0].line][0].tail_in)))
@@ -430,12 +443,22 @@ begin
     pop_command();
   else
     emit_live(frame_pos);
+    -- Each unit of a drain stands for one packet of a longer run. It reports
+    -- its end, and the command stays until the last one.
+    if queue[0].kind = DRAIN & frame_pos < queue[0].last then
+      end_pending := true;
+      end_fence := false;
+      end_short := false;
+      end_first := frame_pos;
+      end_next := frame_pos + 1;
+      end_last := frame_pos;
+    endif;
     frame_pos := frame_pos + 1;
   endif;
 end;
 
 rule "framer ends a packet"
-  framing & frame_pos > queue[0].last
+  framing & frame_pos > queue[0].last & !end_pending
 ==>
 begin
   framing := false;
@@ -446,6 +469,7 @@ begin
   end_fence := false;
   end_short := false;
   end_first := queue[0].first;
+  if queue[0].kind = DRAIN then end_first := queue[0].last; endif;
   end_next := frame_pos;
   end_last := queue[0].last;
   pop_command();
@@ -467,8 +491,18 @@ begin
   return true;
 end;
 
+-- A declaration waits until no emitted unit is in flight
+function flight_empty(): boolean;
+begin
+  for u: unit_t do
+    if in_flight[u] then return false; endif;
+  endfor;
+  return true;
+end;
+
 rule "abandon deadline"
-  gap_open & !gap_filling & lines_passed()
+  gap_open & !gap_filling & lines_passed() & flight_empty()
+  & queue_count() < QUEUE_DEPTH - END_RESERVE
 ==>
 begin
   for u: unit_t do

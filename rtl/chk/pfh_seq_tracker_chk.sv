@@ -3,7 +3,9 @@
 module pfh_seq_tracker_chk
   import pfh_pkg::*;
 #(
-    parameter int unsigned NUM_SRC = 9
+    parameter  int unsigned NUM_SRC     = 9,
+    parameter  int unsigned QUEUE_DEPTH = 8,
+    localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,7 +27,11 @@ module pfh_seq_tracker_chk
     input logic cmd_valid,
     input logic cmd_ready,
     input cmd_t cmd_data,
-    input logic [2:0] queue_count,
+    input logic [QUEUE_CNT_W-1:0] queue_count,
+
+    input logic end_valid,
+    input logic end_ready,
+    input logic load_free,
 
     input logic handle_valid,
     input blk_t handle,
@@ -77,7 +83,13 @@ module pfh_seq_tracker_chk
   ));
 
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE_CNT_W'(QUEUE_DEPTH));
+
+  // An end report is taken at the first free slot while the queue has an entry left, because the
+  // framer and the drain behind it wait for the report
+  a_end_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid && load_free && (queue_count < QUEUE_CNT_W'(QUEUE_DEPTH)) |-> end_ready);
 
   // The preallocated handle is taken only when offered
   a_handle_offered :
@@ -119,7 +131,8 @@ module pfh_seq_tracker_chk
 endmodule
 
 bind pfh_seq_tracker pfh_seq_tracker_chk #(
-    .NUM_SRC(NUM_SRC)
+    .NUM_SRC    (NUM_SRC),
+    .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_pfh_seq_tracker_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -136,6 +149,9 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .cmd_ready(cmd.ready),
     .cmd_data(cmd.cmd),
     .queue_count(queue_count),
+    .end_valid(end_rep.valid),
+    .end_ready(end_rep.ready),
+    .load_free((stage == STAGE_LOAD) && !flush_active && !flush_capture),
     .handle_valid(store.handle_valid),
     .handle(store.handle),
     .handle_take(store.handle_take),

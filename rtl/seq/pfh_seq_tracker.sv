@@ -23,7 +23,11 @@ module pfh_seq_tracker
 );
 
   localparam int unsigned GAPS = GAPS_PER_FEED;
-  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  // Two entries for a decision's pushes and two kept for end reports
+  localparam int unsigned DECIDE_LEVEL = QUEUE_DEPTH - 4;
   localparam int unsigned RECENT_CYCLES = 4;
   localparam int unsigned SRC_POS_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
 
@@ -261,24 +265,35 @@ module pfh_seq_tracker
 
   // Command queue, up to two pushes a cycle
   cmd_t queue[QUEUE_DEPTH];
-  logic [$clog2(QUEUE_DEPTH)-1:0] queue_wr;
-  logic [$clog2(QUEUE_DEPTH)-1:0] queue_rd;
-  logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  logic [QUEUE_PTR_W-1:0] queue_wr;
+  logic [QUEUE_PTR_W-1:0] queue_rd;
+  logic [QUEUE_CNT_W-1:0] queue_count;
   logic push0;
   logic push1;
   cmd_t push0_cmd;
   cmd_t push1_cmd;
   logic queue_room;
+  logic end_room;
+  logic end_may_push;
   logic queue_pop;
   logic queue_push0;
   logic queue_push1;
   cmd_t queue_cmd0;
   cmd_t queue_cmd1;
 
-  assign queue_room = (queue_count <= ($clog2(QUEUE_DEPTH+1))'(QUEUE_DEPTH - 2));
-  assign queue_pop  = cmd.valid && cmd.ready;
-  assign cmd.valid  = (queue_count != '0);
-  assign cmd.cmd    = queue[queue_rd];
+  assign queue_room = (queue_count <= QUEUE_CNT_W'(DECIDE_LEVEL));
+  assign queue_pop = cmd.valid && cmd.ready;
+
+  // An end report pushes at most one command, a fence after a short end or the drain behind a
+  // closed fill. The framer holds the feed path until its report is taken, and a drain command
+  // stays in the scheduler until the last packet of its run has reported, so an end report must
+  // never wait for room that only that drain can free. Decisions leave two entries for it, and a
+  // report that cannot push is taken even when the queue is full.
+  assign end_may_push = !end_rep.report.fence && !fencing &&
+      (end_rep.report.short_end || (head_valid && (gap.state[head_index] == GAP_FILLING)));
+  assign end_room = (queue_count < QUEUE_CNT_W'(QUEUE_DEPTH)) || !end_may_push;
+  assign cmd.valid = (queue_count != '0);
+  assign cmd.cmd = queue[queue_rd];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -286,9 +301,10 @@ module pfh_seq_tracker
       queue_rd    <= '0;
       queue_count <= '0;
     end else begin
-      queue_wr    <= queue_wr + 2'(queue_push0) + 2'(queue_push1);
-      queue_rd    <= queue_rd + 2'(queue_pop);
-      queue_count <= queue_count + 3'(queue_push0) + 3'(queue_push1) - 3'(queue_pop);
+      queue_wr <= queue_wr + QUEUE_PTR_W'(queue_push0) + QUEUE_PTR_W'(queue_push1);
+      queue_rd <= queue_rd + QUEUE_PTR_W'(queue_pop);
+      queue_count <= queue_count + QUEUE_CNT_W'(queue_push0) + QUEUE_CNT_W'(queue_push1) -
+          QUEUE_CNT_W'(queue_pop);
     end
   end
 
@@ -415,10 +431,11 @@ module pfh_seq_tracker
     start_end    = 1'b0;
     start_event  = 1'b0;
     start_packet = 1'b0;
-    if ((stage == STAGE_LOAD) && queue_room && !flush_active && !flush_capture) begin
-      if (end_rep.valid) start_end = 1'b1;
-      else if (ev_q != EV_NONE) start_event = 1'b1;
-      else if (sel_valid && eligible[sel_pos] && !fencing && !ev_hold) start_packet = 1'b1;
+    if ((stage == STAGE_LOAD) && !flush_active && !flush_capture) begin
+      if (end_rep.valid) start_end = end_room;
+      else if (queue_room && (ev_q != EV_NONE)) start_event = 1'b1;
+      else if (queue_room && sel_valid && eligible[sel_pos] && !fencing && !ev_hold)
+        start_packet = 1'b1;
     end
   end
 

@@ -81,8 +81,14 @@ bool Bench::compare_with_model() {
         cycle = *std::lower_bound(beats.begin(), beats.end(), reset_cycle);
     events.push_back({cycle, 3, EventKind::Frame, i});
   }
-  for (size_t i = 0; i < log.recovered.size(); ++i)
-    events.push_back({log.recovered[i].prefix_cycle, 4, EventKind::Recovered, i});
+  for (size_t i = 0; i < log.recovered.size(); ++i) {
+    const std::vector<uint64_t> &beats = log.recovered[i].beat_cycles;
+    uint64_t cycle = log.recovered[i].prefix_cycle;
+    for (uint64_t reset_cycle : log.reset_low_cycles)
+      if (!beats.empty() && beats.front() < reset_cycle && beats.back() >= reset_cycle)
+        cycle = *std::lower_bound(beats.begin(), beats.end(), reset_cycle);
+    events.push_back({cycle, 4, EventKind::Recovered, i});
+  }
   std::stable_sort(events.begin(), events.end(), [](const Event &a, const Event &b) {
     return a.cycle != b.cycle ? a.cycle < b.cycle : a.order < b.order;
   });
@@ -90,6 +96,7 @@ bool Bench::compare_with_model() {
   // Replay, checking every register read the model can predict. Expected
   // records and requests are kept per reset epoch.
   unsigned read_reports = 0;
+  unsigned settling_writes = 0;
   unsigned epoch = 0;
   std::vector<std::vector<std::pair<unsigned, pfh::Record>>> expected_records(shape.feeds);
   std::vector<std::vector<std::pair<unsigned, pfh::Request>>> expected_requests(shape.feeds);
@@ -113,6 +120,12 @@ bool Bench::compare_with_model() {
       case EventKind::Access: {
         const RegisterAccess &access = log.accesses[event.index];
         if (access.write) {
+          // A write to a bank that is freeing takes the block's answer, as both are allowed
+          if (!model.write_predictable(access.address, access.data)) {
+            model.write_reg_seen(access.address, access.data, access.response);
+            ++settling_writes;
+            break;
+          }
           uint32_t response = model.write_reg(access.address, access.data);
           if (response != access.response && read_reports++ < 10)
             fail("write of " + hex64(access.data) + " to " + hex64(access.address) + " at cycle " +
@@ -147,6 +160,8 @@ bool Bench::compare_with_model() {
     for (auto &record : model.records(feed)) expected_records[feed].push_back({epoch, record});
     for (auto &request : model.requests(feed)) expected_requests[feed].push_back({epoch, request});
   }
+  if (settling_writes)
+    note(std::to_string(settling_writes) + " bank writes fell while the old bank was freeing, taken as answered");
   unsigned warnings = 0;
   for (auto &warning : model.warnings())
     if (warnings++ < 10) note("model warning: " + warning);

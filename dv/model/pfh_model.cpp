@@ -196,7 +196,8 @@ struct FeedState {
   std::vector<PacketPtr> deferred;
   uint64_t last_deadline = kNever;
 
-  // Packets waiting for their last byte hold up the packets behind them
+  // Packets waiting for their last byte hold up the packets behind them, and
+  // a deferred packet holds up the later packets of its own source
   std::set<uint64_t> blockers;
   std::deque<PacketPtr> waiting;
 };
@@ -249,6 +250,7 @@ struct Model::Impl {
   std::array<MatchEntry, PFH_MATCH_ENTRIES> match{};
   std::vector<FeedRegs> regs;
   std::array<uint32_t, 3> uc_stage{};
+  std::array<std::array<uint64_t, Engine::kBanks>, PFH_PROTO_SLOTS> bank_settle{};
   std::vector<std::array<uint32_t, 3>> uc_stage_slot;
 
   std::vector<FeedState> feeds;
@@ -291,6 +293,7 @@ struct Model::Impl {
     match.fill(MatchEntry{});
     uc_stage.fill(0);
     for (auto& stage : uc_stage_slot) stage.fill(0);
+    for (auto& slot : bank_settle) slot.fill(0);
     for (FeedRegs& r : regs) {
       r.ctrl = 0;
       r.quota = build.store_blocks / build.feeds - 1;
@@ -559,6 +562,9 @@ struct Model::Impl {
     feeds[f].out.push_back(item);
   }
 
+  // A bank stays busy until the last message of its packets completes. That
+  // follows the packet's last beat by an engine time the model does not
+  // follow, so the bank's state is unknown for kRaceGuard cycles after it.
   bool bank_busy(unsigned slot, unsigned bank) const {
     for (const FeedState& fs : feeds) {
       for (const OutItem& item : fs.out) {
@@ -568,12 +574,43 @@ struct Model::Impl {
     return false;
   }
 
+  bool bank_settling(unsigned slot, unsigned bank) const {
+    return !bank_busy(slot, bank) && now() < bank_settle[slot][bank];
+  }
+
+  unsigned shadow_bank(unsigned slot) const { return ((bank_active >> slot) & 1u) ^ 1u; }
+
   uint32_t busy_mask() const {
     uint32_t mask = 0;
     for (unsigned s = 0; s < PFH_PROTO_SLOTS; ++s) {
-      if (bank_busy(s, ((bank_active >> s) & 1u) ^ 1u)) mask |= 1u << s;
+      if (bank_busy(s, shadow_bank(s)) || bank_settling(s, shadow_bank(s))) mask |= 1u << s;
     }
     return mask;
+  }
+
+  uint32_t settling_mask() const {
+    uint32_t mask = 0;
+    for (unsigned s = 0; s < PFH_PROTO_SLOTS; ++s) {
+      if (bank_settling(s, shadow_bank(s))) mask |= 1u << s;
+    }
+    return mask;
+  }
+
+  // Writes whose response depends on when a settling bank frees
+  bool write_predictable(uint32_t addr, uint32_t data) const {
+    Address a = decode_address(addr);
+    switch (a.reg) {
+      case Reg::bank_swap: {
+        uint32_t slots = data & 0xFFu;
+        return (busy_mask() & slots & ~settling_mask()) != 0 || (settling_mask() & slots) == 0;
+      }
+      case Reg::jump:
+        return !bank_settling(a.index, shadow_bank(a.index));
+      case Reg::microcode:
+        return !bank_settling(a.index, shadow_bank(a.index));
+      default:
+        return true;
+    }
   }
 
   // Decode the application header
@@ -664,21 +701,39 @@ struct Model::Impl {
     unsigned f = event.packet->feed;
     FeedState& fs = feeds[f];
     if (!event.last_byte) {
-      if (!fs.blockers.empty()) {
-        fs.waiting.push_back(event.packet);
-        return;
-      }
-      warn_if_racing(f, *event.packet);
-      decide(f, event.packet, false);
+      fs.waiting.push_back(event.packet);
+      pump(f);
       return;
     }
     fs.blockers.erase(event.packet->id);
     warn_if_racing(f, *event.packet);
     decide(f, event.packet, true);
-    while (fs.blockers.empty() && !fs.waiting.empty()) {
-      PacketPtr packet = fs.waiting.front();
-      fs.waiting.pop_front();
+    pump(f);
+  }
+
+  bool source_deferred(const FeedState& fs, unsigned source) const {
+    for (const PacketPtr& packet : fs.deferred) {
+      if (packet->source == source) return true;
+    }
+    return false;
+  }
+
+  // Decide waiting packets whose source has nothing earlier undecided
+  void pump(unsigned f) {
+    FeedState& fs = feeds[f];
+    std::set<unsigned> held_sources;
+    for (auto it = fs.waiting.begin(); it != fs.waiting.end() && fs.blockers.empty();) {
+      PacketPtr packet = *it;
+      if (held_sources.count(packet->source) || source_deferred(fs, packet->source)) {
+        held_sources.insert(packet->source);
+        ++it;
+        continue;
+      }
+      size_t position = size_t(it - fs.waiting.begin());
+      fs.waiting.erase(it);
+      warn_if_racing(f, *packet);
       decide(f, packet, false);
+      it = fs.waiting.begin() + long(position);
     }
   }
 
@@ -1104,6 +1159,8 @@ struct Model::Impl {
     OutItem item = fs.out.front();
     fs.out.pop_front();
     FrameResult result = frame(f, item);
+    uint64_t& settle = bank_settle[item.slot][item.bank];
+    settle = std::max(settle, now() + kRaceGuard);
 
     if (result.give_back) {
       std::vector<OutItem> returned;
@@ -1128,6 +1185,7 @@ struct Model::Impl {
 
     flush(f);
     redecide_deferred(f);
+    pump(f);
 
     // Units given back and not refilled form a fresh gap below held data
     if (result.give_back) {
@@ -1401,6 +1459,10 @@ struct Model::Impl {
       warn("recovered packet has too few beat cycles");
       return;
     }
+    if (beat_cycle.front() < reset_cycle && beat_cycle.back() >= reset_cycle) {
+      ++counts[PFH_CNT_MALFORMED];
+      return;
+    }
     if (feed >= build.feeds) {
       ++counts[PFH_CNT_MALFORMED];
       return;
@@ -1528,9 +1590,12 @@ struct Model::Impl {
     return a;
   }
 
-  uint32_t write(uint32_t addr, uint32_t data) {
+  // A refusal decided inside the settling window is taken from the response seen
+  uint32_t write(uint32_t addr, uint32_t data, int seen = -1) {
     Address a = decode_address(addr);
     const uint32_t error = PFH_RESP_SLVERR;
+    bool settled = seen < 0 || write_predictable(addr, data);
+    auto refused = [&](bool busy) { return settled ? busy : seen != int(PFH_RESP_OKAY); };
     switch (a.reg) {
       case Reg::step_limit:
         step_limit = data & 0xFFu;
@@ -1540,7 +1605,7 @@ struct Model::Impl {
         return PFH_RESP_OKAY;
       case Reg::bank_swap: {
         uint32_t slots = data & 0xFFu;
-        if (busy_mask() & slots) return error;
+        if (refused((busy_mask() & slots) != 0)) return error;
         bank_active ^= slots;
         return PFH_RESP_OKAY;
       }
@@ -1559,13 +1624,13 @@ struct Model::Impl {
         return write_feed(a.index, a.sub, data);
       case Reg::jump: {
         unsigned shadow = ((bank_active >> a.index) & 1u) ^ 1u;
-        if (bank_busy(a.index, shadow)) return error;
+        if (refused(bank_busy(a.index, shadow) || bank_settling(a.index, shadow))) return error;
         model.engine_.write_jump(a.index, shadow, a.sub, data & 0x3FFu);
         return PFH_RESP_OKAY;
       }
       case Reg::microcode: {
         unsigned shadow = ((bank_active >> a.index) & 1u) ^ 1u;
-        if (bank_busy(a.index, shadow)) return error;
+        if (refused(bank_busy(a.index, shadow) || bank_settling(a.index, shadow))) return error;
         auto& stage = choice::kSharedMicrowordStaging ? uc_stage : uc_stage_slot[a.index];
         if (a.word < 3) {
           stage[a.word] = data;
@@ -1723,8 +1788,9 @@ struct Model::Impl {
   bool predictable(uint32_t addr) const {
     Address a = decode_address(addr);
     switch (a.reg) {
-      case Reg::store_free:
       case Reg::bank_busy:
+        return !in_flight() && settling_mask() == 0;
+      case Reg::store_free:
       case Reg::source_counter:
       case Reg::feed_counter:
         return !in_flight();
@@ -1753,6 +1819,14 @@ Model::~Model() = default;
 void Model::reset() { impl_->reset(); }
 
 uint32_t Model::write_reg(uint32_t addr, uint32_t data) { return impl_->write(addr, data); }
+
+bool Model::write_predictable(uint32_t addr, uint32_t data) const {
+  return impl_->write_predictable(addr, data);
+}
+
+uint32_t Model::write_reg_seen(uint32_t addr, uint32_t data, uint32_t response) {
+  return impl_->write(addr, data, int(response));
+}
 
 uint32_t Model::read_reg(uint32_t addr, uint32_t* resp) {
   uint32_t response = PFH_RESP_OKAY;

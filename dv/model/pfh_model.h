@@ -225,6 +225,13 @@ class Model {
   uint32_t write_reg(uint32_t addr, uint32_t data);
   uint32_t read_reg(uint32_t addr, uint32_t* resp = nullptr);
 
+  // False for a write to a bank, or a swap of a slot, whose old packets have
+  // ended within kRaceGuard cycles, because the bank frees when their last
+  // message completes. write_reg_seen then takes the block's response, and
+  // applies the write only when it was accepted.
+  bool write_predictable(uint32_t addr, uint32_t data) const;
+  uint32_t write_reg_seen(uint32_t addr, uint32_t data, uint32_t response);
+
   // False where the block's value depends on timing the model does not
   // follow: STORE_FREE, BANK_BUSY, the feed status registers and the
   // counters while traffic is in flight, and feed registers without a reset
@@ -247,7 +254,8 @@ class Model {
   // call is counted the same way.
   void line_headless_frame(unsigned line);
 
-  // Recovered packet, beat_cycle[0] is the prefix beat
+  // Recovered packet, beat_cycle[0] is the prefix beat. A packet with beats
+  // on both sides of the last reset call is counted as malformed.
   void recovered_packet(unsigned feed, const std::vector<uint8_t>& payload,
                         const std::vector<uint64_t>& beat_cycle, bool error, uint64_t tod);
 

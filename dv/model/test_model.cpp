@@ -784,6 +784,20 @@ void test_bank_swap() {
   check_value(model.read_reg(PFH_REG_BANK_BUSY), 1, "old bank busy");
   check_value(model.write_reg(PFH_REG_UC(0, 0, 3), 0), PFH_RESP_SLVERR, "write to busy bank refused");
   check_value(model.write_reg(PFH_REG_BANK_SWAP, 1), PFH_RESP_SLVERR, "swap with busy shadow refused");
+
+  // The last beat is at 1007 and its message completes some time after it
+  model.advance_to(1020);
+  check(!model.reg_predictable(PFH_REG_BANK_BUSY), "BANK_BUSY unknown while the last message may run");
+  check(!model.write_predictable(PFH_REG_UC(0, 1, 3), 0), "write to the old bank unknown after the last beat");
+  check(!model.write_predictable(PFH_REG_BANK_SWAP, 1), "swap unknown after the last beat");
+  check(model.write_predictable(PFH_REG_STEP_LIMIT, 64), "other writes stay predictable");
+  check_value(model.write_reg_seen(PFH_REG_UC(0, 1, 3), 0, PFH_RESP_SLVERR), PFH_RESP_SLVERR,
+              "refusal inside the window taken from the block");
+  check_value(model.write_reg_seen(PFH_REG_BANK_SWAP, 1, PFH_RESP_SLVERR), PFH_RESP_SLVERR,
+              "refused swap inside the window changes nothing");
+  check_value(model.read_reg(PFH_REG_BANK_ACTIVE), 1, "bank 1 still active");
+  model.advance_to(1007 + pfh::kRaceGuard);
+  check(model.reg_predictable(PFH_REG_BANK_BUSY), "BANK_BUSY known again after the window");
   model.advance_to(2000);
   check_value(model.read_reg(PFH_REG_BANK_BUSY), 0, "old bank free after the packet");
   pfh::Record record = expected_message(0, 100, 0, 1000);
@@ -858,10 +872,26 @@ void test_reset() {
   model.records(0).clear();
   check_value(model.source_counters(1)[PFH_CNT_PACKETS], 0, "counters cleared");
   check_value(model.source_counters(0)[PFH_CNT_MALFORMED], 1, "frame cut by reset is malformed");
+  check_value(model.source_counters(0)[PFH_CNT_PACKETS], 0, "frame cut by reset is no packet");
+  check_value(model.feed_counters(0)[PFH_CNT_PACKETS], 0, "frame cut by reset is never decided");
   check_value(model.read_reg(PFH_REG_FEED_CTRL(0)), 0, "feed disabled by reset");
   check_value(model.read_reg(PFH_REG_BANK_ACTIVE), 0, "bank 0 active after reset");
   check(!model.reg_predictable(PFH_REG_HOLD(0)), "HOLD not predictable until written");
   check(model.engine().jump(0, 1, 0x41) == PFH_JT_ENTRY(0), "jump table kept through reset");
+
+  // A recovered packet cut by a second reset, then a clean restart
+  model.reset();
+  std::vector<uint8_t> recovered = payload(300, messages(300, 1));
+  model.recovered_packet(0, recovered, beats(recovered.size() + 8, 1998), false, 0x1000 + 1998);
+  check_value(model.source_counters(PFH_SRC_RECOVERY)[PFH_CNT_MALFORMED], 1, "recovered packet cut by reset is malformed");
+  check_value(model.source_counters(PFH_SRC_RECOVERY)[PFH_CNT_PACKETS], 0, "recovered packet cut by reset is no packet");
+  configure(model, 0, 100000, 200000);
+  send(model, 0, 400, 2, 2100);
+  model.advance_to(3000);
+  expect_records(model, {expected_message(0, 400, 0, 2100), expected_message(0, 401, 1, 2100)},
+                 "first packet after reset sets P");
+  check_value(model.next_sequence(0), 402, "P restarts from the first packet seen");
+  check_value(model.feed_counters(0)[PFH_CNT_PACKETS], 1, "feed counts restart at zero");
 }
 
 // One packet contributing several ranges
@@ -1070,6 +1100,49 @@ void test_give_back() {
   clean.advance_to(2000);
   check_value(clean.records(0).size(), 5, "five records from line 0");
   check_value(clean.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "deferred copy ends as a duplicate");
+}
+
+// A deferred copy holds up the later packets of its line
+
+void test_defer_order() {
+  std::printf("deferred copy and its line\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 100000, 200000);
+
+  // Line 0 emits 100 to 129 and ends short, line 1 copies 125 to 129 and then sends 130 to 139
+  send(model, 0, 100, 30, 1000, true);
+  send(model, 1, 125, 5, 1005);
+  send(model, 1, 130, 10, 1016);
+  model.advance_to(1025);
+  check_value(model.feed_counters(0)[PFH_CNT_PACKETS], 2, "line 1 packet behind the deferred copy not yet decided");
+  model.advance_to(3000);
+
+  // Messages ending within the first 176 payload bytes stand (units 100 to 126)
+  std::vector<pfh::Record> expected;
+  for (unsigned i = 0; i < 27; ++i) expected.push_back(expected_message(0, 100 + i, i, 1000));
+  pfh::Record error = expected_error(0, PFH_CAUSE_FRAME_ERROR, 127, 1000, 100, 27);
+  error.set_flags(PFH_FLAG_FRAME_ERROR);
+  expected.push_back(error);
+  for (unsigned i = 2; i < 5; ++i) expected.push_back(expected_message(1, 125 + i, i, 1005));
+  for (unsigned i = 0; i < 10; ++i) expected.push_back(expected_message(1, 130 + i, i, 1016));
+  expect_records(model, expected, "deferred copy fills the end, then its line goes on");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, "no gap record");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 0, "no duplicate");
+  check(model.requests(0).empty(), "no recovery request");
+  check_value(model.next_sequence(0), 140, "P after line 1's packet");
+
+  // Another source is not held up by the deferred copy
+  pfh::Model other(pfh::Build::small());
+  configure(other, 0, 100000, 200000);
+  send(other, 0, 100, 30, 1000);
+  send(other, 1, 125, 5, 1005);
+  recover(other, 130, 2, 1012);
+  other.advance_to(1020);
+  check_value(other.feed_counters(0)[PFH_CNT_PACKETS], 3, "recovered packet decided past the deferred copy");
+  other.advance_to(3000);
+  check_value(other.records(0).size(), 32, "32 records");
+  check_value(other.feed_counters(0)[PFH_CNT_RECOVERED], 1, "recovered packet emitted");
+  check_value(other.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "deferred copy ends as a duplicate");
 }
 
 // Ingress filter checks, one failing field at a time
@@ -1393,6 +1466,7 @@ int main() {
   test_store_wait();
   test_length_fields();
   test_give_back();
+  test_defer_order();
   test_filter();
   for (uint32_t seed = 1; seed <= 3; ++seed) {
     test_random(seed, 0);

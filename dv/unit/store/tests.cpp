@@ -632,23 +632,66 @@ bool test_bank_conflict(Bench& bench) {
   return bench.finish("bank_conflict");
 }
 
-bool test_full_store(Bench& bench, const std::string& name, unsigned spare) {
+// Quotas that add up to the store less one block per feed, drawn unequal when there are several feeds
+std::vector<unsigned> contract_quotas(Bench& bench) {
+  unsigned total = bench.blocks - bench.feeds;
+  std::vector<unsigned> quotas(bench.feeds, total / bench.feeds);
+  quotas[0] += total % bench.feeds;
+  for (unsigned f = 1; f < bench.feeds; ++f) {
+    unsigned moved = bench.below(quotas[f] / 2);
+    quotas[f] -= moved;
+    quotas[0] += moved;
+  }
+  return quotas;
+}
+
+// Ask for one handle and write a packet of the given length to it
+bool take_and_write(Bench& bench, std::vector<std::vector<PacketPtr>>& runs, unsigned feed, unsigned length) {
+  bench.take_wanted[feed] = 1;
+  if (!bench.run_until([&]() { return !bench.taken[feed].empty(); }, 100, "a handle on feed " + std::to_string(feed))) {
+    bench.take_wanted[feed] = 0;
+    return false;
+  }
+  PacketPtr packet = bench.taken[feed].front();
+  bench.taken[feed].pop_front();
+  bench.assign(packet, length, bench.below(bench.sources));
+  bench.write(packet);
+  if (!runs[feed].empty()) bench.link(feed, runs[feed].back()->handle, packet->handle);
+  runs[feed].push_back(packet);
+  return true;
+}
+
+// Every feed keeps one block ready once the others hold their whole quotas
+void expect_ready_blocks(Bench& bench, const std::string& where) {
+  for (unsigned f = 0; f < bench.feeds; ++f)
+    if (!bench.handle_valid(f))
+      bench.fail("ctl[" + std::to_string(f) + "] offers no handle " + where + " with " +
+                     std::to_string(bench.free_blocks()) + " blocks free",
+                 "full");
+  if (bench.free_blocks() != bench.feeds)
+    bench.fail(std::to_string(bench.free_blocks()) + " blocks free " + where + ", expected one ready block per feed",
+               "full");
+}
+
+bool test_full_store(Bench& bench, const std::string& name, bool unequal) {
   bench.reset(2);
   bench.link_gap = kSetupLinkGap;
-  unsigned quota = bench.blocks / bench.feeds - spare;
+  std::vector<unsigned> quotas(bench.feeds, bench.blocks / bench.feeds - 1);
+  if (unequal) quotas = contract_quotas(bench);
   for (auto& prob : bench.write_valid_prob) prob = 0.8;
   for (unsigned round = 0; round < 2; ++round) {
-    bench.progress("filling every feed to " + std::to_string(quota) + " blocks, round " + std::to_string(round));
+    std::string text = "filling every feed to its quota, round " + std::to_string(round) + ":";
+    for (unsigned quota : quotas) text += " " + std::to_string(quota);
+    bench.progress(text);
     std::vector<std::vector<PacketPtr>> runs(bench.feeds);
     std::vector<unsigned> planned(bench.feeds, 0);
     std::vector<unsigned> next_blocks(bench.feeds, 0);
     auto full = [&]() {
       for (unsigned f = 0; f < bench.feeds; ++f)
-        if (planned[f] < quota) return false;
+        if (planned[f] < quotas[f]) return false;
       return true;
     };
-    uint64_t limit = bench.cycle + 400000;
-    while (!full() && bench.cycle < limit) {
+    auto write_taken = [&]() {
       for (unsigned f = 0; f < bench.feeds; ++f) {
         while (!bench.taken[f].empty()) {
           PacketPtr packet = bench.taken[f].front();
@@ -658,8 +701,14 @@ bool test_full_store(Bench& bench, const std::string& name, unsigned spare) {
           if (!runs[f].empty()) bench.link(f, runs[f].back()->handle, packet->handle);
           runs[f].push_back(packet);
         }
-        if (planned[f] < quota && bench.take_wanted[f] == 0 && bench.taken[f].empty()) {
-          next_blocks[f] = 1 + bench.below(std::min(33u, quota - planned[f]));
+      }
+    };
+    uint64_t limit = bench.cycle + 400000;
+    while (!full() && bench.cycle < limit) {
+      write_taken();
+      for (unsigned f = 0; f < bench.feeds; ++f) {
+        if (planned[f] < quotas[f] && bench.take_wanted[f] == 0 && bench.taken[f].empty()) {
+          next_blocks[f] = 1 + bench.below(std::min(33u, quotas[f] - planned[f]));
           planned[f] += next_blocks[f];
           bench.take_wanted[f] = 1;
         }
@@ -668,35 +717,24 @@ bool test_full_store(Bench& bench, const std::string& name, unsigned spare) {
     }
     bench.run_until(
         [&]() {
-          for (unsigned f = 0; f < bench.feeds; ++f) {
-            while (!bench.taken[f].empty()) {
-              PacketPtr packet = bench.taken[f].front();
-              bench.taken[f].pop_front();
-              bench.assign(packet, length_for_blocks(bench, next_blocks[f]), bench.below(bench.sources));
-              bench.write(packet);
-              if (!runs[f].empty()) bench.link(f, runs[f].back()->handle, packet->handle);
-              runs[f].push_back(packet);
-            }
-          }
-          return bench.writes_idle() && [&]() {
-            for (unsigned f = 0; f < bench.feeds; ++f)
-              if (bench.take_wanted[f] || !bench.links_idle(f)) return false;
-            return true;
-          }();
+          write_taken();
+          if (!bench.writes_idle()) return false;
+          for (unsigned f = 0; f < bench.feeds; ++f)
+            if (bench.take_wanted[f] || !bench.links_idle(f)) return false;
+          return true;
         },
         200000, "the store to fill");
-    unsigned held = 0;
-    for (unsigned f = 0; f < bench.feeds; ++f) held += bench.committed_blocks(f);
+    unsigned held = 0, total = 0;
+    for (unsigned f = 0; f < bench.feeds; ++f) {
+      held += bench.committed_blocks(f);
+      total += quotas[f];
+    }
     bench.progress("held " + std::to_string(held) + " blocks, free_blocks " + std::to_string(bench.free_blocks()));
     bench.quiet_check("full store");
-    if (held != quota * bench.feeds) bench.fail("the store filled to " + std::to_string(held) + " blocks only", "full");
-    for (unsigned f = 0; f < bench.feeds; ++f)
-      if (bench.handle_valid(f) != (spare > 0))
-        bench.fail("ctl[" + std::to_string(f) + (spare ? "] offers no handle" : "] offers a handle") + " with " +
-                       std::to_string(bench.free_blocks()) + " blocks free",
-                   "full");
+    if (held != total) bench.fail("the store filled to " + std::to_string(held) + " blocks of " + std::to_string(total), "full");
+    expect_ready_blocks(bench, "at the quotas");
 
-    // Drain everything and reuse
+    // Drain everything and reuse with the quotas turned round
     for (unsigned f = 0; f < bench.feeds; ++f) {
       unsigned at = 0;
       while (at < runs[f].size()) {
@@ -707,46 +745,32 @@ bool test_full_store(Bench& bench, const std::string& name, unsigned spare) {
     }
     bench.run_until([&]() { return bench.idle(); }, 400000, "the full store to drain");
     expect_empty(bench, "drained, round " + std::to_string(round));
+    std::rotate(quotas.begin(), quotas.begin() + 1, quotas.end());
   }
   return bench.finish(name);
 }
 
 // Fill every feed to its quota with one-block packets, ending on feed 0 with a packet that needs a
-// continuation block
+// continuation block, which must not take another feed's ready block
 bool test_last_block(Bench& bench) {
   bench.reset(2);
   bench.link_gap = kSetupLinkGap;
-  unsigned quota = bench.blocks / bench.feeds;
+  unsigned quota = bench.blocks / bench.feeds - 1;
   std::vector<std::vector<PacketPtr>> runs(bench.feeds);
-  auto take = [&](unsigned feed, unsigned length) {
-    bench.take_wanted[feed] = 1;
-    if (!bench.run_until([&]() { return !bench.taken[feed].empty(); }, 100, "a handle on feed " + std::to_string(feed))) {
-      bench.take_wanted[feed] = 0;
-      return false;
-    }
-    PacketPtr packet = bench.taken[feed].front();
-    bench.taken[feed].pop_front();
-    bench.assign(packet, length, bench.below(bench.sources));
-    bench.write(packet);
-    if (!runs[feed].empty()) bench.link(feed, runs[feed].back()->handle, packet->handle);
-    runs[feed].push_back(packet);
-    return true;
-  };
   bench.progress("filling every feed with one-block packets");
   bool ok = true;
   for (unsigned f = bench.feeds; f-- > 0 && ok;) {
     unsigned count = f == 0 ? quota - 2 : quota;
-    for (unsigned i = 0; i < count && ok; ++i) ok = take(f, 1 + bench.below(32));
+    for (unsigned i = 0; i < count && ok; ++i) ok = take_and_write(bench, runs, f, 1 + bench.below(32));
   }
   bench.run_until([&]() { return bench.writes_idle() && bench.links_idle(0); }, 100000, "the writes");
-  bench.quiet_check("two blocks left");
+  bench.quiet_check("two blocks left in feed 0's quota");
   bench.progress("free_blocks " + std::to_string(bench.free_blocks()) + ", writing a 33-byte packet on feed 0");
-  if (ok) take(0, 33);
+  if (ok) ok = take_and_write(bench, runs, 0, 33);
   bench.run_until([&]() { return bench.writes_idle() && bench.links_idle(0); }, 1000, "the last packet");
   bench.quiet_check("full store");
   bench.progress("free_blocks " + std::to_string(bench.free_blocks()));
-  for (unsigned f = 0; f < bench.feeds; ++f)
-    if (bench.handle_valid(f)) bench.fail("ctl[" + std::to_string(f) + "] offers a handle in a full store", "full");
+  expect_ready_blocks(bench, "in a store filled to its quotas");
   for (unsigned f = 0; f < bench.feeds; ++f)
     if (!runs[f].empty()) bench.drain(f, runs[f]);
   bench.run_until([&]() { return bench.idle(); }, 100000, "the store to drain");
@@ -834,8 +858,8 @@ int main(int argc, char** argv) {
   else if (test == "link_burst") ok = test_link_burst(bench, count ? count : 32, gap);
   else if (test == "last_block") ok = test_last_block(bench);
   else if (test == "bank_conflict") ok = test_bank_conflict(bench);
-  else if (test == "full_store") ok = test_full_store(bench, test, 0);
-  else if (test == "near_full") ok = test_full_store(bench, test, 1);
+  else if (test == "full_store") ok = test_full_store(bench, test, true);
+  else if (test == "near_full") ok = test_full_store(bench, test, false);
   else if (test == "throughput") ok = test_throughput(bench, test);
   else std::printf("FAIL %s (unknown test)\n", test.c_str());
   return ok ? 0 : 1;

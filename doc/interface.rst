@@ -164,6 +164,22 @@ A frame that is in progress on a line port when reset ends is dropped
 (counted as malformed, since its first beat was not seen). Records that were
 not accepted at ``m_rec_tdata`` before reset are lost.
 
+A packet belongs to the side of the reset on which its first beat was
+accepted. A frame whose first beat came before reset ended is never a
+packet after it. It produces no record and no decision, and its only trace
+is the one malformed count on its line. A recovered packet whose prefix beat
+came before reset is dropped the same way and counted as malformed on the
+recovery input. A frame or recovered packet whose first beat is accepted in
+the first cycle after reset is an ordinary packet. A recovery request that
+was only partly sent when reset began is abandoned, and host software must
+discard its beats.
+
+The counters restart at zero and count only packets whose first beat came
+after reset. Nothing of a feed's tracker survives a reset, so when you enable
+the feed again its first packet sets the session and ``P`` as described
+under Session change, and every unit below ``NEXT_SEQ`` is accounted for by
+records issued after the reset.
+
 Line input and ingress filter
 -----------------------------
 

@@ -318,7 +318,11 @@ has a fixed seed in ``tests.list``, and the generator's seed is printed.
      - Reset between a write address and its data, with a read response waiting
        and with a write response waiting, then random accesses
    * - ``reset_traffic``
-     - Reset with frames in progress, configuration again while frames arrive
+     - Reset while line A, and often line B, is in the middle of a frame. New
+       frames are held while the block is configured again, so that no decision
+       falls within 128 cycles of the feed enable, and then the pair case runs
+       on. Every frame cut by the reset is printed, and no record after the
+       reset may carry an ingress time from before it
    * - ``in_order``, ``le32_pair``, ``stopbit_pair``
      - One feed pair, B skewed by 300 cycles, no loss
    * - ``duplicates``

@@ -151,7 +151,8 @@ void LineMac::drive(uint64_t cycle, bool in_reset, bool &valid, uint64_t &data, 
   size_t first = beat_ * 8;
   size_t count = std::min<size_t>(8, frame.bytes.size() - first);
   if (!presenting_) {
-    if (beat_ == 0 && (in_reset || cycle < frame.earliest_cycle || cycle < idle_until_)) return;
+    if (beat_ == 0 && (in_reset || cycle < frame.earliest_cycle || cycle < idle_until_ || cycle < paused_until_))
+      return;
     if (credit_ < double(count)) return;
     presenting_ = true;
   }

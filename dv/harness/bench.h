@@ -124,6 +124,9 @@ class LineMac {
   bool idle() const { return queue_.empty(); }
   void abort();
 
+  // Start no new frame before cycle; a frame under way goes on
+  void pause_until(uint64_t cycle) { paused_until_ = cycle; }
+
   // Drive and observe one cycle
   void drive(uint64_t cycle, bool in_reset, bool &valid, uint64_t &data, uint8_t &keep, bool &last, bool &user);
   void observe(uint64_t cycle, bool accepted, uint64_t tod, std::vector<LineFrame> &done);
@@ -137,6 +140,7 @@ class LineMac {
   size_t beat_ = 0;
   bool presenting_ = false;
   uint64_t idle_until_ = 0;
+  uint64_t paused_until_ = 0;
   unsigned appended_ = 0;
 };
 

@@ -333,10 +333,44 @@ void test_reset_traffic(Bench &bench) {
                   "a frame in progress");
   bench.note("reset with frames in progress");
   bench.reset(12);
-  bench.note("configuring again while frames arrive");
+  uint64_t reset_low = bench.log.reset_low_cycles.back();
+  uint64_t reset_end = bench.log.reset_high_cycles.back();
+  printf("  reset from cycle %" PRIu64 ", first cycle after it %" PRIu64 "\n", reset_low, reset_end);
+  // Hold new frames while the feeds are configured, because a packet whose
+  // header completes within the decision slack of the enable may be taken or not
+  bench.note("configuring again while the cut frames end");
+  for (auto &mac : bench.macs) mac->pause_until(UINT64_MAX);
   bench.standard_setup();
+  uint64_t enabled = bench.cycle();
+  printf("  feeds enabled again at cycle %" PRIu64 "\n", enabled);
+  for (auto &mac : bench.macs) mac->pause_until(enabled + 128);
   bench.run_until([&] { return bench.idle_inputs(); }, 400000, "the lines to finish");
   bench.drain(2000, 200000);
+
+  // Name the frames cut by the reset
+  unsigned cut = 0;
+  for (auto &frame : bench.log.frames) {
+    if (frame.beat_cycles.empty() || frame.beat_cycles.front() >= reset_low || frame.beat_cycles.back() < reset_low)
+      continue;
+    ++cut;
+    ParsedFrame parsed = parse_frame(frame.bytes);
+    uint64_t unit = parsed.udp && parsed.payload_length >= 12 ? frame.bytes[parsed.payload_offset + 4] : 0;
+    for (unsigned k = 5; k < 12 && parsed.udp && parsed.payload_length >= 12; ++k)
+      unit = unit << 8 | frame.bytes[parsed.payload_offset + k];
+    printf("  line %u frame %u (unit %" PRIu64 ") cut by the reset: first beat at cycle %" PRIu64
+           ", last at %" PRIu64 "\n",
+           frame.line, frame.number, unit, frame.beat_cycles.front(), frame.beat_cycles.back());
+  }
+  if (cut == 0) bench.fail("no frame was in progress across the reset");
+
+  // A frame whose first beat came before the reset ended is never a packet
+  unsigned early = 0;
+  for (auto &record : bench.records) {
+    bool stamped = record.kind() == PFH_KIND_MESSAGE || record.kind() == PFH_KIND_ERROR;
+    if (record.epoch != bench.log.reset_low_cycles.size() || !stamped) continue;
+    if (record.time() < bench.tod_base + reset_end && early++ < 5)
+      bench.fail("record after the reset carries an ingress time from before it: " + record.describe());
+  }
   end_checks(bench);
 }
 

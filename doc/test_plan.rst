@@ -53,8 +53,12 @@ random state with its assertions on.
        compares records per feed in order, recovery requests per feed in order,
        and every register read and write response the model can predict. Records
        that were in flight when a reset came may be missing, so before a reset the
-       block's records need only be the start of the model's list. A frame cut by
-       a reset is handed to the model at its first beat after the reset.
+       block's records need only be the start of the model's list. A frame or
+       recovered packet cut by a reset is handed to the model at its first beat
+       after the reset. A microcode or jump table write, or a swap, made within
+       128 cycles after the last beat of a packet that used the bank may find
+       the bank busy or free, so the replay takes the block's response for it
+       and prints how many writes it took that way.
    * - Decode check
      - Runs tshark on every line pcap and checks that each message record of the
        block and of the model comes from a frame whose decoded destination
@@ -78,7 +82,11 @@ counters, so that the replay compares them with the model.
        are exempt from the ordering but not from the once-only rule. A gap record
        must start after the last unit emitted. Units that an error record gives
        back may leave again, while units it names as released by a frame error
-       stand. A session record or a reset starts the check over.
+       stand. A session record or a reset starts the check over. The checker
+       module ``pfh_output_chk``, bound to ``pfh_top`` in every build, asserts
+       the same order on ``m_rec_tdata`` as records are accepted. It keys a
+       record by unit and message index, skips out-of-order records, and
+       starts over at a session record and in reset.
    * - Every unit below the tracker's pointer is emitted or inside one gap record
      - ``NEXT_SEQ`` is read through the registers, and every unit from
        ``FIRST_SEQ`` (or the first unit seen) up to it must carry a message record
@@ -413,6 +421,19 @@ has a fixed seed in ``tests.list``, and the generator's seed is printed.
      - Large build. The full-load case with ten packets of feed 0 lost on both
        lines and recovered under the stall policy. Prints the worst and mean
        latency of feeds 1 to 3 during the catch-up against the 40-cycle limit
+   * - ``engine_order``
+     - Large build. Four ``le32`` feeds on both lines, B skewed by 100 cycles,
+       one packet every 170 cycles on each line, and ``m_rec_tready`` high in
+       half the cycles. Every slot runs ``le32_long``, whose programs take 1
+       microword (delete), 2 or 19 (add, on a taken or untaken branch) and 35
+       (execute, with a branch that is never taken), so a short message
+       finishes ahead of a long one before it on the same feed. The test counts
+       those places per feed through the model's engine and fails if a feed has
+       none. Feed 2 pauses for 1,500 cycles before its packet 60, and its slot is
+       swapped in the pause to the same program with every action code raised by
+       0x10. Records of feed 2 must come from the old bank below the pause and
+       from the new bank from it on, and every feed's records are compared with
+       the model in order
 
 Requirements and review findings
 --------------------------------
@@ -458,7 +479,9 @@ Requirements and review findings
    * - A full feed quota forces early gap declaration
      - ``over_quota_stall``. A full shared store is not yet written
    * - A bank swap between two packets of a busy feed
-     - ``bank_swap``
+     - ``bank_swap``, and ``engine_order`` with four engines and output backpressure
+   * - Multi-engine ordering
+     - ``engine_order``
    * - More than 16 open gaps under each policy
      - ``gap_table_stall``, ``gap_table_publish``
    * - Random formats from a generator, 95% agreement

@@ -11,3 +11,4 @@ rtl/chk/pfh_record_seq_chk.sv
 rtl/chk/pfh_reorder_store_chk.sv
 rtl/chk/pfh_seq_tracker_chk.sv
 rtl/chk/pfh_req_out_chk.sv
+rtl/chk/pfh_output_chk.sv

@@ -928,6 +928,8 @@ void test_microcode(Bench &bench) {
   bench.check_microcode("stopbit", "stopbit_pair", 3.0);
 }
 
+void test_engine_order(Bench &bench);
+
 const std::vector<TestEntry> &all_tests() {
   static const std::vector<TestEntry> tests = {
       {"microcode", test_microcode},
@@ -966,6 +968,7 @@ const std::vector<TestEntry> &all_tests() {
       {"inserted_backpressure", test_inserted_backpressure},
       {"full_load_latency", test_full_load_latency},
       {"catch_up", test_catch_up},
+      {"engine_order", test_engine_order},
   };
   return tests;
 }

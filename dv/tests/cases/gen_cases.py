@@ -482,6 +482,28 @@ def full_load_case(out, build, seed, packets):
     case.write()
 
 
+def engine_order_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "engine_order")
+    case.params["first_seq"] = 1
+    swap_feed, swap_packet, packets, spacing = 2, 60, 120, 170
+    for feed in range(4):
+        case.feed(feed, "le32")
+        payloads = stream("le32", rng, packets, 1, kinds="ade")
+        line_a, line_b = lines_of(build, feed)
+
+        # The swapped feed pauses once, so the swap falls between two of its packets
+        times = [spacing * n + (1500 if feed == swap_feed and n >= swap_packet else 0) for n in range(packets)]
+        timed_line(case, line_a, [frame(feed, "A", p) for _, p in payloads], times)
+        timed_line(case, line_b, [frame(feed, "B", p) for _, p in payloads], times)
+        case.copies[feed] = [frame(feed, "A", p) for _, p in payloads]
+        if feed == swap_feed:
+            case.params["swap_unit"] = payloads[swap_packet][0]
+    case.params["swap_feed"] = swap_feed
+    case.params["swap_packet"] = swap_packet
+    case.write()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -515,6 +537,8 @@ def main():
         defer_case(args.out, build, seed + 19)
         session_high_water_case(args.out, build, seed + 20)
         full_load_case(args.out, build, seed + 21, 60 if build == "large" else 30)
+        if build == "large":
+            engine_order_case(args.out, build, seed + 22)
     return 0
 
 

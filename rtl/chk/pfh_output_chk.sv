@@ -1,0 +1,108 @@
+// Record stream order checker
+
+module pfh_output_chk #(
+    parameter int unsigned NUM_FEEDS = 4
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [511:0] m_rec_tdata,
+    input logic         m_rec_tvalid,
+    input logic         m_rec_tready
+);
+
+  localparam int unsigned FeedW = (NUM_FEEDS > 1) ? $clog2(NUM_FEEDS) : 1;
+  localparam int unsigned SeqW = 64;
+  localparam int unsigned IndexW = 16;
+
+  // Record header fields
+  localparam int unsigned KindLsb = 0;
+  localparam int unsigned FlagsLsb = 8;
+  localparam int unsigned FeedLsb = 16;
+  localparam int unsigned IndexLsb = 48;
+  localparam int unsigned SeqLsb = 64;
+  localparam int unsigned FlagOutOfOrder = 1;
+  localparam logic [7:0] KindMessage = 8'd0;
+  localparam logic [7:0] KindSession = 8'd3;
+
+  logic [          7:0]             kind;
+  logic [          7:0]             flags;
+  logic [          3:0]             feed;
+  logic [   IndexW-1:0]             index;
+  logic [     SeqW-1:0]             sequence_now;
+  logic                             accepted;
+  logic                             live;
+  logic                             session;
+  logic                             feed_known;
+
+  logic [NUM_FEEDS-1:0]             have;
+  logic [NUM_FEEDS-1:0][  SeqW-1:0] last_sequence;
+  logic [NUM_FEEDS-1:0][IndexW-1:0] last_index;
+
+  logic [     SeqW-1:0]             delta;
+  logic [    FeedW-1:0]             slot;
+  logic                             increases;
+  logic                             unused_fields;
+
+  // Decode the accepted record
+  assign unused_fields = ^{m_rec_tdata[511:SeqLsb+SeqW], m_rec_tdata[IndexLsb-1:FeedLsb+4]};
+  assign kind = m_rec_tdata[KindLsb+:8];
+  assign flags = m_rec_tdata[FlagsLsb+:8];
+  assign feed = m_rec_tdata[FeedLsb+:4];
+  assign index = m_rec_tdata[IndexLsb+:IndexW];
+  assign sequence_now = m_rec_tdata[SeqLsb+:SeqW];
+  assign accepted = m_rec_tvalid && m_rec_tready;
+  assign feed_known = 32'(feed) < NUM_FEEDS;
+  assign slot = feed_known ? feed[FeedW-1:0] : '0;
+  assign live = accepted && feed_known && kind == KindMessage && !flags[FlagOutOfOrder];
+  assign session = accepted && feed_known && kind == KindSession;
+
+  // Compare serially against the feed's last live record
+  assign delta = sequence_now - last_sequence[slot];
+  assign increases = !have[slot] ||
+      (delta != '0 && !delta[SeqW-1]) ||
+      (delta == '0 && index > last_index[slot]);
+
+  // Track the last live unit of every feed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      have <= '0;
+      last_sequence <= '0;
+      last_index <= '0;
+    end else if (session) begin
+      have[slot] <= 1'b0;
+    end else if (live) begin
+      have[slot] <= 1'b1;
+      last_sequence[slot] <= sequence_now;
+      last_index[slot] <= index;
+    end
+  end
+
+  // Live units of a feed strictly increase, each at most once
+  live_units_increase :
+  assert property (@(posedge clk) disable iff (!rst_n) !live || increases)
+  else
+    $error(
+        "feed %0d live record unit %0d index %0d does not follow unit %0d index %0d",
+        feed,
+        sequence_now,
+        index,
+        last_sequence[slot],
+        last_index[slot]
+    );
+
+  // Every record names a feed of the build
+  record_feed_in_build :
+  assert property (@(posedge clk) disable iff (!rst_n) !accepted || feed_known)
+  else $error("record names feed %0d outside the build", feed);
+
+endmodule
+
+bind pfh_top pfh_output_chk #(
+    .NUM_FEEDS(NUM_FEEDS)
+) u_output_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .m_rec_tdata (m_rec_tdata),
+    .m_rec_tvalid(m_rec_tvalid),
+    .m_rec_tready(m_rec_tready)
+);

@@ -322,6 +322,12 @@ has a fixed seed in ``tests.list``, and the generator's seed is printed.
    * - ``first_cycle``
      - A beat on every line, a prefix beat on ``s_rcv``, a write and a read, all
        presented in the first cycle after reset and accepted in it
+   * - ``reset_first_beat``
+     - Line 0 starts a frame and reset follows in the next cycle, while line 1
+       starts a frame in the first cycle after reset. The line counters are read
+       before the block is configured again (line 0's frame must count once as
+       malformed, line 1's as dropped for want of a match entry), and then the
+       pair case must pass untouched
    * - ``reset_axil``
      - Reset between a write address and its data, with a read response waiting
        and with a write response waiting, then random accesses
@@ -446,7 +452,7 @@ Requirements and review findings
    * - Register map, counters and their latches
      - ``reg_map``, ``latch``, counter reads compared in ``malformed`` and ``first_cycle``
    * - Reset alone, in mid-traffic, and an access in the first cycle after it
-     - ``reset_traffic``, ``reset_axil``, ``first_cycle``
+     - ``reset_traffic``, ``reset_first_beat``, ``reset_axil``, ``first_cycle``
    * - First copy wins on either line, duplicates dropped
      - ``in_order``, ``duplicates``, ``same_cycle``
    * - Trimming at message granularity

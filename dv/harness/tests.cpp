@@ -929,6 +929,7 @@ void test_microcode(Bench &bench) {
 }
 
 void test_engine_order(Bench &bench);
+void test_reset_first_beat(Bench &bench);
 
 const std::vector<TestEntry> &all_tests() {
   static const std::vector<TestEntry> tests = {
@@ -969,6 +970,7 @@ const std::vector<TestEntry> &all_tests() {
       {"full_load_latency", test_full_load_latency},
       {"catch_up", test_catch_up},
       {"engine_order", test_engine_order},
+      {"reset_first_beat", test_reset_first_beat},
   };
   return tests;
 }

@@ -12,3 +12,4 @@ rtl/chk/pfh_reorder_store_chk.sv
 rtl/chk/pfh_seq_tracker_chk.sv
 rtl/chk/pfh_req_out_chk.sv
 rtl/chk/pfh_top_chk.sv
+rtl/chk/pfh_output_chk.sv

@@ -23,6 +23,11 @@ if ! python3 "$root/dv/tests/cases/gen_cases.py" --out "$out"; then
   exit 1
 fi
 
+# Write the random formats while the testbenches build
+rm -rf "$out"/cases/*/random
+python3 "$root/dv/tests/cases/gen_random.py" --out "$out" > "$out/gen_random.log" 2>&1 &
+random_cases=$!
+
 # Build both testbenches
 sources=("$root"/dv/harness/*.cpp)
 model_sources=()
@@ -72,6 +77,8 @@ build small 2 1 1 32 2 &
 small_build=$!
 wait $large_build && built_large=1 || built_large=0
 wait $small_build && built_small=1 || built_small=0
+wait $random_cases || echo "run_tests: random format generation failed, so random_formats will fail"
+cat "$out/gen_random.log"
 
 # Run the list, several tests at a time
 jobs=${JOBS:-$(nproc)}

@@ -894,6 +894,8 @@ void test_microcode(Bench &bench) {
   bench.check_microcode("stopbit", "stopbit_pair", 3.0);
 }
 
+void test_random_formats(Bench &bench);
+
 const std::vector<TestEntry> &all_tests() {
   static const std::vector<TestEntry> tests = {
       {"microcode", test_microcode},
@@ -932,6 +934,7 @@ const std::vector<TestEntry> &all_tests() {
       {"inserted_backpressure", test_inserted_backpressure},
       {"full_load_latency", test_full_load_latency},
       {"catch_up", test_catch_up},
+      {"random_formats", test_random_formats},
   };
   return tests;
 }

@@ -353,6 +353,7 @@ class RandomRun {
     std::vector<std::string> faults;
     printf("  case %u: seed %" PRIu64 ", feed %u, slot %u, %s\n", item.number, item.seed, item.feed, item.slot,
            item.description.c_str());
+    fflush(stdout);
 
     // Assemble and load the case's program
     MicroProgram program;
@@ -433,11 +434,17 @@ class RandomRun {
       }
       expected.clear();
 
-      size_t sent = 0;
-      for (size_t i = first_request; i < bench_.log.requests.size(); ++i) sent += bench_.log.requests[i].feed == feed;
+      std::vector<pfh::Request> sent;
+      for (size_t i = first_request; i < bench_.log.requests.size(); ++i)
+        if (bench_.log.requests[i].feed == feed)
+          sent.push_back(pfh::Request::from_beats(bench_.log.requests[i].beats.data()));
       std::deque<pfh::Request> &wanted = replay_.model.requests(feed);
-      if (first_difference.empty() && sent != wanted.size())
-        first_difference = "feed " + std::to_string(feed) + ": block sent " + std::to_string(sent) +
+      for (size_t i = 0; i < std::min(sent.size(), wanted.size()) && first_difference.empty(); ++i)
+        if (sent[i] != wanted[i])
+          first_difference = "feed " + std::to_string(feed) + " request " + std::to_string(i) + " is " +
+                             sent[i].str() + ", model " + wanted[i].str();
+      if (first_difference.empty() && sent.size() != wanted.size())
+        first_difference = "feed " + std::to_string(feed) + ": block sent " + std::to_string(sent.size()) +
                            " recovery requests, model " + std::to_string(wanted.size());
       wanted.clear();
     }

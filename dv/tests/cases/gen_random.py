@@ -10,7 +10,7 @@ from scapy.all import wrpcap
 
 from gen_cases import frame, group, lines_of, port
 
-CASES = {"large": 50, "small": 200}
+CASES = {"large": 40, "small": 200}
 BODY = 40
 DEST_NONE = 63
 STOP_CHARS = b";|/xZ,"

@@ -409,6 +409,131 @@ has a fixed seed in ``tests.list``, and the generator's seed is printed.
      - Large build. The full-load case with ten packets of feed 0 lost on both
        lines and recovered under the stall policy. Prints the worst and mean
        latency of feeds 1 to 3 during the catch-up against the 40-cycle limit
+   * - ``random_formats``
+     - Generated formats with their microcode and messages, as described below.
+       Fails when fewer than 95% of the cases agree with the model
+
+Random formats
+--------------
+
+``dv/tests/cases/gen_random.py`` draws one wire format for each case, writes
+its microcode in the text form of the team formats and builds the case's two
+line pcaps with scapy. The runner starts it with seed 31337 while the
+testbenches build. It writes 200 cases for the small build and 40 for the
+large one, where case ``n`` uses feed ``n mod 4``, into ``cases/<build>/random`` of the runner's output folder, one
+program and two pcaps per case, and ``cases.txt`` with the match entries and
+one line per case. That line holds the case's own seed, its feed, protocol
+slot and register values, and a short summary of the format, such as
+``per-packet session 32be@2 sequence 64le@6 count 32be@16 hdr 24 len 1le@2
+adj 3 type@4 types s7,s5``. The output depends only on the seed.
+
+.. list-table:: What the generator draws for each case
+   :header-rows: 1
+
+   * - Part
+     - Range
+   * - Application header
+     - Session ID (32 or 64 bits, or absent), sequence and count (32 or 64
+       bits each), each at its own offset and in its own byte order, with
+       ``HDR_LEN`` up to 48
+   * - Numbering and start
+     - Per-packet numbering in 30% of the formats. ``FIRST_SEQ`` is 1, a random
+       40-bit unit or a unit just below a multiple of ``2^32``, and
+       ``FIRST_SEEN`` is set in 20% of the cases
+   * - Length field
+     - Fixed length in 15% of the formats, otherwise a 1-, 2- or 4-byte field at
+       message byte 0 to 2 in either byte order, with ``LEN_ADJUST`` from -8 to
+       8. The minimum message length is at or below the shortest message
+   * - Message types
+     - 1 to 5 types with random type bytes at a type offset of 0 to 7, each
+       with its jump table entry and an action code
+   * - Binary fields
+     - Integers of 1 to 8 bytes in either byte order, signed or not, read by
+       extract slots. Binary prices of 1 to 8 bytes through the converter with
+       0 to 18 decimals. Fixed-width ASCII decimals of 1 to 20 characters.
+       ASCII decimals ended by a delimiter and stop-bit varints of up to 9
+       bytes, both of variable length and stepped over with the
+       converted-length advance
+   * - Stop-bit fields
+     - Integers of 1 to 9 bytes read in field mode by extract slots or by the
+       varint converter with 0 to 18 decimals, and ASCII decimals of up to 18
+       digits converted in field mode
+   * - Branches
+     - In 40% of the types that have a selector (a byte or a stop-bit field),
+       a branch (equal, not equal, less than, greater or equal) whose two paths
+       write other body bytes and either end apart or meet through a jump
+   * - Body destinations
+     - Random, overlapping and partly past body byte 39, with 8% of the slots
+       writing nothing
+   * - Faults
+     - Unknown types (2% of the messages), messages cut short but not below the
+       minimum length (3%), malformed ASCII (4% of the ASCII fields), values
+       that saturate, a ``STEP_LIMIT`` of 3 to 10 for 10% of the groups, and empty
+       packets (count 0) for 4% of the packets after the first
+
+Each case sends 4 to 12 packets of up to 10 messages on both lines of its
+feed, B 150 to 600 cycles behind A. A packet other than the first and the
+last is lost on A alone in 8% of the packets and on B alone in another 8%, so
+every unit arrives on at least one line and no gap record is due.
+
+``random_formats`` runs every case of its build in one simulation and
+reconfigures the block through AXI4-Lite between cases. In the large build
+four consecutive cases run at once, on feeds 0 to 3 with a protocol slot
+each, and they share one ``STEP_LIMIT``. For each group the test disables
+the feeds of the last group and writes ``STEP_LIMIT``. For each case it
+loads the program into the shadow bank of the case's slot and swaps it in,
+writes the feed registers, enables the feed and sends the pcaps. A jump table bank is cleared in full
+the first time it is used, because RAM contents are not reset. Once the
+output has been quiet for 400 cycles, the test reads the counters of both
+lines and of the feed, ``NEXT_SEQ``, ``STATE``, ``HELD`` and ``STORE_FREE``.
+One model instance follows the whole run, and after each case it is given
+every reset, register access and frame logged since the previous case. If
+the model still has a gap open, the test runs on until its deadlines have
+passed.
+
+A case agrees with the model when every record of every feed matches in
+order, the recovery requests match, and every write response and every
+read that the model can predict match. A register difference counts
+against the case whose feed, lines or slot the address belongs to, and
+against every case of the group otherwise. After a miss the block is reset
+and its match table written again, so that the next group starts clean in
+the block and in the model. The test prints the agreement rate of its
+build, the records compared, the cycles and the wall time, and then one line
+for each miss with the case number, its seed, the format summary and the
+first disagreeing record as expected and as seen. It fails when fewer than
+95% of the cases agree or when a case could not run. The invariant,
+tshark and latency checks of the other tests are not run here.
+
+.. list-table:: Agreement of the random formats, measured by ``make test-top`` with ``TESTS`` naming ``random_formats``
+   :header-rows: 1
+
+   * - Build
+     - Cases
+     - Agreeing
+     - Rate
+     - Records compared
+     - Wall time
+   * - Small
+     - 200
+     - 189
+     - 94.5%
+     - 5,232
+     - 171 s
+   * - Large
+     - 40
+     - 38
+     - 95.0%
+     - 1,012
+     - 142 s
+
+The wall times were taken on a shared 8-core machine at a load average of
+about 27. Every miss in both builds is a per-packet format whose traffic
+holds an empty packet (count 0). The block answers that packet with a
+count-mismatch error record and gives its unit back, where the
+specification wants no record, so the small build falls short of the target
+and its test is on the known-issue list. Of the message records the model
+expected, about 16% carry the field-error flag, from the drawn faults and from
+values that saturate.
 
 Requirements and review findings
 --------------------------------
@@ -458,7 +583,7 @@ Requirements and review findings
    * - More than 16 open gaps under each policy
      - ``gap_table_stall``, ``gap_table_publish``
    * - Random formats from a generator, 95% agreement
-     - Not yet written
+     - ``random_formats``
 
 .. list-table:: Coverage of design review findings
    :header-rows: 1
@@ -530,7 +655,9 @@ model, but they are not summed as cover points.
      - ``framing``
    * - Cause gap table full
      - ``gap_table_stall``, ``gap_table_publish``
-   * - Causes short packet and step limit, field-error flag
+   * - Causes step limit and unknown type, field-error flag
+     - ``random_formats``
+   * - Cause short packet
      - Not reached yet
    * - Recovered and out-of-order flags
      - ``recovery_stall``, ``recovery_publish``

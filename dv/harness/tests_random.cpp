@@ -142,8 +142,8 @@ class Replay {
  public:
   explicit Replay(Bench &bench) : bench_(bench), model(build_of(bench.shape)) {}
 
-  // Returns a description of every response or read the model predicts otherwise
-  std::vector<std::string> catch_up() {
+  // Returns the address and a description of every response or read the model predicts otherwise
+  std::vector<std::pair<uint32_t, std::string>> catch_up() {
     enum Kind { ResetLow, ResetHigh, Access, Frame, Recovered };
     struct Event {
       uint64_t cycle;
@@ -170,7 +170,7 @@ class Replay {
       return a.cycle != b.cycle ? a.cycle < b.cycle : a.kind < b.kind;
     });
 
-    std::vector<std::string> differences;
+    std::vector<std::pair<uint32_t, std::string>> differences;
     for (const Event &event : events) {
       if (event.cycle > 0 && event.cycle - 1 > model.now()) model.advance_to(event.cycle - 1);
       switch (event.kind) {
@@ -182,16 +182,17 @@ class Replay {
           if (access.write) {
             uint32_t response = model.write_reg(access.address, access.data);
             if (response != access.response)
-              differences.push_back("write of " + hex(access.data) + " to " + hex(access.address) + " answered " +
-                                    std::to_string(access.response) + ", model " + std::to_string(response));
+              differences.push_back({access.address, "write of " + hex(access.data) + " to " + hex(access.address) +
+                                                         " answered " + std::to_string(access.response) + ", model " +
+                                                         std::to_string(response)});
           } else {
             bool predictable = model.reg_predictable(access.address);
             uint32_t response = 0;
             uint32_t data = model.read_reg(access.address, &response);
             if (predictable && (response != access.response || (response == PFH_RESP_OKAY && data != access.data)))
-              differences.push_back("read of " + hex(access.address) + " gave " + hex(access.data) + " resp " +
-                                    std::to_string(access.response) + ", model " + hex(data) + " resp " +
-                                    std::to_string(response));
+              differences.push_back({access.address, "read of " + hex(access.address) + " gave " +
+                                                         hex(access.data) + " resp " + std::to_string(access.response) +
+                                                         ", model " + hex(data) + " resp " + std::to_string(response)});
           }
           break;
         }
@@ -253,18 +254,36 @@ class RandomRun {
     auto start = std::chrono::steady_clock::now();
     bench_.watchdog_cycles = 2000000 + 60000 * uint64_t(cases_.size());
     restart();
-    for (const RandomCase &item : cases_) {
-      std::string miss = run_case(item);
-      if (miss.empty()) {
-        ++agreed_;
-      } else {
-        misses_.push_back("case " + std::to_string(item.number) + " seed " + std::to_string(item.seed) + " (" +
-                          item.description + "): " + miss);
-        printf("  case %u MISS: %s\n", item.number, miss.c_str());
 
-        // Start the next case from reset, so that one miss cannot spread
-        restart();
+    // Run consecutive cases of distinct feeds and slots together
+    for (size_t first = 0; first < cases_.size();) {
+      std::vector<const RandomCase *> group = {&cases_[first]};
+      while (first + group.size() < cases_.size() && group.size() < bench_.shape.feeds) {
+        const RandomCase &next = cases_[first + group.size()];
+        bool clash = false;
+        for (const RandomCase *item : group)
+          clash |= item->feed == next.feed || item->slot == next.slot || item->step_limit != next.step_limit;
+        if (clash) break;
+        group.push_back(&next);
       }
+      first += group.size();
+
+      std::vector<std::string> results = run_group(group);
+      bool missed = false;
+      for (size_t i = 0; i < group.size(); ++i) {
+        const RandomCase &item = *group[i];
+        if (results[i].empty()) {
+          ++agreed_;
+          continue;
+        }
+        missed = true;
+        misses_.push_back("case " + std::to_string(item.number) + " seed " + std::to_string(item.seed) + " (" +
+                          item.description + "): " + results[i]);
+        printf("  case %u MISS: %s\n", item.number, results[i].c_str());
+      }
+
+      // Start the next group from reset, so that one miss cannot spread
+      if (missed) restart();
     }
     double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
     report(seconds);
@@ -275,7 +294,7 @@ class RandomRun {
   void restart() {
     bench_.reset();
     bench_.program_match(match_);
-    previous_feed_ = -1;
+    enabled_.clear();
   }
 
   // Clear a jump table bank the first time it is used, since its RAM is not reset
@@ -313,9 +332,7 @@ class RandomRun {
 
   void configure(const RandomCase &item, std::vector<std::string> &faults) {
     unsigned refused = 0;
-    if (previous_feed_ >= 0) refused += bench_.write(PFH_REG_FEED_CTRL(previous_feed_), 0) != PFH_RESP_OKAY;
     refused += bench_.write(PFH_REG_FEED_CTRL(item.feed), 0) != PFH_RESP_OKAY;
-    refused += bench_.write(PFH_REG_STEP_LIMIT, item.step_limit) != PFH_RESP_OKAY;
     refused += bench_.write(PFH_REG_HDR_SESSION(item.feed), item.hdr_session) != PFH_RESP_OKAY;
     refused += bench_.write(PFH_REG_HDR_SEQ(item.feed), item.hdr_seq) != PFH_RESP_OKAY;
     refused += bench_.write(PFH_REG_HDR_COUNT(item.feed), item.hdr_count) != PFH_RESP_OKAY;
@@ -326,7 +343,7 @@ class RandomRun {
     refused += bench_.write(PFH_REG_FIRST_SEQ_LO(item.feed), uint32_t(item.first_seq)) != PFH_RESP_OKAY;
     refused += bench_.write(PFH_REG_FIRST_SEQ_HI(item.feed), uint32_t(item.first_seq >> 32)) != PFH_RESP_OKAY;
     refused += bench_.write(PFH_REG_FEED_CTRL(item.feed), item.ctrl | PFH_FEED_CTRL_ENABLE) != PFH_RESP_OKAY;
-    previous_feed_ = int(item.feed);
+    enabled_.insert(item.feed);
     if (refused) faults.push_back(std::to_string(refused) + " feed register writes refused");
   }
 
@@ -347,112 +364,189 @@ class RandomRun {
     return false;
   }
 
-  std::string run_case(const RandomCase &item) {
-    char name[32];
-    snprintf(name, sizeof name, "case%03u", item.number);
-    std::vector<std::string> faults;
-    printf("  case %u: seed %" PRIu64 ", feed %u, slot %u, %s\n", item.number, item.seed, item.feed, item.slot,
-           item.description.c_str());
+  // The case of the group that a register address belongs to, or -1
+  int owner(const std::vector<const RandomCase *> &group, uint32_t address) const {
+    for (size_t i = 0; i < group.size(); ++i) {
+      const RandomCase &item = *group[i];
+      uint32_t feed_base = PFH_FEED_BASE(item.feed);
+      uint32_t feed_counters = PFH_REG_FEED_CNT_LO(item.feed, 0);
+      uint32_t slot_code = PFH_REG_UC(item.slot, 0, 0);
+      uint32_t slot_jumps = PFH_REG_JT(item.slot, 0);
+      bool mine = (address >= feed_base && address < feed_base + 0x100) ||
+                  (address >= feed_counters && address < feed_counters + 64) ||
+                  (address >= slot_code && address < slot_code + 8192) ||
+                  (address >= slot_jumps && address < slot_jumps + 1024) ||
+                  (address & ~3u) == PFH_REG_SLOT_CFG(item.slot);
+      for (unsigned line : {item.line_a, item.line_b}) {
+        uint32_t source = PFH_REG_SRC_CNT_LO(line, 0);
+        mine |= address >= source && address < source + 64;
+      }
+      if (mine) return int(i);
+    }
+    return -1;
+  }
+
+  std::vector<std::string> run_group(const std::vector<const RandomCase *> &group) {
+    std::vector<std::vector<std::string>> faults(group.size());
+    std::vector<std::string> shared;
+    std::vector<bool> ready(group.size(), false);
+    for (const RandomCase *item : group) {
+      printf("  case %u: seed %" PRIu64 ", feed %u, slot %u, %s\n", item->number, item->seed, item->feed,
+             item->slot, item->description.c_str());
+    }
     fflush(stdout);
 
-    // Assemble and load the case's program
-    MicroProgram program;
-    std::string error;
-    if (!assemble_microcode(folder_ + "/" + name + ".uc", program, error)) return "microcode: " + error;
-    if (item.line_a >= bench_.shape.lines || item.line_b >= bench_.shape.lines || item.feed >= bench_.shape.feeds)
-      return "case does not fit the build";
-    load_program(item, program, faults);
-    configure(item, faults);
+    // Disable the feeds of the last group
+    for (unsigned feed : enabled_)
+      if (bench_.write(PFH_REG_FEED_CTRL(feed), 0) != PFH_RESP_OKAY) shared.push_back("FEED_CTRL write refused");
+    enabled_.clear();
+    if (bench_.write(PFH_REG_STEP_LIMIT, group.front()->step_limit) != PFH_RESP_OKAY)
+      shared.push_back("STEP_LIMIT write refused");
 
-    // Send both lines, B behind A
+    // Assemble and load each case's program and feed
+    for (size_t i = 0; i < group.size(); ++i) {
+      const RandomCase &item = *group[i];
+      char name[32];
+      snprintf(name, sizeof name, "/case%03u", item.number);
+      MicroProgram program;
+      std::string error;
+      if (item.line_a >= bench_.shape.lines || item.line_b >= bench_.shape.lines ||
+          item.feed >= bench_.shape.feeds) {
+        faults[i].push_back("case does not fit the build");
+      } else if (!assemble_microcode(folder_ + name + ".uc", program, error)) {
+        faults[i].push_back("microcode: " + error);
+      } else {
+        load_program(item, program, faults[i]);
+        configure(item, faults[i]);
+        ready[i] = true;
+      }
+    }
+
+    // Send both lines of every case, B behind A
     size_t first_record = bench_.records.size();
     size_t first_request = bench_.log.requests.size();
-    for (unsigned side = 0; side < 2; ++side) {
-      std::vector<PcapFrame> frames;
-      std::string path = folder_ + "/" + name + (side ? "_b.pcap" : "_a.pcap");
-      if (!read_pcap(path, frames, error)) return "pcap: " + error;
-      MacSettings settings;
-      settings.gbps = bench_.shape.lines == 8 ? 25.0 : 10.0;
-      settings.skew_cycles = side ? item.skew : 0;
-      bench_.macs[side ? item.line_b : item.line_a]->load(frames, settings, bench_.cycle() + 16);
+    for (size_t i = 0; i < group.size(); ++i) {
+      if (!ready[i]) continue;
+      const RandomCase &item = *group[i];
+      for (unsigned side = 0; side < 2; ++side) {
+        char name[32];
+        snprintf(name, sizeof name, "/case%03u_%c.pcap", item.number, side ? 'b' : 'a');
+        std::vector<PcapFrame> frames;
+        std::string error;
+        if (!read_pcap(folder_ + name, frames, error)) {
+          faults[i].push_back("pcap: " + error);
+          continue;
+        }
+        MacSettings settings;
+        settings.gbps = bench_.shape.lines == 8 ? 25.0 : 10.0;
+        settings.skew_cycles = side ? item.skew : 0;
+        bench_.macs[side ? item.line_b : item.line_a]->load(frames, settings, bench_.cycle() + 16);
+      }
     }
     uint64_t started = bench_.cycle();
     while (!bench_.idle_inputs()) {
       if (bench_.cycle() - started > 400000) {
         for (auto &mac : bench_.macs) mac->abort();
-        faults.push_back("the lines did not finish");
+        shared.push_back("the lines did not finish");
         break;
       }
       bench_.tick();
     }
-    if (!settle(400, 200000)) faults.push_back("the output did not go quiet");
+    if (!settle(400, 200000)) shared.push_back("the output did not go quiet");
 
-    // Let the model's deadlines run out, if the block has left a gap open
+    // Let the model's deadlines run out, if a gap is still open
+    std::vector<std::pair<uint32_t, std::string>> differences;
     for (unsigned round = 0; round < 20; ++round) {
-      for (auto &text : replay_.catch_up()) faults.push_back(text);
-      if (replay_.model.open_gaps(item.feed) == 0 && replay_.model.held_blocks(item.feed) == 0) break;
+      for (auto &difference : replay_.catch_up()) differences.push_back(difference);
+      bool open = false;
+      for (const RandomCase *item : group)
+        open |= replay_.model.open_gaps(item->feed) != 0 || replay_.model.held_blocks(item->feed) != 0;
+      if (!open) break;
       bench_.run(5000);
       settle(400, 200000);
     }
 
     // Read the state and counters, which the replay compares
-    for (unsigned line : {item.line_a, item.line_b})
-      for (unsigned k = 0; k < PFH_CNT_KINDS; ++k) bench_.read64(PFH_REG_SRC_CNT_LO(line, k));
-    for (unsigned k = 0; k < PFH_CNT_KINDS; ++k) bench_.read64(PFH_REG_FEED_CNT_LO(item.feed, k));
-    bench_.read64(PFH_REG_NEXT_SEQ_LO(item.feed));
-    bench_.read(PFH_REG_STATE(item.feed));
-    bench_.read(PFH_REG_HELD(item.feed));
+    for (const RandomCase *item : group) {
+      for (unsigned line : {item->line_a, item->line_b})
+        for (unsigned k = 0; k < PFH_CNT_KINDS; ++k) bench_.read64(PFH_REG_SRC_CNT_LO(line, k));
+      for (unsigned k = 0; k < PFH_CNT_KINDS; ++k) bench_.read64(PFH_REG_FEED_CNT_LO(item->feed, k));
+      bench_.read64(PFH_REG_NEXT_SEQ_LO(item->feed));
+      bench_.read(PFH_REG_STATE(item->feed));
+      bench_.read(PFH_REG_HELD(item->feed));
+    }
     bench_.read(PFH_REG_STORE_FREE);
-    for (auto &text : replay_.catch_up()) faults.push_back(text);
+    for (auto &difference : replay_.catch_up()) differences.push_back(difference);
+    for (auto &difference : differences) {
+      int index = owner(group, difference.first);
+      (index < 0 ? shared : faults[index]).push_back(difference.second);
+    }
     size_t warnings = replay_.model.warnings().size();
-    if (warnings > warnings_) printf("  case %u: %zu model timing warnings\n", item.number, warnings - warnings_);
+    if (warnings > warnings_) printf("  %zu model timing warnings\n", warnings - warnings_);
     warnings_ = warnings;
 
     // Compare records and requests of every feed in order
-    std::string first_difference;
+    std::vector<std::string> results(group.size());
     for (unsigned feed = 0; feed < bench_.shape.feeds; ++feed) {
-      std::vector<const Record *> seen;
-      for (size_t i = first_record; i < bench_.records.size(); ++i)
-        if (bench_.records[i].feed() == feed) seen.push_back(&bench_.records[i]);
-      std::deque<pfh::Record> &expected = replay_.model.records(feed);
-      size_t count = std::min(seen.size(), expected.size());
-      for (size_t i = 0; i < count && first_difference.empty(); ++i) {
-        tally(expected[i]);
-        pfh::Record actual = pfh::Record::from_bytes(seen[i]->bytes.data());
-        std::string difference = expected[i].diff(actual);
-        if (!difference.empty())
-          first_difference = "feed " + std::to_string(feed) + " record " + std::to_string(i) + " differs: " +
-                             difference + "\n      expected " + expected[i].str() + "\n      seen     " +
-                             seen[i]->describe();
-      }
-      compared_ += count;
-      if (first_difference.empty() && seen.size() != expected.size()) {
-        first_difference = "feed " + std::to_string(feed) + ": block emitted " + std::to_string(seen.size()) +
-                           " records, model " + std::to_string(expected.size());
-        if (seen.size() > count) first_difference += "\n      first extra " + seen[count]->describe();
-        else first_difference += "\n      first missing " + expected[count].str();
-      }
-      expected.clear();
-
-      std::vector<pfh::Request> sent;
-      for (size_t i = first_request; i < bench_.log.requests.size(); ++i)
-        if (bench_.log.requests[i].feed == feed)
-          sent.push_back(pfh::Request::from_beats(bench_.log.requests[i].beats.data()));
-      std::deque<pfh::Request> &wanted = replay_.model.requests(feed);
-      for (size_t i = 0; i < std::min(sent.size(), wanted.size()) && first_difference.empty(); ++i)
-        if (sent[i] != wanted[i])
-          first_difference = "feed " + std::to_string(feed) + " request " + std::to_string(i) + " is " +
-                             sent[i].str() + ", model " + wanted[i].str();
-      if (first_difference.empty() && sent.size() != wanted.size())
-        first_difference = "feed " + std::to_string(feed) + ": block sent " + std::to_string(sent.size()) +
-                           " recovery requests, model " + std::to_string(wanted.size());
-      wanted.clear();
+      int index = -1;
+      for (size_t i = 0; i < group.size(); ++i)
+        if (group[i]->feed == feed) index = int(i);
+      std::string difference = compare_feed(feed, first_record, first_request);
+      if (difference.empty()) continue;
+      if (index < 0) shared.push_back("feed " + std::to_string(feed) + " outside the group: " + difference);
+      else results[index] = difference;
     }
-    ++cases_run_;
-    if (!first_difference.empty()) return first_difference;
-    if (faults.empty()) return "";
-    std::string more = faults.size() > 1 ? " (and " + std::to_string(faults.size() - 1) + " more)" : "";
-    return faults.front() + more;
+    for (size_t i = 0; i < group.size(); ++i) {
+      ++cases_run_;
+      if (!results[i].empty()) continue;
+      std::vector<std::string> &list = faults[i].empty() ? shared : faults[i];
+      if (list.empty()) continue;
+      std::string more = list.size() > 1 ? " (and " + std::to_string(list.size() - 1) + " more)" : "";
+      results[i] = list.front() + more;
+    }
+    return results;
+  }
+
+  // First difference between the block and the model on one feed since the given positions
+  std::string compare_feed(unsigned feed, size_t first_record, size_t first_request) {
+    std::string first_difference;
+    std::vector<const Record *> seen;
+    for (size_t i = first_record; i < bench_.records.size(); ++i)
+      if (bench_.records[i].feed() == feed) seen.push_back(&bench_.records[i]);
+    std::deque<pfh::Record> &expected = replay_.model.records(feed);
+    size_t count = std::min(seen.size(), expected.size());
+    for (size_t i = 0; i < count && first_difference.empty(); ++i) {
+      tally(expected[i]);
+      ++compared_;
+      pfh::Record actual = pfh::Record::from_bytes(seen[i]->bytes.data());
+      std::string difference = expected[i].diff(actual);
+      if (!difference.empty())
+        first_difference = "feed " + std::to_string(feed) + " record " + std::to_string(i) + " differs: " +
+                           difference + "\n      expected " + expected[i].str() + "\n      seen     " +
+                           seen[i]->describe();
+    }
+    if (first_difference.empty() && seen.size() != expected.size()) {
+      first_difference = "feed " + std::to_string(feed) + ": block emitted " + std::to_string(seen.size()) +
+                         " records, model " + std::to_string(expected.size());
+      if (seen.size() > count) first_difference += "\n      first extra " + seen[count]->describe();
+      else first_difference += "\n      first missing " + expected[count].str();
+    }
+    expected.clear();
+
+    std::vector<pfh::Request> sent;
+    for (size_t i = first_request; i < bench_.log.requests.size(); ++i)
+      if (bench_.log.requests[i].feed == feed)
+        sent.push_back(pfh::Request::from_beats(bench_.log.requests[i].beats.data()));
+    std::deque<pfh::Request> &wanted = replay_.model.requests(feed);
+    for (size_t i = 0; i < std::min(sent.size(), wanted.size()) && first_difference.empty(); ++i)
+      if (sent[i] != wanted[i])
+        first_difference = "feed " + std::to_string(feed) + " request " + std::to_string(i) + " is " +
+                           sent[i].str() + ", model " + wanted[i].str();
+    if (first_difference.empty() && sent.size() != wanted.size())
+      first_difference = "feed " + std::to_string(feed) + ": block sent " + std::to_string(sent.size()) +
+                         " recovery requests, model " + std::to_string(wanted.size());
+    wanted.clear();
+    return first_difference;
   }
 
   // Count what the model expects, to show how much the cases reach
@@ -489,7 +583,7 @@ class RandomRun {
   std::string folder_;
   std::vector<RandomCase> cases_;
   std::vector<MatchEntry> match_;
-  int previous_feed_ = -1;
+  std::set<unsigned> enabled_;
   bool cleared_[PFH_PROTO_SLOTS][2] = {};
   std::set<unsigned> jump_valid_[PFH_PROTO_SLOTS][2];
   unsigned agreed_ = 0;

@@ -458,6 +458,9 @@ adj 3 type@4 types s7,s5``. The output depends only on the seed.
      - Integers of 1 to 9 bytes read in field mode by extract slots or by the
        varint converter with 0 to 18 decimals, and ASCII decimals of up to 18
        digits converted in field mode
+   * - Mixed layouts
+     - In 20% of the binary types the layout ends in 1 to 3 stop-bit fields,
+       and in 30% of the stop-bit types it starts with 1 or 2 binary integers
    * - Branches
      - In 40% of the types that have a selector (a byte or a stop-bit field),
        a branch (equal, not equal, less than, greater or equal) whose two paths
@@ -515,24 +518,24 @@ tshark and latency checks of the other tests are not run here.
      - Wall time
    * - Small
      - 200
-     - 189
-     - 94.5%
-     - 5,232
-     - 171 s
+     - 185
+     - 92.5%
+     - 5,455
+     - 220 s
    * - Large
      - 40
-     - 38
-     - 95.0%
-     - 1,012
-     - 142 s
+     - 39
+     - 97.5%
+     - 940
+     - 202 s
 
 The wall times were taken on a shared 8-core machine at a load average of
-about 27. Every miss in both builds is a per-packet format whose traffic
+about 28. Every miss in both builds is a per-packet format whose traffic
 holds an empty packet (count 0). The block answers that packet with a
 count-mismatch error record and gives its unit back, where the
 specification wants no record, so the small build falls short of the target
 and its test is on the known-issue list. Of the message records the model
-expected, about 16% carry the field-error flag, from the drawn faults and from
+expected, about 15% carry the field-error flag, from the drawn faults and from
 values that saturate.
 
 Requirements and review findings

@@ -207,7 +207,15 @@ class Format:
                 items.append(Item("varint", signed=rng.random() < 0.4, scale=rng.randint(0, 18)))
         if rng.random() < 0.5:
             items.insert(rng.randint(0, len(items)), Item("select", width=1, signed=rng.random() < 0.3))
+
+        # End some binary layouts with stop-bit fields
+        if rng.random() < 0.2 and self.longest({"items": items}) < 70:
+            items += [self.stop_field(rng) for _ in range(rng.randint(1, 3))]
         return items
+
+    def stop_field(self, rng):
+        return Item("field", most=rng.randint(1, 9), signed=rng.random() < 0.3, width=rng.randint(1, 8),
+                    scale=rng.randint(0, 18), convert=rng.random() < 0.25)
 
     def stopbit_items(self):
         rng = self.rng
@@ -217,13 +225,16 @@ class Format:
                 break
             pick = rng.random()
             if pick < 0.6:
-                items.append(Item("field", most=rng.randint(1, 9), signed=rng.random() < 0.3,
-                                  width=rng.randint(1, 8), scale=rng.randint(0, 18),
-                                  convert=rng.random() < 0.25))
+                items.append(self.stop_field(rng))
             else:
                 items.append(Item("field_text"))
         if rng.random() < 0.5:
             items.insert(rng.randint(0, len(items)), Item("field_select"))
+
+        # Start some stop-bit layouts with binary integers
+        if rng.random() < 0.3:
+            items[:0] = [Item("int", width=rng.randint(1, 8), big_endian=rng.random() < 0.5,
+                              signed=rng.random() < 0.3) for _ in range(rng.randint(1, 2))]
         return items
 
     def longest(self, type_def):

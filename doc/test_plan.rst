@@ -478,6 +478,9 @@ Each case sends 4 to 12 packets of up to 10 messages on both lines of its
 feed, B 150 to 600 cycles behind A. A packet other than the first and the
 last is lost on A alone in 8% of the packets and on B alone in another 8%, so
 every unit arrives on at least one line and no gap record is due.
+``m_rec_tready`` is high in every cycle for 75% of the cases and in 50% to
+90% of the cycles for the others, and cases that run together take the
+lowest of their values.
 
 ``random_formats`` runs every case of its build in one simulation and
 reconfigures the block through AXI4-Lite between cases. In the large build
@@ -521,16 +524,16 @@ tshark and latency checks of the other tests are not run here.
      - 185
      - 92.5%
      - 5,455
-     - 220 s
+     - 140 s
    * - Large
      - 40
      - 39
      - 97.5%
      - 940
-     - 202 s
+     - 118 s
 
 The wall times were taken on a shared 8-core machine at a load average of
-about 28. Every miss in both builds is a per-packet format whose traffic
+about 35. Every miss in both builds is a per-packet format whose traffic
 holds an empty packet (count 0). The block answers that packet with a
 count-mismatch error record and gives its unit back, where the
 specification wants no record, so the small build falls short of the target

@@ -51,6 +51,7 @@ struct RandomCase {
   uint32_t framing = 0;
   uint64_t first_seq = 0;
   uint64_t skew = 0;
+  unsigned ready = 100;
   std::string description;
 };
 
@@ -110,7 +111,7 @@ bool read_cases(const std::string &path, std::vector<RandomCase> &cases, std::ve
     }
     std::getline(stream, item.description);
     const char *needed[] = {"case",   "seed",    "feed",    "slot",        "ctrl",    "first_seq", "step_limit", "skew",
-                            "line_a", "line_b",  "min_len", "hdr_session", "hdr_seq", "hdr_count", "framing"};
+                            "line_a", "line_b",  "min_len", "hdr_session", "hdr_seq", "hdr_count", "framing", "ready"};
     for (const char *field : needed)
       if (!values.count(field)) {
         error = path + ":" + std::to_string(line_number) + ": no " + field;
@@ -131,6 +132,7 @@ bool read_cases(const std::string &path, std::vector<RandomCase> &cases, std::ve
     item.hdr_seq = uint32_t(values["hdr_seq"]);
     item.hdr_count = uint32_t(values["hdr_count"]);
     item.framing = uint32_t(values["framing"]);
+    item.ready = unsigned(values["ready"]);
     if (!item.description.empty() && item.description[0] == ' ') item.description.erase(0, 1);
     cases.push_back(item);
   }
@@ -391,8 +393,8 @@ class RandomRun {
     std::vector<std::string> shared;
     std::vector<bool> ready(group.size(), false);
     for (const RandomCase *item : group) {
-      printf("  case %u: seed %" PRIu64 ", feed %u, slot %u, %s\n", item->number, item->seed, item->feed,
-             item->slot, item->description.c_str());
+      printf("  case %u: seed %" PRIu64 ", feed %u, slot %u, m_rec_tready %u%%, %s\n", item->number, item->seed,
+             item->feed, item->slot, item->ready, item->description.c_str());
     }
     fflush(stdout);
 
@@ -422,7 +424,10 @@ class RandomRun {
       }
     }
 
-    // Send both lines of every case, B behind A
+    // Send both lines of every case, B behind A, into the group's output backpressure
+    unsigned percent = 100;
+    for (const RandomCase *item : group) percent = std::min(percent, item->ready);
+    bench_.sink_ready = percent / 100.0;
     size_t first_record = bench_.records.size();
     size_t first_request = bench_.log.requests.size();
     for (size_t i = 0; i < group.size(); ++i) {
@@ -453,6 +458,7 @@ class RandomRun {
       bench_.tick();
     }
     if (!settle(400, 200000)) shared.push_back("the output did not go quiet");
+    bench_.sink_ready = 1.0;
 
     // Let the model's deadlines run out, if a gap is still open
     std::vector<std::pair<uint32_t, std::string>> differences;

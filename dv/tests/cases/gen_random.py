@@ -547,7 +547,8 @@ def write_case(out, build, number, seed, step_limit):
     registers = fmt.registers()
     fields = [f"case {number}", f"seed {seed}", f"feed {feed}", f"slot {slot}", f"ctrl {ctrl:#x}",
               f"first_seq {first:#x}", f"step_limit {step_limit}", f"skew {rng.randint(150, 600)}",
-              f"line_a {line_a}", f"line_b {line_b}", f"min_len {fmt.min_len}"]
+              f"line_a {line_a}", f"line_b {line_b}", f"min_len {fmt.min_len}",
+              f"ready {rng.choice((100, 100, 100, rng.randint(50, 90)))}"]
     fields += [f"{key} {value:#x}" for key, value in registers.items()]
     return " ".join(fields) + " desc " + fmt.describe()
 

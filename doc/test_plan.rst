@@ -477,7 +477,12 @@ adj 3 type@4 types s7,s5``. The output depends only on the seed.
 Each case sends 4 to 12 packets of up to 10 messages on both lines of its
 feed, B 150 to 600 cycles behind A. A packet other than the first and the
 last is lost on A alone in 8% of the packets and on B alone in another 8%, so
-every unit arrives on at least one line and no gap record is due.
+every unit arrives on at least one line and no gap record is due. A's
+copy of 5% of the packets that both lines carry, the first excepted, ends
+with the frame-error flag. The packets after it are held back until 300
+cycles after that frame has ended, because the block may act on the end of
+an emitted packet up to 64 cycles late and the next decision must not race
+it.
 ``m_rec_tready`` is high in every cycle for 75% of the cases and in 50% to
 90% of the cycles for the others, and cases that run together take the
 lowest of their values.
@@ -508,7 +513,9 @@ build, the records compared, the cycles and the wall time, and then one line
 for each miss with the case number, its seed, the format summary and the
 first disagreeing record as expected and as seen. It fails when fewer than
 95% of the cases agree or when a case could not run. The invariant,
-tshark and latency checks of the other tests are not run here.
+tshark and latency checks of the other tests are not run here. To debug
+one case, run the test by hand with ``+case=N`` added, and it runs case
+``N`` alone.
 
 .. list-table:: Agreement of the random formats, measured by ``make test-top`` with ``TESTS`` naming ``random_formats``
    :header-rows: 1
@@ -521,23 +528,29 @@ tshark and latency checks of the other tests are not run here.
      - Wall time
    * - Small
      - 200
-     - 185
-     - 92.5%
-     - 5,455
-     - 140 s
+     - 184
+     - 92.0%
+     - 5,469
+     - 157 s
    * - Large
      - 40
      - 39
      - 97.5%
-     - 940
-     - 118 s
+     - 948
+     - 139 s
 
 The wall times were taken on a shared 8-core machine at a load average of
-about 35. Every miss in both builds is a per-packet format whose traffic
-holds an empty packet (count 0). The block answers that packet with a
+about 35. All misses but one are per-packet formats whose traffic holds an
+empty packet (count 0). The block answers that packet with a
 count-mismatch error record and gives its unit back, where the
-specification wants no record, so the small build falls short of the target
-and its test is on the known-issue list. Of the message records the model
+specification wants no record. In the other miss, A's copy of a packet was
+ahead of ``P`` when its header completed and ended with the frame-error
+flag, and B's header for the missing unit in front of it completed before
+A's last byte. The block emitted A's copy with a frame error record, where
+the model decides A's copy first, drops it as a stored packet with a frame
+error and emits B's copy. The
+small build falls short of the target, and its test is on the known-issue
+list. Of the message records the model
 expected, about 15% carry the field-error flag, from the drawn faults and from
 values that saturate.
 

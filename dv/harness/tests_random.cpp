@@ -52,6 +52,7 @@ struct RandomCase {
   uint64_t first_seq = 0;
   uint64_t skew = 0;
   unsigned ready = 100;
+  uint64_t errors_a = 0;
   std::string description;
 };
 
@@ -110,8 +111,9 @@ bool read_cases(const std::string &path, std::vector<RandomCase> &cases, std::ve
       if (!(stream >> name) || name == "desc") break;
     }
     std::getline(stream, item.description);
-    const char *needed[] = {"case",   "seed",    "feed",    "slot",        "ctrl",    "first_seq", "step_limit", "skew",
-                            "line_a", "line_b",  "min_len", "hdr_session", "hdr_seq", "hdr_count", "framing", "ready"};
+    const char *needed[] = {"case",     "seed",   "feed",    "slot",        "ctrl",    "first_seq",
+                            "step_limit", "skew", "line_a",  "line_b",      "min_len", "hdr_session",
+                            "hdr_seq",  "hdr_count", "framing", "ready",   "errors_a"};
     for (const char *field : needed)
       if (!values.count(field)) {
         error = path + ":" + std::to_string(line_number) + ": no " + field;
@@ -133,6 +135,7 @@ bool read_cases(const std::string &path, std::vector<RandomCase> &cases, std::ve
     item.hdr_count = uint32_t(values["hdr_count"]);
     item.framing = uint32_t(values["framing"]);
     item.ready = unsigned(values["ready"]);
+    item.errors_a = values["errors_a"];
     if (!item.description.empty() && item.description[0] == ' ') item.description.erase(0, 1);
     cases.push_back(item);
   }
@@ -250,6 +253,15 @@ class RandomRun {
       return false;
     }
     return true;
+  }
+
+  // Keep one case, to debug it alone
+  void keep_only(unsigned number) {
+    std::vector<RandomCase> kept;
+    for (auto &item : cases_)
+      if (item.number == number) kept.push_back(item);
+    cases_ = kept;
+    printf("  running case %u alone\n", number);
   }
 
   void run() {
@@ -430,6 +442,7 @@ class RandomRun {
     bench_.sink_ready = percent / 100.0;
     size_t first_record = bench_.records.size();
     size_t first_request = bench_.log.requests.size();
+    size_t first_frame = bench_.log.frames.size();
     for (size_t i = 0; i < group.size(); ++i) {
       if (!ready[i]) continue;
       const RandomCase &item = *group[i];
@@ -445,6 +458,8 @@ class RandomRun {
         MacSettings settings;
         settings.gbps = bench_.shape.lines == 8 ? 25.0 : 10.0;
         settings.skew_cycles = side ? item.skew : 0;
+        for (unsigned n = 0; n < 64 && !side; ++n)
+          if ((item.errors_a >> n) & 1) settings.error.insert(n);
         bench_.macs[side ? item.line_b : item.line_a]->load(frames, settings, bench_.cycle() + 16);
       }
     }
@@ -504,13 +519,27 @@ class RandomRun {
     }
     for (size_t i = 0; i < group.size(); ++i) {
       ++cases_run_;
-      if (!results[i].empty()) continue;
+      if (!results[i].empty()) {
+        describe_frames(*group[i], first_frame);
+        continue;
+      }
       std::vector<std::string> &list = faults[i].empty() ? shared : faults[i];
       if (list.empty()) continue;
       std::string more = list.size() > 1 ? " (and " + std::to_string(list.size() - 1) + " more)" : "";
       results[i] = list.front() + more;
     }
     return results;
+  }
+
+  // Print the case's frames with their beat cycles, to place a miss in time
+  void describe_frames(const RandomCase &item, size_t first_frame) {
+    for (size_t i = first_frame; i < bench_.log.frames.size(); ++i) {
+      const LineFrame &frame = bench_.log.frames[i];
+      if ((frame.line != item.line_a && frame.line != item.line_b) || frame.beat_cycles.empty()) continue;
+      printf("    case %u line %u frame %u: %zu bytes, beats %" PRIu64 " to %" PRIu64 "%s\n", item.number, frame.line,
+             frame.number, frame.bytes.size(), frame.beat_cycles.front(), frame.beat_cycles.back(),
+             frame.frame_error ? ", frame error" : "");
+    }
   }
 
   // First difference between the block and the model on one feed since the given positions
@@ -607,6 +636,8 @@ class RandomRun {
 void test_random_formats(Bench &bench) {
   RandomRun run(bench);
   if (!run.load(bench.build_dir + "/cases/" + compiled_build_name() + "/random")) return;
+  std::string only = bench.context->commandArgsPlusMatch("case=");
+  if (!only.empty()) run.keep_only(unsigned(strtoul(only.c_str() + 6, nullptr, 0)));
   run.run();
 }
 

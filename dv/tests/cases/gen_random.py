@@ -530,6 +530,8 @@ def write_case(out, build, number, seed, step_limit):
     line_a, line_b = lines_of(build, feed)
     spacing_us = rng.choice((0.0, 0.5, 1.0, 2.0))
     a_frames, b_frames = [], []
+    errors = 0
+    delay_us = 0.0
     for index, payload in enumerate(payloads):
         edge = index in (0, len(payloads) - 1)
         lost = None if edge else rng.choices((None, "A", "B"), weights=(84, 8, 8))[0]
@@ -537,11 +539,18 @@ def write_case(out, build, number, seed, step_limit):
             if lost == side:
                 continue
             item = frame(feed, side, payload)
-            item.time = index * spacing_us * 1e-6
+            item.time = (index * spacing_us + delay_us) * 1e-6
             frames.append(item)
+
+        # Flag a frame error on A's copy of some packets that B also carries.
+        # Later packets wait until the errored frame has ended and 300 cycles
+        # more at 10 Gb/s, because its end may be reported up to 64 cycles late.
+        if lost is None and index > 0 and rng.random() < 0.05:
+            errors |= 1 << (len(a_frames) - 1)
+            delay_us += (len(a_frames[-1]) + 24) * 8 / 10e3 + 300 / 425
     name = f"case{number:03d}"
-    wrpcap(os.path.join(out, f"{name}_a.pcap"), a_frames)
-    wrpcap(os.path.join(out, f"{name}_b.pcap"), b_frames)
+    wrpcap(os.path.join(out, f"{name}_a.pcap"), a_frames, nano=True)
+    wrpcap(os.path.join(out, f"{name}_b.pcap"), b_frames, nano=True)
     with open(os.path.join(out, f"{name}.uc"), "w") as text:
         text.write(fmt.microcode())
     registers = fmt.registers()
@@ -549,6 +558,7 @@ def write_case(out, build, number, seed, step_limit):
               f"first_seq {first:#x}", f"step_limit {step_limit}", f"skew {rng.randint(150, 600)}",
               f"line_a {line_a}", f"line_b {line_b}", f"min_len {fmt.min_len}",
               f"ready {rng.choice((100, 100, 100, rng.randint(50, 90)))}"]
+    fields.append(f"errors_a {errors:#x}")
     fields += [f"{key} {value:#x}" for key, value in registers.items()]
     return " ".join(fields) + " desc " + fmt.describe()
 

@@ -504,7 +504,8 @@ passed.
 
 A case agrees with the model when every record of every feed matches in
 order, the recovery requests match, and every write response and every
-read that the model can predict match. A register difference counts
+read that the model can predict match. A case for which the model expects
+no record counts as a miss, because it tests nothing. A register difference counts
 against the case whose feed, lines or slot the address belongs to, and
 against every case of the group otherwise. After a miss the block is reset
 and its match table written again, so that the next group starts clean in
@@ -531,13 +532,13 @@ one case, run the test by hand with ``+case=N`` added, and it runs case
      - 184
      - 92.0%
      - 5,469
-     - 157 s
+     - 166 s
    * - Large
      - 40
      - 39
      - 97.5%
      - 948
-     - 139 s
+     - 129 s
 
 The wall times were taken on a shared 8-core machine at a load average of
 about 35. All misses but one are per-packet formats whose traffic holds an

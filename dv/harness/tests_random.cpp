@@ -512,7 +512,10 @@ class RandomRun {
       int index = -1;
       for (size_t i = 0; i < group.size(); ++i)
         if (group[i]->feed == feed) index = int(i);
+      bool expected_any = !replay_.model.records(feed).empty();
       std::string difference = compare_feed(feed, first_record, first_request);
+      if (difference.empty() && index >= 0 && !expected_any)
+        difference = "the model expects no record, so the case tested nothing";
       if (difference.empty()) continue;
       if (index < 0) shared.push_back("feed " + std::to_string(feed) + " outside the group: " + difference);
       else results[index] = difference;

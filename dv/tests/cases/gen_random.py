@@ -276,7 +276,7 @@ class Format:
         select = next((i for i, item in enumerate(items) if item.kind in ("select", "field_select")), None)
         branch = type_def["branch"] and select is not None
         head, tail = (items[:select + 1], items[select + 1:]) if branch else (items, [])
-        head_words, state = self.walk(head, Walk(type_def["style"], self.prefix), rng)
+        head_words, state = self.walk(head, Walk(self.prefix), rng)
         lines = [f"{label}:"]
         if not branch:
             head_words[-1].sequence = f"end action={type_def['action']}" if rng.random() < 0.8 else "end"
@@ -368,23 +368,18 @@ class Format:
 class Walk:
     """Cursor state while a program walks the items of a message."""
 
-    def __init__(self, style, prefix):
-        self.style = style
+    def __init__(self, prefix):
         self.position = prefix
         self.cursor = 0
-        self.late = False
         self.field_mode = False
         self.field = 0
 
     def copy(self):
-        other = Walk(self.style, 0)
+        other = Walk(0)
         other.__dict__.update(self.__dict__)
         return other
 
     def new_word(self, words):
-        if self.late:
-            words.append(Word())
-            self.late = False
         words.append(Word())
         return words[-1]
 
@@ -418,7 +413,7 @@ class Walk:
             if self.position != self.cursor:
                 self.advance_to(words, self.position)
             word = words[-1]
-            if word.conv or word.advance or self.late:
+            if word.conv or word.advance:
                 word = self.new_word(words)
             if item.kind == "ascii":
                 limit = rng.choice((0, 24, 28))
@@ -428,10 +423,12 @@ class Walk:
                 sign = " signed" if item.signed else ""
                 word.conv = f"conv varint dest={dest(rng, 8)} off=0 scale={item.scale}{sign}"
                 word.advance = "adv conv 0"
-            self.late = True
+
+            # Leave the next word empty, because it still sees the old cursor
+            self.new_word(words)
+            self.new_word(words)
             self.cursor = 0
             self.position = 0
-            self.new_word(words)
             return
 
         # Step the cursor when the field lies beyond the window

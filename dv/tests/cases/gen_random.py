@@ -276,7 +276,7 @@ class Format:
         select = next((i for i, item in enumerate(items) if item.kind in ("select", "field_select")), None)
         branch = type_def["branch"] and select is not None
         head, tail = (items[:select + 1], items[select + 1:]) if branch else (items, [])
-        head_words, state = self.walk(head, Walk(type_def["style"], self.prefix), rng)
+        head_words, state = self.walk(head, Walk(self.prefix), rng)
         lines = [f"{label}:"]
         if not branch:
             head_words[-1].sequence = f"end action={type_def['action']}" if rng.random() < 0.8 else "end"
@@ -368,23 +368,18 @@ class Format:
 class Walk:
     """Cursor state while a program walks the items of a message."""
 
-    def __init__(self, style, prefix):
-        self.style = style
+    def __init__(self, prefix):
         self.position = prefix
         self.cursor = 0
-        self.late = False
         self.field_mode = False
         self.field = 0
 
     def copy(self):
-        other = Walk(self.style, 0)
+        other = Walk(0)
         other.__dict__.update(self.__dict__)
         return other
 
     def new_word(self, words):
-        if self.late:
-            words.append(Word())
-            self.late = False
         words.append(Word())
         return words[-1]
 
@@ -418,7 +413,7 @@ class Walk:
             if self.position != self.cursor:
                 self.advance_to(words, self.position)
             word = words[-1]
-            if word.conv or word.advance or self.late:
+            if word.conv or word.advance:
                 word = self.new_word(words)
             if item.kind == "ascii":
                 limit = rng.choice((0, 24, 28))
@@ -428,10 +423,12 @@ class Walk:
                 sign = " signed" if item.signed else ""
                 word.conv = f"conv varint dest={dest(rng, 8)} off=0 scale={item.scale}{sign}"
                 word.advance = "adv conv 0"
-            self.late = True
+
+            # Leave the next word empty, because it still sees the old cursor
+            self.new_word(words)
+            self.new_word(words)
             self.cursor = 0
             self.position = 0
-            self.new_word(words)
             return
 
         # Step the cursor when the field lies beyond the window
@@ -530,6 +527,8 @@ def write_case(out, build, number, seed, step_limit):
     line_a, line_b = lines_of(build, feed)
     spacing_us = rng.choice((0.0, 0.5, 1.0, 2.0))
     a_frames, b_frames = [], []
+    errors = 0
+    delay_us = 0.0
     for index, payload in enumerate(payloads):
         edge = index in (0, len(payloads) - 1)
         lost = None if edge else rng.choices((None, "A", "B"), weights=(84, 8, 8))[0]
@@ -537,17 +536,26 @@ def write_case(out, build, number, seed, step_limit):
             if lost == side:
                 continue
             item = frame(feed, side, payload)
-            item.time = index * spacing_us * 1e-6
+            item.time = (index * spacing_us + delay_us) * 1e-6
             frames.append(item)
+
+        # Flag a frame error on A's copy of some packets that B also carries.
+        # Later packets wait until the errored frame has ended and 300 cycles
+        # more at 10 Gb/s, because its end may be reported up to 64 cycles late.
+        if lost is None and index > 0 and rng.random() < 0.05:
+            errors |= 1 << (len(a_frames) - 1)
+            delay_us += (len(a_frames[-1]) + 24) * 8 / 10e3 + 300 / 425
     name = f"case{number:03d}"
-    wrpcap(os.path.join(out, f"{name}_a.pcap"), a_frames)
-    wrpcap(os.path.join(out, f"{name}_b.pcap"), b_frames)
+    wrpcap(os.path.join(out, f"{name}_a.pcap"), a_frames, nano=True)
+    wrpcap(os.path.join(out, f"{name}_b.pcap"), b_frames, nano=True)
     with open(os.path.join(out, f"{name}.uc"), "w") as text:
         text.write(fmt.microcode())
     registers = fmt.registers()
     fields = [f"case {number}", f"seed {seed}", f"feed {feed}", f"slot {slot}", f"ctrl {ctrl:#x}",
               f"first_seq {first:#x}", f"step_limit {step_limit}", f"skew {rng.randint(150, 600)}",
-              f"line_a {line_a}", f"line_b {line_b}", f"min_len {fmt.min_len}"]
+              f"line_a {line_a}", f"line_b {line_b}", f"min_len {fmt.min_len}",
+              f"ready {rng.choice((100, 100, 100, rng.randint(50, 90)))}"]
+    fields.append(f"errors_a {errors:#x}")
     fields += [f"{key} {value:#x}" for key, value in registers.items()]
     return " ".join(fields) + " desc " + fmt.describe()
 

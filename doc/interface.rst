@@ -527,11 +527,15 @@ first of these faults.
 An error record found before or inside the accepted range carries the
 sequence of the message where the fault was found and the cause in its
 index field, and its body gives the first unit and the count of the range
-given back. A fault after the accepted range is complete is not reported. A
-message shorter than its own length field (``LEN_OFFSET`` plus the field
-width) is a length past end, and a computed length of zero or less is a zero
-length. The error record of an oversize message gives that message's unit
-and a count of zero.
+given back. A fault after the accepted range is complete is not reported,
+except bytes left after the counted messages. Their error record follows the
+record of the last counted message and carries that message's unit, and its
+body gives the unit after the range and a count of zero, because nothing is
+given back. When the last beat carries the frame-error flag, the frame error
+record is emitted in its place. A message shorter than its own length field
+(``LEN_OFFSET`` plus the field width) is a length past end, and a computed
+length of zero or less is a zero length. The error record of an oversize
+message gives that message's unit and a count of zero.
 
 A frame error record carries the first unit that was not released, or the
 unit after the range when everything was released. A framing fault found

@@ -36,6 +36,8 @@ module pfh_msg_framer_chk
     // Internal state
     input logic                        emit_msg,
     input logic                        emit_ins,
+    input logic                        act_end,
+    input logic                        tail_record,
     input ticket_t                     ticket,
     input logic                        walk_active,
     input logic    [       BEAT_W-1:0] walk_target_beat,
@@ -121,6 +123,11 @@ module pfh_msg_framer_chk
       msg_meta.ticket - last_msg_ticket
   ) < ticket_t'(1 << (TICKET_W - 1)));
 
+  // A count mismatch after a complete range gives nothing back
+  a_tail_record :
+  assert property (@(posedge clk) disable iff (!rst_n) act_end && tail_record |=> end_valid && ins_valid
+      && !end_report.short_end && ins_meta.index == CAUSE_COUNT_MISMATCH);
+
   // Walker queue and window
   a_walk_queue :
   assert property (@(posedge clk) disable iff (!rst_n) walk_count <= QUEUE_COUNT_W'(QUEUE_DEPTH));
@@ -180,6 +187,8 @@ bind pfh_msg_framer pfh_msg_framer_chk #(
     .end_report      (end_rep.report),
     .emit_msg        (emit_msg),
     .emit_ins        (emit_ins),
+    .act_end         (act_end),
+    .tail_record     (tail_record),
     .ticket          (ticket),
     .walk_active     (u_walker.state == 2'd1),
     .walk_target_beat(u_walker.target[0][POS_W-1:4]),

@@ -81,6 +81,8 @@ module pfh_msg_framer
   logic        [   MSG_DW-1:0] msg_bytes;
   logic                        fault_seen;
   idx_t                        done_next_idx;
+  logic                        tail_check;
+  logic                        tail_armed;
   ticket_t                     ticket;
 
   // Walker
@@ -114,6 +116,7 @@ module pfh_msg_framer
   logic                        act_fault;
   logic                        act_end;
   logic                        frame_record;
+  logic                        tail_record;
   logic        [         15:0] fault_cause;
   logic                        emit_msg;
   logic                        emit_ins;
@@ -234,6 +237,9 @@ module pfh_msg_framer
 
   assign ctx_data          = !ctx.insert && !ctx.fence;
   assign per_packet        = (ctx_numbering == NUMBER_PER_PACKET);
+
+  // Check for bytes after the counted messages only when the range ends at the last of them
+  assign tail_check        = per_packet || (ctx.last_idx == idx_t'(ctx.count - 1'b1));
   assign source            = ctx.flags[FLAG_RECOVERED] ? REC_SRC_RECOVERY : ctx.src;
 
   // Walk message boundaries ahead of assembly
@@ -307,6 +313,7 @@ module pfh_msg_framer
     act_fault = 1'b0;
     act_end = 1'b0;
     frame_record = 1'b0;
+    tail_record = 1'b0;
     fault_cause = CAUSE_LEN_PAST_END;
     release_old = 1'b0;
     head_ends_here = head_valid && !head_fault && (head_end <= old_end);
@@ -344,7 +351,8 @@ module pfh_msg_framer
         end
       end else begin
         frame_record = old_error;
-        act_end      = old_last && end_free && (!frame_record || ins_free);
+        tail_record  = tail_armed && !old_error && (asm_start != old_end);
+        act_end      = old_last && end_free && (!(frame_record || tail_record) || ins_free);
         release_old  = !old_last || act_end;
       end
     end
@@ -352,7 +360,7 @@ module pfh_msg_framer
 
   assign emit_msg = act_complete && asm_in_range && !head_oversize;
   assign emit_ins = act_insert || act_fault || (act_complete && asm_in_range && head_oversize)
-      || (act_end && frame_record);
+      || (act_end && (frame_record || tail_record));
 
   // Inserted and error records
   always_comb begin
@@ -376,6 +384,12 @@ module pfh_msg_framer
       ins_next.rec.cause = fault_cause;
       ins_next.rec.first = give_back_first;
       ins_next.rec.count = give_back_count;
+    end else if (act_end && tail_record) begin
+      // The range is complete, so nothing is given back and the body names the unit after it
+      ins_next.seq       = per_packet ? ctx.seq : asm_seq - 1'b1;
+      ins_next.index     = CAUSE_COUNT_MISMATCH;
+      ins_next.rec.cause = CAUSE_COUNT_MISMATCH;
+      ins_next.rec.first = per_packet ? ctx.seq + 1'b1 : asm_seq;
     end else if (act_end) begin
       ins_next.seq = per_packet ? ctx.seq : give_back_first;
       ins_next.index = CAUSE_FRAME_ERROR;
@@ -457,6 +471,7 @@ module pfh_msg_framer
       asm_in_range  <= 1'b0;
       asm_start     <= '0;
       fault_seen    <= 1'b0;
+      tail_armed    <= 1'b0;
       done_next_idx <= '0;
       seq_fresh     <= 1'b0;
       discard       <= 1'b0;
@@ -483,6 +498,7 @@ module pfh_msg_framer
         asm_in_range <= asm_in_range || ((asm_idx + 1'b1) == ctx.first_idx);
         if (head_last) begin
           asm_state     <= ASM_DONE;
+          tail_armed    <= tail_check;
           done_next_idx <= ctx.last_idx + 1'b1;
         end
       end
@@ -498,6 +514,7 @@ module pfh_msg_framer
         asm_in_range <= (in.meta.first_idx == '0);
         asm_start    <= POS_W'(cfg.feed[FEED_INDEX].hdr_len);
         fault_seen   <= 1'b0;
+        tail_armed   <= 1'b0;
         bank_valid   <= 1'b0;
       end
     end

@@ -1,6 +1,8 @@
 // One-port RAM wrapper
 
-module pfh_ram_1p #(
+module pfh_ram_1p
+  import pfh_pkg::*;
+#(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 256,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -14,90 +16,36 @@ module pfh_ram_1p #(
 );
 
   // Macro catalog
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam int unsigned MACRO_NONE = 0;
-  localparam int unsigned MACRO_7_256X256 = 1;
-  localparam int unsigned MACRO_7_64X256 = 2;
-  localparam int unsigned MACRO_7_2048X39 = 3;
-  localparam int unsigned MACRO_7_128X64 = 4;
-  localparam int unsigned MACRO_7_256X32 = 5;
-  localparam int unsigned MACRO_256X128 = 6;
-  localparam int unsigned MACRO_256X64 = 7;
-  localparam int unsigned MACRO_512X8 = 8;
+  localparam int unsigned MACRO_7_256X256 = 0;
+  localparam int unsigned MACRO_7_64X256 = 1;
+  localparam int unsigned MACRO_7_2048X39 = 2;
+  localparam int unsigned MACRO_7_128X64 = 3;
+  localparam int unsigned MACRO_7_256X32 = 4;
+  localparam int unsigned MACRO_256X128 = 5;
+  localparam int unsigned MACRO_256X64 = 6;
+  localparam int unsigned MACRO_512X8 = 7;
   localparam int unsigned MACRO_KINDS = 8;
 
-  function automatic int unsigned macro_width(int unsigned kind);
-    case (kind)
-      MACRO_7_256X256: return 256;
-      MACRO_7_64X256:  return 256;
-      MACRO_7_2048X39: return 39;
-      MACRO_7_128X64:  return 64;
-      MACRO_7_256X32:  return 32;
-      MACRO_256X128:   return 128;
-      MACRO_256X64:    return 64;
-      default:         return 8;
-    endcase
+  function automatic ram_catalog_t catalog();
+    ram_catalog_t macros;
+    macros = '0;
+    macros[MACRO_7_256X256] = '{width: 16'd256, depth: 16'd256, area: 32'd2751883};
+    macros[MACRO_7_64X256] = '{width: 16'd256, depth: 16'd64, area: 32'd1517411};
+    macros[MACRO_7_2048X39] = '{width: 16'd39, depth: 16'd2048, area: 32'd3353857};
+    macros[MACRO_7_128X64] = '{width: 16'd64, depth: 16'd128, area: 32'd343985};
+    macros[MACRO_7_256X32] = '{width: 16'd32, depth: 16'd256, area: 32'd343985};
+    macros[MACRO_256X128] = '{width: 16'd128, depth: 16'd256, area: 32'd1375941};
+    macros[MACRO_256X64] = '{width: 16'd64, depth: 16'd256, area: 32'd687971};
+    macros[MACRO_512X8] = '{width: 16'd8, depth: 16'd512, area: 32'd171993};
+    return macros;
   endfunction
 
-  function automatic int unsigned macro_depth(int unsigned kind);
-    case (kind)
-      MACRO_7_64X256:  return 64;
-      MACRO_7_2048X39: return 2048;
-      MACRO_7_128X64:  return 128;
-      MACRO_512X8:     return 512;
-      default:         return 256;
-    endcase
-  endfunction
+  localparam ram_catalog_t CATALOG = catalog();
 
-  // Area in 0.001 um2, from the macro libraries
-  function automatic longint unsigned macro_area(int unsigned kind);
-    case (kind)
-      MACRO_7_256X256: return 64'd2751883;
-      MACRO_7_64X256:  return 64'd1517411;
-      MACRO_7_2048X39: return 64'd3353857;
-      MACRO_7_128X64:  return 64'd343985;
-      MACRO_7_256X32:  return 64'd343985;
-      MACRO_256X128:   return 64'd1375941;
-      MACRO_256X64:    return 64'd687971;
-      default:         return 64'd171993;
-    endcase
-  endfunction
+  localparam bit FLOPS = (WIDTH * DEPTH <= RAM_FLOP_MAX_BITS);
+  localparam int unsigned MACRO = ram_pick(CATALOG, MACRO_KINDS, WIDTH, DEPTH, 1'b0);
 
-  function automatic longint unsigned macro_tiles(int unsigned kind);
-    longint unsigned cols;
-    longint unsigned rows;
-    cols = (longint'(WIDTH) + longint'(macro_width(kind)) - 1) / longint'(macro_width(kind));
-    rows = (longint'(DEPTH) + longint'(macro_depth(kind)) - 1) / longint'(macro_depth(kind));
-    return cols * rows;
-  endfunction
-
-  // Pick the smallest tiling, and among tilings within 0.1 percent the fewest macros
-  function automatic int unsigned pick_macro();
-    int unsigned     best;
-    longint unsigned best_area;
-    longint unsigned best_tiles;
-    longint unsigned area;
-    best = MACRO_NONE;
-    best_area = 0;
-    best_tiles = 0;
-    if (WIDTH * DEPTH <= FLOP_MAX_BITS) return MACRO_NONE;
-    for (int unsigned kind = 1; kind <= MACRO_KINDS; kind++) begin
-      area = macro_tiles(kind) * macro_area(kind);
-      if (best == MACRO_NONE || area * 1000 < best_area * 999 ||
-          (area * 1000 <= best_area * 1001 && macro_tiles(
-              kind
-          ) < best_tiles)) begin
-        best = kind;
-        best_area = area;
-        best_tiles = macro_tiles(kind);
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned MACRO = pick_macro();
-
-  if (MACRO == MACRO_NONE) begin : g_flops
+  if (FLOPS) begin : g_flops
 
     logic [WIDTH-1:0] mem[DEPTH];
 
@@ -111,8 +59,8 @@ module pfh_ram_1p #(
 
   end else begin : g_macros
 
-    localparam int unsigned MACRO_W = macro_width(MACRO);
-    localparam int unsigned MACRO_D = macro_depth(MACRO);
+    localparam int unsigned MACRO_W = int'(CATALOG[MACRO].width);
+    localparam int unsigned MACRO_D = int'(CATALOG[MACRO].depth);
     localparam int unsigned MACRO_AW = $clog2(MACRO_D);
     localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
     localparam int unsigned ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;

@@ -1,6 +1,8 @@
 // One-read one-write RAM wrapper
 
-module pfh_ram_1r1w #(
+module pfh_ram_1r1w
+  import pfh_pkg::*;
+#(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 256,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -15,85 +17,26 @@ module pfh_ram_1r1w #(
 );
 
   // Register file catalog
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam int unsigned MACRO_NONE = 0;
-  localparam int unsigned MACRO_RF_128X64 = 1;
-  localparam int unsigned MACRO_RF_64X64 = 2;
-  localparam int unsigned MACRO_RF_32X46 = 3;
+  localparam int unsigned MACRO_RF_128X64 = 0;
+  localparam int unsigned MACRO_RF_64X64 = 1;
+  localparam int unsigned MACRO_RF_32X46 = 2;
   localparam int unsigned MACRO_KINDS = 3;
 
-  function automatic int unsigned macro_width(int unsigned kind);
-    case (kind)
-      MACRO_RF_32X46: return 46;
-      default:        return 64;
-    endcase
+  function automatic ram_catalog_t catalog();
+    ram_catalog_t macros;
+    macros = '0;
+    macros[MACRO_RF_128X64] = '{width: 16'd64, depth: 16'd128, area: 32'd275188};
+    macros[MACRO_RF_64X64] = '{width: 16'd64, depth: 16'd64, area: 32'd229324};
+    macros[MACRO_RF_32X46] = '{width: 16'd46, depth: 16'd32, area: 32'd82413};
+    return macros;
   endfunction
 
-  function automatic int unsigned macro_depth(int unsigned kind);
-    case (kind)
-      MACRO_RF_128X64: return 128;
-      MACRO_RF_64X64:  return 64;
-      default:         return 32;
-    endcase
-  endfunction
+  localparam ram_catalog_t CATALOG = catalog();
 
-  // Area in 0.001 um2, from the macro libraries
-  function automatic longint unsigned macro_area(int unsigned kind);
-    case (kind)
-      MACRO_RF_128X64: return 64'd275188;
-      MACRO_RF_64X64:  return 64'd229324;
-      default:         return 64'd82413;
-    endcase
-  endfunction
+  localparam bit FLOPS = (WIDTH * DEPTH <= RAM_FLOP_MAX_BITS);
+  localparam int unsigned MACRO = ram_pick(CATALOG, MACRO_KINDS, WIDTH, DEPTH, 1'b1);
 
-  // Narrow words share a macro word as write-masked lanes, a power of two of them
-  function automatic int unsigned macro_lanes(int unsigned kind);
-    int unsigned lanes;
-    lanes = 1;
-    while (2 * lanes * WIDTH <= macro_width(kind)) lanes = 2 * lanes;
-    return lanes;
-  endfunction
-
-  function automatic longint unsigned macro_tiles(int unsigned kind);
-    longint unsigned lanes;
-    longint unsigned words;
-    longint unsigned cols;
-    longint unsigned rows;
-    lanes = longint'(macro_lanes(kind));
-    words = (longint'(DEPTH) + lanes - 1) / lanes;
-    cols = (lanes * longint'(WIDTH) + longint'(macro_width(kind)) - 1) /
-        longint'(macro_width(kind));
-    rows = (words + longint'(macro_depth(kind)) - 1) / longint'(macro_depth(kind));
-    return cols * rows;
-  endfunction
-
-  // Pick the smallest tiling, and among tilings within 0.1 percent the fewest macros
-  function automatic int unsigned pick_macro();
-    int unsigned     best;
-    longint unsigned best_area;
-    longint unsigned best_tiles;
-    longint unsigned area;
-    best = MACRO_NONE;
-    best_area = 0;
-    best_tiles = 0;
-    if (WIDTH * DEPTH <= FLOP_MAX_BITS) return MACRO_NONE;
-    for (int unsigned kind = 1; kind <= MACRO_KINDS; kind++) begin
-      area = macro_tiles(kind) * macro_area(kind);
-      if (best == MACRO_NONE || area * 1000 < best_area * 999 ||
-          (area * 1000 <= best_area * 1001 && macro_tiles(
-              kind
-          ) < best_tiles)) begin
-        best = kind;
-        best_area = area;
-        best_tiles = macro_tiles(kind);
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned MACRO = pick_macro();
-
-  if (MACRO == MACRO_NONE) begin : g_flops
+  if (FLOPS) begin : g_flops
 
     logic [WIDTH-1:0] mem[DEPTH];
 
@@ -109,10 +52,10 @@ module pfh_ram_1r1w #(
 
   end else begin : g_macros
 
-    localparam int unsigned MACRO_W = macro_width(MACRO);
-    localparam int unsigned MACRO_D = macro_depth(MACRO);
+    localparam int unsigned MACRO_W = int'(CATALOG[MACRO].width);
+    localparam int unsigned MACRO_D = int'(CATALOG[MACRO].depth);
     localparam int unsigned MACRO_AW = $clog2(MACRO_D);
-    localparam int unsigned LANES = macro_lanes(MACRO);
+    localparam int unsigned LANES = ram_lanes(MACRO_W, WIDTH, 1'b1);
     localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
     localparam int unsigned WORDS = (DEPTH + LANES - 1) / LANES;
     localparam int unsigned WORD_AW = (WORDS > 1) ? $clog2(WORDS) : 1;

@@ -462,4 +462,66 @@ package pfh_pkg;
     return ext;
   endfunction
 
+  // RAM macro selection for the wrappers
+  localparam int unsigned RAM_FLOP_MAX_BITS = 4096;
+  localparam int unsigned RAM_KINDS_MAX = 8;
+
+  // One macro of a wrapper's catalog, area in 0.001 um2 from the macro libraries
+  typedef struct packed {
+    logic [15:0] width;
+    logic [15:0] depth;
+    logic [31:0] area;
+  } ram_macro_t;
+
+  typedef ram_macro_t [RAM_KINDS_MAX-1:0] ram_catalog_t;
+
+  // Narrow words share a macro word as write-masked lanes, a power of two of them
+  function automatic int unsigned ram_lanes(int unsigned macro_width, int unsigned width,
+                                            bit masked);
+    int unsigned lanes;
+    lanes = 1;
+    if (masked) begin
+      while (2 * lanes * width <= macro_width) lanes = 2 * lanes;
+    end
+    return lanes;
+  endfunction
+
+  // Count the macros of one tiling
+  function automatic longint unsigned ram_tiles(int unsigned macro_width, int unsigned macro_depth,
+                                                int unsigned width, int unsigned depth, bit masked);
+    longint unsigned lanes;
+    longint unsigned words;
+    longint unsigned cols;
+    longint unsigned rows;
+    lanes = longint'(ram_lanes(macro_width, width, masked));
+    words = (longint'(depth) + lanes - 1) / lanes;
+    cols  = (lanes * longint'(width) + longint'(macro_width) - 1) / longint'(macro_width);
+    rows  = (words + longint'(macro_depth) - 1) / longint'(macro_depth);
+    return cols * rows;
+  endfunction
+
+  // Pick the smallest tiling, and among tilings within 0.1 percent the fewest macros
+  function automatic int unsigned ram_pick(ram_catalog_t catalog, int unsigned kinds,
+                                           int unsigned width, int unsigned depth, bit masked);
+    int unsigned     best;
+    longint unsigned best_area;
+    longint unsigned best_tiles;
+    longint unsigned tiles;
+    longint unsigned area;
+    best = 0;
+    best_area = 0;
+    best_tiles = 0;
+    for (int unsigned kind = 0; kind < kinds; kind++) begin
+      tiles = ram_tiles(int'(catalog[kind].width), int'(catalog[kind].depth), width, depth, masked);
+      area = tiles * longint'(catalog[kind].area);
+      if (kind == 0 || area * 1000 < best_area * 999 ||
+          (area * 1000 <= best_area * 1001 && tiles < best_tiles)) begin
+        best = kind;
+        best_area = area;
+        best_tiles = tiles;
+      end
+    end
+    return best;
+  endfunction
+
 endpackage

@@ -27,6 +27,7 @@ module pfh_line_fifo_chk
     // Verdicts
     input logic                 vq_ready,
     input logic [NUM_FEEDS-1:0] verdict_hits,
+    input logic                 vq_stored,
 
     // Read port
     input logic                       out_valid,
@@ -101,6 +102,10 @@ module pfh_line_fifo_chk
   a_verdict_room :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_hits != '0 |-> vq_ready);
 
+  // A verdict acted on in its arrival cycle is queued before its first beat leaves
+  a_beat_verdict_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> vq_stored);
+
   // A read beat stays put until taken
   a_read_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -140,6 +145,7 @@ bind pfh_line_fifo pfh_line_fifo_chk #(
     .hp_done     (hp_done),
     .vq_ready    (vq_ready),
     .verdict_hits(verdict_hits),
+    .vq_stored   (vq_stored),
     .out_valid   (out_valid),
     .out_ready   (out_ready),
     .out_data    (out_data),

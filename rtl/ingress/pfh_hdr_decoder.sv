@@ -65,43 +65,46 @@ module pfh_hdr_decoder
   end
 
   // Descriptor queue
-  pkt_desc_t               q_desc             [QDEPTH];
-  logic      [ QDEPTH-1:0] q_hdr;
-  logic      [ QDEPTH-1:0] q_tail;
-  logic      [ QDEPTH-1:0] q_err;
-  logic      [    Q_W-1:0] q_wr;
-  logic      [    Q_W-1:0] q_rd;
-  logic      [      Q_W:0] q_count;
-  logic                    pop;
+  pkt_desc_t                q_desc            [QDEPTH];
+  logic       [ QDEPTH-1:0] q_hdr;
+  logic       [ QDEPTH-1:0] q_tail;
+  logic       [ QDEPTH-1:0] q_err;
+  logic       [    Q_W-1:0] q_wr;
+  logic       [    Q_W-1:0] q_rd;
+  logic       [      Q_W:0] q_count;
+  logic                     pop;
 
   // Packet being received
-  logic                    pk_hdr_done;
-  logic      [    Q_W-1:0] pk_idx;
-  feed_t                   pk_feed;
-  logic                    pk_side_b;
-  len_t                    pk_len;
-  time_t                   pk_time;
-  logic      [BYTES_W-1:0] pk_bytes;
-  logic      [        3:0] pk_beat;
-  logic      [       63:0] raw_session;
-  logic      [       63:0] raw_seq;
-  logic      [       63:0] raw_count;
-  logic      [        5:0] cur_session_offset;
-  logic      [        5:0] cur_seq_offset;
-  logic      [        5:0] cur_count_offset;
+  logic                     pk_hdr_done;
+  logic       [    Q_W-1:0] pk_idx;
+  feed_t                    pk_feed;
+  logic                     pk_side_b;
+  len_t                     pk_len;
+  time_t                    pk_time;
+  logic       [BYTES_W-1:0] pk_bytes;
+  logic       [        3:0] pk_beat;
+  logic       [       63:0] raw_session;
+  logic       [       63:0] raw_seq;
+  logic       [       63:0] raw_count;
+  hdr_field_t               cur_session_field;
+  hdr_field_t               cur_seq_field;
+  hdr_field_t               cur_count_field;
+  logic       [       63:0] session_bytes;
+  logic       [       63:0] seq_bytes;
+  logic       [       63:0] count_bytes;
 
-  logic                    start;
-  logic                    beat;
-  logic      [    Q_W-1:0] cur_idx;
-  feed_t                   cur_feed;
-  logic      [BYTES_W-1:0] cur_bytes;
-  logic      [        3:0] cur_beat;
-  logic                    cur_hdr_done;
-  logic      [BYTES_W-1:0] bytes_after;
-  logic      [        7:0] cur_hdr_len;
-  logic                    complete;
-  logic      [    Q_W-1:0] tail_rel;
-  logic                    tail_in_queue;
+  logic                     start;
+  logic                     beat;
+  logic       [    Q_W-1:0] cur_idx;
+  feed_t                    cur_feed;
+  logic       [BYTES_W-1:0] cur_bytes;
+  logic       [        3:0] cur_beat;
+  logic                     cur_hdr_done;
+  logic       [BYTES_W-1:0] bytes_after;
+  logic       [        7:0] cur_hdr_len;
+  logic                     complete;
+  logic       [    Q_W-1:0] tail_rel;
+  logic                     tail_in_queue;
 
   assign start = in.start_valid;
   assign beat = in.beat_valid && in.beat_ready;
@@ -114,15 +117,15 @@ module pfh_hdr_decoder
   // Select the feed's settings, feed 0 for a feed outside the build
   always_comb begin
     cur_hdr_len = cfg.feed[0].hdr_len;
-    cur_session_offset = cfg.feed[0].session.offset;
-    cur_seq_offset = cfg.feed[0].seq.offset;
-    cur_count_offset = cfg.feed[0].count.offset;
+    cur_session_field = cfg.feed[0].session;
+    cur_seq_field = cfg.feed[0].seq;
+    cur_count_field = cfg.feed[0].count;
     for (int f = 1; f < NUM_FEEDS; f++) begin
       if (cur_feed == FEED_W'(f)) begin
         cur_hdr_len = cfg.feed[f].hdr_len;
-        cur_session_offset = cfg.feed[f].session.offset;
-        cur_seq_offset = cfg.feed[f].seq.offset;
-        cur_count_offset = cfg.feed[f].count.offset;
+        cur_session_field = cfg.feed[f].session;
+        cur_seq_field = cfg.feed[f].seq;
+        cur_count_field = cfg.feed[f].count;
       end
     end
   end
@@ -150,6 +153,11 @@ module pfh_hdr_decoder
     end
   end
 
+  // Capture the header fields as their bytes pass
+  assign session_bytes = field_bytes(raw_session, cur_session_field.offset, cur_beat, in.beat_data);
+  assign seq_bytes = field_bytes(raw_seq, cur_seq_field.offset, cur_beat, in.beat_data);
+  assign count_bytes = field_bytes(raw_count, cur_count_field.offset, cur_beat, in.beat_data);
+
   always_ff @(posedge clk) begin
     if (start) begin
       pk_feed   <= in.start.feed;
@@ -157,87 +165,43 @@ module pfh_hdr_decoder
       pk_len    <= in.start.pay_len;
       pk_time   <= in.start.ingress_time;
     end
-    // Capture the header fields as their bytes pass
     if (beat) begin
-      raw_session <= field_bytes(raw_session, cur_session_offset, cur_beat, in.beat_data);
-      raw_seq     <= field_bytes(raw_seq, cur_seq_offset, cur_beat, in.beat_data);
-      raw_count   <= field_bytes(raw_count, cur_count_offset, cur_beat, in.beat_data);
+      raw_session <= session_bytes;
+      raw_seq     <= seq_bytes;
+      raw_count   <= count_bytes;
     end
   end
 
-  // Launch the extraction
-  logic            x_valid;
-  logic  [Q_W-1:0] x_idx;
-  logic            x_short;
-  feed_t           x_feed;
-  logic            x_side_b;
-  len_t            x_len;
-  time_t           x_time;
-  cyc_t            x_stamp;
+  // Extract the fields in the cycle the header completes
+  logic            y_valid;
+  logic  [Q_W-1:0] y_idx;
+  logic            y_short;
+  feed_t           y_feed;
+  logic            y_side_b;
+  len_t            y_len;
+  time_t           y_time;
+  cyc_t            y_stamp;
+  logic  [   63:0] y_session;
+  logic  [   63:0] y_seq;
+  logic  [   63:0] y_count;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) x_valid <= 1'b0;
-    else x_valid <= complete;
+    if (!rst_n) y_valid <= 1'b0;
+    else y_valid <= complete;
   end
 
   always_ff @(posedge clk) begin
     if (complete) begin
-      x_idx    <= cur_idx;
-      x_short  <= bytes_after < BYTES_W'(cur_hdr_len);
-      x_feed   <= cur_feed;
-      x_side_b <= start ? in.start.side_b : pk_side_b;
-      x_len    <= RECOVERY ? len_t'(bytes_after) : (start ? in.start.pay_len : pk_len);
-      x_time   <= start ? in.start.ingress_time : pk_time;
-      x_stamp  <= cycle;
-    end
-  end
-
-  // Extract the fields
-  hdr_field_t           x_session_field;
-  hdr_field_t           x_seq_field;
-  hdr_field_t           x_count_field;
-  logic                 y_valid;
-  logic       [Q_W-1:0] y_idx;
-  logic                 y_short;
-  feed_t                y_feed;
-  logic                 y_side_b;
-  len_t                 y_len;
-  time_t                y_time;
-  cyc_t                 y_stamp;
-  logic       [   63:0] y_session;
-  logic       [   63:0] y_seq;
-  logic       [   63:0] y_count;
-
-  always_comb begin
-    x_session_field = cfg.feed[0].session;
-    x_seq_field = cfg.feed[0].seq;
-    x_count_field = cfg.feed[0].count;
-    for (int f = 1; f < NUM_FEEDS; f++) begin
-      if (x_feed == FEED_W'(f)) begin
-        x_session_field = cfg.feed[f].session;
-        x_seq_field = cfg.feed[f].seq;
-        x_count_field = cfg.feed[f].count;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) y_valid <= 1'b0;
-    else y_valid <= x_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (x_valid) begin
-      y_idx     <= x_idx;
-      y_short   <= x_short;
-      y_feed    <= x_feed;
-      y_side_b  <= x_side_b;
-      y_len     <= x_len;
-      y_time    <= x_time;
-      y_stamp   <= x_stamp;
-      y_session <= x_session_field.present ? field_value(raw_session, x_session_field) : '0;
-      y_seq     <= field_value(raw_seq, x_seq_field);
-      y_count   <= field_value(raw_count, x_count_field);
+      y_idx     <= cur_idx;
+      y_short   <= bytes_after < BYTES_W'(cur_hdr_len);
+      y_feed    <= cur_feed;
+      y_side_b  <= start ? in.start.side_b : pk_side_b;
+      y_len     <= RECOVERY ? len_t'(bytes_after) : (start ? in.start.pay_len : pk_len);
+      y_time    <= start ? in.start.ingress_time : pk_time;
+      y_stamp   <= cycle;
+      y_session <= cur_session_field.present ? field_value(session_bytes, cur_session_field) : '0;
+      y_seq     <= field_value(seq_bytes, cur_seq_field);
+      y_count   <= field_value(count_bytes, cur_count_field);
     end
   end
 

@@ -121,8 +121,11 @@ module pfh_line_fifo
   verdict_t vq_in;
   logic vq_push;
   logic vq_ready;
+  logic vq_stored;
   logic vq_valid;
   logic vq_pop;
+  logic vq_bypass;
+  verdict_t vq_head;
   verdict_t head;
   logic [$clog2(VQ_DEPTH + 1)-1:0] vq_count;
 
@@ -139,18 +142,24 @@ module pfh_line_fifo
 
   assign vq_push = (verdict_hits != '0);
 
+  // Act on a verdict in the cycle it arrives when none is queued, and queue it only if it
+  // is not finished in that cycle
+  assign vq_bypass = vq_push && !vq_stored;
+  assign vq_valid = vq_stored || vq_push;
+  assign head = vq_stored ? vq_head : vq_in;
+
   pfh_fifo #(
       .WIDTH($bits(verdict_t)),
       .DEPTH(VQ_DEPTH)
   ) u_verdicts (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (vq_push),
+      .in_valid (vq_push && !(vq_bypass && vq_pop)),
       .in_ready (vq_ready),
       .in_data  (vq_in),
-      .out_valid(vq_valid),
-      .out_ready(vq_pop),
-      .out_data (head),
+      .out_valid(vq_stored),
+      .out_ready(vq_pop && vq_stored),
+      .out_data (vq_head),
       .count    (vq_count)
   );
 

@@ -239,6 +239,16 @@ Each line FIFO holds 4,096 payload bytes. A packet needs
 free when its UDP header has been parsed. The FIFO frees a packet's space
 once its last verdict has been carried out.
 
+A stalled record output stops the engines, the framers and then the reading
+of the line FIFOs, so a long stall fills them. The line ports are still never
+backpressured. A packet that finds no room is dropped at the filter and
+counted once, in its line's dropped counter, and not in the line's packets
+counter or in any feed counter. The tracker never sees it, so its units are
+handled exactly as if the frame had been lost on the line. The other line's
+copy fills them if that copy was admitted, and otherwise they form a gap
+with the usual timers, requests and records. No record marks the drop
+itself.
+
 Recovered-packet input
 ----------------------
 

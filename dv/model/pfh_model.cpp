@@ -1320,7 +1320,8 @@ struct Model::Impl {
 
   // Filter a line frame
   void line_frame(unsigned line, const std::vector<uint8_t>& frame,
-                  const std::vector<uint64_t>& beat_cycle, bool frame_error, uint64_t tod) {
+                  const std::vector<uint64_t>& beat_cycle, bool frame_error, uint64_t tod,
+                  bool fifo_room) {
     Counters& counts = source_counts[line];
     size_t length = frame.size();
     if (beat_cycle.size() * 8 < length || beat_cycle.empty()) {
@@ -1410,6 +1411,12 @@ struct Model::Impl {
       }
     }
     if (hit < 0) {
+      ++counts[PFH_CNT_DROPPED];
+      return;
+    }
+
+    // No FIFO room, so the tracker never sees the packet
+    if (!fifo_room) {
       ++counts[PFH_CNT_DROPPED];
       return;
     }
@@ -1838,9 +1845,10 @@ uint32_t Model::read_reg(uint32_t addr, uint32_t* resp) {
 bool Model::reg_predictable(uint32_t addr) const { return impl_->predictable(addr); }
 
 void Model::line_frame(unsigned line, const std::vector<uint8_t>& frame,
-                       const std::vector<uint64_t>& beat_cycle, bool frame_error, uint64_t tod) {
+                       const std::vector<uint64_t>& beat_cycle, bool frame_error, uint64_t tod,
+                       bool fifo_room) {
   if (line >= build_.lines) throw std::out_of_range("line outside the build");
-  impl_->line_frame(line, frame, beat_cycle, frame_error, tod);
+  impl_->line_frame(line, frame, beat_cycle, frame_error, tod, fifo_room);
 }
 
 void Model::recovered_packet(unsigned feed, const std::vector<uint8_t>& payload,

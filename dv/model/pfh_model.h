@@ -245,9 +245,12 @@ class Model {
   // in order, and before advance_to passes the cycle of their header. A
   // testbench that learns a packet only at its last beat (the recovery input
   // has backpressure) keeps advance_to behind the current cycle by more than
-  // the longest packet takes to arrive.
+  // the longest packet takes to arrive. fifo_room false marks a frame that
+  // the block found no line FIFO room for, which the testbench learns from
+  // the line's dropped counter because the room depends on drain timing.
   void line_frame(unsigned line, const std::vector<uint8_t>& frame,
-                  const std::vector<uint64_t>& beat_cycle, bool frame_error, uint64_t tod);
+                  const std::vector<uint64_t>& beat_cycle, bool frame_error, uint64_t tod,
+                  bool fifo_room = true);
 
   // Frame already in progress when reset ended, counted as malformed. A
   // frame given to line_frame with beats on both sides of the last reset

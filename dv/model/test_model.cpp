@@ -446,6 +446,24 @@ void test_two_lines() {
   check_value(model.source_counters(0)[PFH_CNT_MALFORMED], 1, "bad checksum is malformed");
   check_value(model.source_counters(1)[PFH_CNT_DROPPED], 1, "third tag is dropped");
   expect_records(model, {expected_message(1, 111, 0, 6100)}, "two VLAN tags accepted");
+
+  // No FIFO room on line 0, so line 1's copy is the only one the tracker sees
+  std::vector<uint8_t> full = frame(payload(112, messages(112, 2)));
+  model.line_frame(0, full, beats(full.size(), 8000), false, 0x1000 + 8000, false);
+  send(model, 1, 112, 2, 8200);
+  model.advance_to(9000);
+  expect_records(model, {expected_message(1, 112, 0, 8200), expected_message(1, 113, 1, 8200)},
+                 "copy fills the units of a packet without FIFO room");
+  check_value(model.source_counters(0)[PFH_CNT_DROPPED], 1, "no FIFO room counts dropped");
+  check_value(model.source_counters(0)[PFH_CNT_PACKETS], 3, "no FIFO room is not admitted");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 3, "no FIFO room is no duplicate");
+
+  // Lost on the other line too, so the units form a gap
+  std::vector<uint8_t> lost = frame(payload(114, messages(114, 1)));
+  model.line_frame(0, lost, beats(lost.size(), 9000), false, 0, false);
+  send(model, 0, 115, 1, 9200);
+  model.advance_to(9300);
+  check_value(model.open_gaps(0), 1, "no FIFO room on both lines opens a gap");
 }
 
 // Frame error on the leading line, the other line fills the rest

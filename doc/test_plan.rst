@@ -303,6 +303,19 @@ case parameters. Feed ``f`` uses group ``239.1.0.(f+1)`` on side A and
 build feed ``f`` arrives on lines ``2f`` (A) and ``2f + 1`` (B). Every test
 has a fixed seed in ``tests.list``, and the generator's seed is printed.
 
+The ``targets`` case, written by ``dv/tests/cases/gen_targets.py``, loads
+every feed of a build at line rate. The large build carries ``bin64`` on feed
+0, ``le32`` on feed 1 and ``stopbit`` on feeds 2 and 3, and the small build
+carries ``stopbit`` on its one feed. Each feed holds at least 20,000
+messages, and each message is drawn from the larger or the smaller types of
+its format so that the running mean stays at 32 bytes (``bin64`` 24 to 40
+bytes, ``le32`` 16 to 48, ``stopbit`` about 6 to 38). Nine packets in ten
+fill 1,100 to 1,472 payload bytes and the rest at most 600. Both lines of a
+pair carry the same packets, and the pcap times place every frame back to
+back at 25 Gb/s (large) or 10 Gb/s (small) after 8 bytes of preamble and SFD,
+4 bytes of FCS and 12 bytes of gap, so a lost frame leaves its slot empty and
+the skew between the lines stays fixed. These pcaps use nanosecond times.
+
 .. list-table:: Tests
    :header-rows: 1
 
@@ -443,6 +456,36 @@ has a fixed seed in ``tests.list``, and the generator's seed is printed.
    * - ``random_formats``
      - Generated formats with their microcode and messages, as described below.
        Fails when fewer than 95% of the cases agree with the model
+   * - ``full_rate``
+     - The ``targets`` case on both lines of every pair, B not skewed, the
+       record output always ready. A beat that ``s_line_tready`` leaves
+       waiting counts as an overrun and fails the test, as does any dropped or
+       malformed count on a line or feed. Prints records per cycle, the engine
+       busy fraction and the worst and mean latency of every message against
+       the 40-cycle limit
+   * - ``skew_loss_none``, ``skew_loss_half``, ``skew_loss_edge``
+     - The ``targets`` case under publish-through with a hold of 4,250 cycles,
+       B skewed by 0, 2,125 and 4,050 cycles. Every line loses 1% of its frames
+       (rounded to a whole frame), placed by a shuffle from its own generator
+       seeded from the test seed and the line, so the two lines lose
+       independently.
+       Every message that either line delivered must leave exactly once, never
+       out of order, and no gap or abandoned-gap record may cover it. Units
+       lost on both lines go to the recovery server and are exempt from these
+       checks only
+   * - ``store_envelope``
+     - The ``targets`` case under the stall policy with the same 1% loss and B
+       skewed 25% past the time a feed's stored packets take to fill its reset
+       quota up to the high-water mark at line rate. The hold time is twice the
+       skew, so the quota is reached first. Every gap record must have cause
+       quota, and the gaps counter of each feed must equal its gap records
+   * - ``output_stall_drop``
+     - The ``targets`` frames sent in rounds, one frame per line at once, with
+       ``m_rec_tready`` high in 20% of cycles (large) or 3% (small). After each
+       round every line's packets and dropped counters are read. Each frame
+       must add exactly one to one of them, and the frames counted as dropped
+       are handed to the model as having found no FIFO room. Fails if no frame
+       is dropped
 
 Random formats
 --------------
@@ -569,6 +612,71 @@ and its test is on the known-issue list. Of the message records the model
 expected, about 15% carry the field-error flag, from the drawn faults and from
 values that saturate.
 
+Measured targets
+----------------
+
+The figures below were printed by the tests named, run by ``make test`` on
+the seeds in ``tests.list``. A target stays as the requirements give it, and
+a test that misses it is listed in ``dv/tests/known_issues.txt``.
+
+The engine busy fraction is derived from what the ports show. The model's
+engine runs every message with the microcode loaded in the block, and the
+microwords it executes are summed at one microword a cycle, as the
+specification gives. The sum is divided by the number of engines times the
+cycles from the first accepted line beat to the last record. Engine stalls
+and any bubbles inside the block are not visible, so the real occupancy can
+be higher.
+
+.. list-table:: Full-rate figures (``full_rate``)
+   :header-rows: 1
+
+   * - Figure
+     - Large build
+     - Small build
+     - Target
+   * - Message records per cycle
+     - 0.857
+     - 0.086
+     - Every message of four (one) feeds at line rate
+   * - Engine busy fraction
+     - 0.348
+     - 0.172
+     - Below 1
+   * - Worst latency, cycles
+     - 37
+     - 29
+     - 40
+   * - Mean latency, cycles
+     - 26.3
+     - 26.1
+     -
+   * - Overruns, dropped and malformed counts
+     - 0
+     - 0
+     - 0
+
+.. list-table:: Skew, loss and envelope results
+   :header-rows: 1
+
+   * - Test
+     - Large build
+     - Small build
+   * - ``skew_loss_none``
+     - Fails, listed
+     - Passes
+   * - ``skew_loss_half``
+     - Fails, listed
+     - Passes
+   * - ``skew_loss_edge``
+     - Fails, listed
+     - Passes
+   * - ``store_envelope``
+     - Fails, listed
+     - Passes, 6 quota gap records and 6 late copies
+   * - ``output_stall_drop``
+     - Fails, listed
+     - Fails, listed
+
 Requirements and review findings
 --------------------------------
 
@@ -594,11 +702,13 @@ Requirements and review findings
    * - Bad input never hangs the block, and the decoder resynchronizes
      - ``malformed``, ``framing``
    * - Record output backpressure
-     - ``backpressure``, ``overload``
+     - ``backpressure``, ``overload``, and ``output_stall_drop`` for packets
+       dropped by a full line FIFO
    * - Latency of at most 40 cycles at light load, both builds
      - ``latency``
    * - Skew with independent 1% loss per line, no gap record
-     - ``loss_skew``, ``frame_error_leading``
+     - ``skew_loss_none``, ``skew_loss_half`` and ``skew_loss_edge`` on every
+       feed at line rate, ``loss_skew``, ``frame_error_leading``
    * - Gap requests, recovery and both policies
      - ``recovery_stall``, ``recovery_publish``
    * - Team formats within 3 microwords per 32-byte message
@@ -606,12 +716,15 @@ Requirements and review findings
    * - Latency at full load, four feeds on both lines
      - ``full_load_latency``
    * - Full-rate throughput of four feeds without drops
-     - ``full_load_latency`` with 32-byte messages. Every record and counter is
-       compared with the model, which admits every packet, so a drop fails
+     - ``full_rate`` with mixed message sizes of all three formats, and
+       ``full_load_latency`` with uniform 32-byte messages. Every record and
+       counter is compared with the model, which admits every packet, so a
+       drop fails
    * - Session change while packets are held
      - ``session_change``
    * - A full feed quota forces early gap declaration
-     - ``over_quota_stall``. A full shared store is not yet written
+     - ``over_quota_stall``, and ``store_envelope`` on every feed at line
+       rate. A full shared store is not yet written
    * - A bank swap between two packets of a busy feed
      - ``bank_swap``, and ``engine_order`` with four engines and output backpressure
    * - Multi-engine ordering
@@ -641,16 +754,17 @@ Requirements and review findings
    * - Held mode under load
      - ``return_to_direct`` at light load. The same at full load is not yet written
    * - Engine speed for stop-bit formats
-     - ``microcode`` counts the microwords, and ``stopbit_pair`` runs one feed pair
-       at line rate. Four stop-bit feeds at full rate are not yet written
+     - ``microcode`` counts the microwords, ``stopbit_pair`` runs one feed pair
+       at line rate, and ``full_rate`` runs two stop-bit feeds beside ``bin64``
+       and ``le32`` at full rate and prints the engine busy fraction
    * - Catch-up against other feeds
      - ``catch_up``
    * - Latency against the one-record output
-     - ``latency`` at light load and ``full_load_latency`` with uniform 32-byte
-       messages. Mixed message sizes at full load are not yet written
+     - ``latency`` at light load, ``full_load_latency`` with uniform 32-byte
+       messages and ``full_rate`` with mixed sizes averaging 32 bytes
    * - Skew and gap envelope
-     - ``loss_skew`` with 1,500 cycles of skew. Skew at and past the edge of the
-       envelope is not yet written
+     - ``loss_skew`` with 1,500 cycles of skew, ``skew_loss_edge`` just under
+       the hold time and ``store_envelope`` just past the quota
    * - Deferred copy at the head of a line while a later packet is emitted
      - ``defer_head``
    * - One inserted-record queue per feed under output backpressure

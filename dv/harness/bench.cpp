@@ -166,6 +166,8 @@ void LineMac::drive(uint64_t cycle, bool in_reset, bool &valid, uint64_t &data, 
 }
 
 void LineMac::observe(uint64_t cycle, bool accepted, uint64_t tod, std::vector<LineFrame> &done) {
+  // A MAC cannot wait, so a beat left waiting is an overrun
+  if (presenting_ && !accepted) ++overrun_cycles;
   if (!presenting_ || !accepted) return;
   LineFrame &frame = queue_.front();
   if (beat_ == 0) frame.tod = tod;

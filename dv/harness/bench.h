@@ -62,6 +62,7 @@ struct LineFrame {
   uint64_t earliest_cycle = 0;
   bool frame_error = false;
   bool lost = false;
+  bool no_fifo_room = false;  // dropped at the filter, as the line's counter showed
   std::vector<uint64_t> beat_cycles;  // acceptance cycle of every beat
   uint64_t tod = 0;                   // ptp_tod at the first beat
 };
@@ -123,6 +124,7 @@ class LineMac {
   void append(const std::vector<uint8_t> &bytes, uint64_t earliest_cycle, bool error);
   bool idle() const { return queue_.empty(); }
   void abort();
+  uint64_t overrun_cycles = 0;  // cycles a presented beat was not taken
 
   // Start no new frame before cycle; a frame under way goes on
   void pause_until(uint64_t cycle) { paused_until_ = cycle; }

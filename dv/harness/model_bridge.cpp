@@ -145,7 +145,8 @@ bool Bench::compare_with_model() {
       }
       case EventKind::Frame: {
         const LineFrame &frame = log.frames[event.index];
-        model.line_frame(frame.line, frame.bytes, frame.beat_cycles, frame.frame_error, frame.tod);
+        model.line_frame(frame.line, frame.bytes, frame.beat_cycles, frame.frame_error, frame.tod,
+                         !frame.no_fifo_room);
         break;
       }
       case EventKind::Recovered: {

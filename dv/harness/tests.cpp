@@ -932,6 +932,14 @@ void test_engine_order(Bench &bench);
 void test_reset_first_beat(Bench &bench);
 void test_random_formats(Bench &bench);
 
+// Acceptance targets, in tests_targets.cpp
+void test_full_rate(Bench &bench);
+void test_skew_loss_none(Bench &bench);
+void test_skew_loss_half(Bench &bench);
+void test_skew_loss_edge(Bench &bench);
+void test_store_envelope(Bench &bench);
+void test_output_stall_drop(Bench &bench);
+
 const std::vector<TestEntry> &all_tests() {
   static const std::vector<TestEntry> tests = {
       {"microcode", test_microcode},
@@ -973,6 +981,12 @@ const std::vector<TestEntry> &all_tests() {
       {"engine_order", test_engine_order},
       {"reset_first_beat", test_reset_first_beat},
       {"random_formats", test_random_formats},
+      {"full_rate", test_full_rate},
+      {"skew_loss_none", test_skew_loss_none},
+      {"skew_loss_half", test_skew_loss_half},
+      {"skew_loss_edge", test_skew_loss_edge},
+      {"store_envelope", test_store_envelope},
+      {"output_stall_drop", test_output_stall_drop},
   };
   return tests;
 }

@@ -539,6 +539,10 @@ def main():
         full_load_case(args.out, build, seed + 21, 60 if build == "large" else 30)
         if build == "large":
             engine_order_case(args.out, build, seed + 22)
+
+    # Write the full-rate target cases
+    from gen_targets import write_cases as write_target_cases
+    write_target_cases(args.out, args.seed + 23)
     return 0
 
 

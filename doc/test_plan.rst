@@ -627,35 +627,36 @@ cycles from the first accepted line beat to the last record. Engine stalls
 and any bubbles inside the block are not visible, so the real occupancy can
 be higher.
 
-.. list-table:: Full-rate figures (``full_rate``)
+The requirements ask for every message of every feed at line rate on both
+lines with no drop, and for each record to be valid at most 40 cycles after
+the last byte of its message.
+
+.. list-table:: Full-rate figures (``full_rate``, ``make test``)
    :header-rows: 1
 
    * - Figure
      - Large build
      - Small build
-     - Target
    * - Message records per cycle
      - 0.857
      - 0.086
-     - Every message of four (one) feeds at line rate
    * - Engine busy fraction
      - 0.348
      - 0.172
-     - Below 1
+   * - Microwords per message
+     - 1.25 (``bin64``, ``le32``), 2.00 (``stopbit``)
+     - 2.00 (``stopbit``)
    * - Worst latency, cycles
      - 37
      - 29
-     - 40
    * - Mean latency, cycles
      - 26.3
      - 26.1
-     -
    * - Overruns, dropped and malformed counts
      - 0
      - 0
-     - 0
 
-.. list-table:: Skew, loss and envelope results
+.. list-table:: Skew, loss and envelope results (``make test``)
    :header-rows: 1
 
    * - Test
@@ -796,7 +797,7 @@ model, but they are not summed as cover points.
    * - Cause hold expiry
      - ``recovery_publish``
    * - Cause quota
-     - ``over_quota_stall``
+     - ``over_quota_stall``, ``store_envelope``
    * - Cause count mismatch
      - ``malformed``
    * - Cause frame error, frame-error flag

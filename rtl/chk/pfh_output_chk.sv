@@ -1,13 +1,23 @@
 // Record stream order checker
 
 module pfh_output_chk #(
-    parameter int unsigned NUM_FEEDS = 4
+    parameter int unsigned NUM_FEEDS = 4,
+    parameter int unsigned AXIL_AW   = 18
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [511:0] m_rec_tdata,
-    input logic         m_rec_tvalid,
-    input logic         m_rec_tready
+    input logic               clk,
+    input logic               rst_n,
+    input logic [      511:0] m_rec_tdata,
+    input logic               m_rec_tvalid,
+    input logic               m_rec_tready,
+    input logic [AXIL_AW-1:0] s_axil_awaddr,
+    input logic               s_axil_awvalid,
+    input logic               s_axil_awready,
+    input logic [       31:0] s_axil_wdata,
+    input logic               s_axil_wvalid,
+    input logic               s_axil_wready,
+    input logic [        1:0] s_axil_bresp,
+    input logic               s_axil_bvalid,
+    input logic               s_axil_bready
 );
 
   localparam int unsigned FeedW = (NUM_FEEDS > 1) ? $clog2(NUM_FEEDS) : 1;
@@ -23,6 +33,11 @@ module pfh_output_chk #(
   localparam int unsigned FlagOutOfOrder = 1;
   localparam logic [7:0] KindMessage = 8'd0;
   localparam logic [7:0] KindSession = 8'd3;
+
+  // Feed control registers
+  localparam int unsigned FeedBase = 'h2000;
+  localparam int unsigned FeedStride = 256;
+  localparam int unsigned CtrlEnable = 0;
 
   logic [          7:0]             kind;
   logic [          7:0]             flags;
@@ -43,6 +58,11 @@ module pfh_output_chk #(
   logic                             increases;
   logic                             unused_fields;
 
+  logic [  AXIL_AW-1:0]             write_address;
+  logic [         31:0]             write_data;
+  logic [NUM_FEEDS-1:0]             enabled;
+  logic [NUM_FEEDS-1:0]             restart;
+
   // Decode the accepted record
   assign unused_fields = ^{m_rec_tdata[511:SeqLsb+SeqW], m_rec_tdata[IndexLsb-1:FeedLsb+4]};
   assign kind = m_rec_tdata[KindLsb+:8];
@@ -62,18 +82,57 @@ module pfh_output_chk #(
       (delta != '0 && !delta[SeqW-1]) ||
       (delta == '0 && index > last_index[slot]);
 
+  // Capture register writes from the slave ports
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_address <= '0;
+      write_data <= '0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) write_address <= s_axil_awaddr;
+      if (s_axil_wvalid && s_axil_wready) write_data <= s_axil_wdata;
+    end
+  end
+
+  // Find enables of a disabled feed, which restart its units at FIRST_SEQ
+  always_comb begin
+    restart = '0;
+    for (int unsigned f = 0; f < NUM_FEEDS; f++) begin
+      if (s_axil_bvalid && s_axil_bready && s_axil_bresp == 2'b00 &&
+          32'(write_address) == FeedBase + FeedStride * f &&
+          write_data[CtrlEnable] && !enabled[f]) begin
+        restart[f] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enabled <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FEEDS; f++) begin
+        if (s_axil_bvalid && s_axil_bready && s_axil_bresp == 2'b00 &&
+            32'(write_address) == FeedBase + FeedStride * f) begin
+          enabled[f] <= write_data[CtrlEnable];
+        end
+      end
+    end
+  end
+
   // Track the last live unit of every feed
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       have <= '0;
       last_sequence <= '0;
       last_index <= '0;
-    end else if (session) begin
-      have[slot] <= 1'b0;
-    end else if (live) begin
-      have[slot] <= 1'b1;
-      last_sequence[slot] <= sequence_now;
-      last_index[slot] <= index;
+    end else begin
+      have <= have & ~restart;
+      if (session) begin
+        have[slot] <= 1'b0;
+      end else if (live) begin
+        have[slot] <= 1'b1;
+        last_sequence[slot] <= sequence_now;
+        last_index[slot] <= index;
+      end
     end
   end
 
@@ -98,11 +157,21 @@ module pfh_output_chk #(
 endmodule
 
 bind pfh_top pfh_output_chk #(
-    .NUM_FEEDS(NUM_FEEDS)
+    .NUM_FEEDS(NUM_FEEDS),
+    .AXIL_AW  (AXIL_AW)
 ) u_output_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .m_rec_tdata (m_rec_tdata),
-    .m_rec_tvalid(m_rec_tvalid),
-    .m_rec_tready(m_rec_tready)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_rec_tdata   (m_rec_tdata),
+    .m_rec_tvalid  (m_rec_tvalid),
+    .m_rec_tready  (m_rec_tready),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready)
 );

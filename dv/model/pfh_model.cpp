@@ -254,6 +254,7 @@ struct Model::Impl {
   std::vector<std::array<uint32_t, 3>> uc_stage_slot;
 
   std::vector<FeedState> feeds;
+  std::vector<uint64_t> last_disabled_drop;
   std::vector<std::deque<Record>> records;
   std::vector<std::deque<Request>> requests;
   std::array<Counters, kSources> source_counts{};
@@ -271,6 +272,7 @@ struct Model::Impl {
         regs(b.feeds),
         uc_stage_slot(PFH_PROTO_SLOTS),
         feeds(b.feeds),
+        last_disabled_drop(b.feeds, kNever),
         records(b.feeds),
         requests(b.feeds),
         feed_counts(b.feeds) {
@@ -307,6 +309,7 @@ struct Model::Impl {
     for (unsigned f = 0; f < build.feeds; ++f) {
       feeds[f] = FeedState{};
       feed_counts[f] = Counters{};
+      last_disabled_drop[f] = kNever;
     }
     source_counts.fill(Counters{});
     counter_latch.clear();
@@ -847,7 +850,10 @@ struct Model::Impl {
     FeedState& fs = feeds[f];
     const FeedRegs& r = regs[f];
     Packet& packet = *pointer;
-    if (!r.enabled()) return;
+    if (!r.enabled()) {
+      last_disabled_drop[f] = now();
+      return;
+    }
 
     // Drop malformed packets and heartbeats
     if (!packet.decoded) decode(f, packet);
@@ -1653,6 +1659,11 @@ struct Model::Impl {
     if (offset == kFeedCtrl) {
       bool was_enabled = r.enabled();
       r.ctrl = data & kMaskFeedCtrl;
+      // The block may decide a packet up to kDecisionSlack cycles late, so one
+      // dropped just before the enable may be taken by the block
+      uint64_t dropped = last_disabled_drop[f];
+      if (!was_enabled && r.enabled() && dropped != kNever && now() - dropped < kRaceGuard)
+        warn("feed " + std::to_string(f) + " enabled within the timing tolerance of a packet dropped while disabled");
       if (!was_enabled && r.enabled() && choice::kEnableResetsTracker) enable_feed(f);
       return PFH_RESP_OKAY;
     }

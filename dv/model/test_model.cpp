@@ -892,6 +892,14 @@ void test_reset() {
                  "first packet after reset sets P");
   check_value(model.next_sequence(0), 402, "P restarts from the first packet seen");
   check_value(model.feed_counters(0)[PFH_CNT_PACKETS], 1, "feed counts restart at zero");
+
+  // A packet dropped by the disabled feed just before the enable is flagged
+  size_t warnings = model.warnings().size();
+  model.write_reg(PFH_REG_FEED_CTRL(0), 0);
+  send(model, 0, 402, 1, 3100);
+  model.advance_to(3120);
+  model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE | PFH_FEED_CTRL_FIRST_SEEN);
+  check_value(model.warnings().size(), warnings + 1, "enable close to a dropped packet warns");
 }
 
 // One packet contributing several ranges

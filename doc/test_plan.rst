@@ -328,6 +328,11 @@ has a fixed seed in ``tests.list``, and the generator's seed is printed.
        before the block is configured again (line 0's frame must count once as
        malformed, line 1's as dropped for want of a match entry), and then the
        pair case must pass untouched
+   * - ``start_gap``
+     - The pair case with its first 21 packets lost on both lines, so the feed
+       starts held behind a gap from ``FIRST_SEQ`` and recovers it through the
+       server. This is the traffic that follows the reset in ``reset_traffic``,
+       without the reset
    * - ``reset_axil``
      - Reset between a write address and its data, with a read response waiting
        and with a write response waiting, then random accesses

@@ -930,6 +930,7 @@ void test_microcode(Bench &bench) {
 
 void test_engine_order(Bench &bench);
 void test_reset_first_beat(Bench &bench);
+void test_start_gap(Bench &bench);
 
 const std::vector<TestEntry> &all_tests() {
   static const std::vector<TestEntry> tests = {
@@ -971,6 +972,7 @@ const std::vector<TestEntry> &all_tests() {
       {"catch_up", test_catch_up},
       {"engine_order", test_engine_order},
       {"reset_first_beat", test_reset_first_beat},
+      {"start_gap", test_start_gap},
   };
   return tests;
 }

@@ -78,3 +78,38 @@ void test_reset_first_beat(Bench &bench) {
   bench.note("checking matches against tshark");
   bench.check_match_with_tshark();
 }
+
+// The traffic that follows reset_traffic's reset, without a reset: the feed starts 21 units late
+void test_start_gap(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("pair")) return;
+  bench.note("configuring");
+  if (!bench.standard_setup()) return;
+  std::map<unsigned, MacSettings> settings;
+  for (auto &line : bench.case_lines) {
+    MacSettings mac;
+    mac.gbps = bench.shape.lines == 8 ? 25.0 : 10.0;
+    if (line.first % 2) mac.skew_cycles = 150;
+    for (unsigned n = 0; n < 21; ++n) mac.lose.insert(n);
+    settings[line.first] = mac;
+  }
+  bench.note("sending the pair case without its first 21 packets");
+  bench.start_lines(settings);
+  bench.run_until([&] { return bench.idle_inputs(); }, 400000, "the lines to finish");
+  bench.drain(2000, 200000);
+
+  bench.note("reading counters");
+  for (unsigned source = 0; source < bench.shape.lines; ++source)
+    for (unsigned k = 0; k < PFH_CNT_KINDS; ++k) bench.read64(PFH_REG_SRC_CNT_LO(source, k));
+  for (unsigned k = 0; k < PFH_CNT_KINDS; ++k) bench.read64(PFH_REG_SRC_CNT_LO(PFH_SRC_RECOVERY, k));
+  for (unsigned feed = 0; feed < bench.shape.feeds; ++feed)
+    for (unsigned k = 0; k < PFH_CNT_KINDS; ++k) bench.read64(PFH_REG_FEED_CNT_LO(feed, k));
+  bench.note("checking invariants");
+  bench.check_invariants();
+  bench.check_next_seq_coverage();
+  bench.check_store_balance();
+  bench.note("comparing with the model");
+  bench.compare_with_model();
+  bench.note("checking matches against tshark");
+  bench.check_match_with_tshark();
+}

@@ -939,6 +939,7 @@ void test_skew_loss_half(Bench &bench);
 void test_skew_loss_edge(Bench &bench);
 void test_store_envelope(Bench &bench);
 void test_output_stall_drop(Bench &bench);
+void test_start_gap(Bench &bench);
 
 const std::vector<TestEntry> &all_tests() {
   static const std::vector<TestEntry> tests = {
@@ -987,6 +988,7 @@ const std::vector<TestEntry> &all_tests() {
       {"skew_loss_edge", test_skew_loss_edge},
       {"store_envelope", test_store_envelope},
       {"output_stall_drop", test_output_stall_drop},
+      {"start_gap", test_start_gap},
   };
   return tests;
 }

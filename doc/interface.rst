@@ -559,6 +559,10 @@ before the last beat keeps its own error record, and the frame error record
 follows it. Under per-packet numbering the counts in these bodies are 0 or
 1, because the packet is one unit.
 
+Under per-packet numbering a packet with a count of zero is not walked and
+ends complete with no record, even when bytes follow its header or its last
+beat carries the frame-error flag.
+
 Extraction engines
 ------------------
 

@@ -38,6 +38,8 @@ module pfh_msg_framer_chk
     input logic                        emit_ins,
     input logic                        act_end,
     input logic                        tail_record,
+    input logic                        empty_unit,
+    input logic                        discard,
     input ticket_t                     ticket,
     input logic                        walk_active,
     input logic    [       BEAT_W-1:0] walk_target_beat,
@@ -128,6 +130,14 @@ module pfh_msg_framer_chk
   assert property (@(posedge clk) disable iff (!rst_n) act_end && tail_record |=> end_valid && ins_valid
       && !end_report.short_end && ins_meta.index == CAUSE_COUNT_MISMATCH);
 
+  // An empty per-packet unit gives no record and ends complete
+  a_empty_no_record :
+  assert property (@(posedge clk) disable iff (!rst_n) empty_unit && old_valid |-> !emit_msg && !emit_ins);
+
+  a_empty_end :
+  assert property (@(posedge clk) disable iff (!rst_n) act_end && empty_unit && !discard |=> end_valid
+      && !end_report.short_end && end_report.next_idx > end_report.last_idx);
+
   // Walker queue and window
   a_walk_queue :
   assert property (@(posedge clk) disable iff (!rst_n) walk_count <= QUEUE_COUNT_W'(QUEUE_DEPTH));
@@ -189,6 +199,8 @@ bind pfh_msg_framer pfh_msg_framer_chk #(
     .emit_ins        (emit_ins),
     .act_end         (act_end),
     .tail_record     (tail_record),
+    .empty_unit      (empty_unit),
+    .discard         (discard),
     .ticket          (ticket),
     .walk_active     (u_walker.state == 2'd1),
     .walk_target_beat(u_walker.target[0][POS_W-1:4]),

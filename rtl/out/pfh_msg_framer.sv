@@ -68,6 +68,8 @@ module pfh_msg_framer
   logic                        discard_next;
   logic        [          3:0] source;
   logic                        per_packet;
+  logic                        empty_unit;
+  logic                        start_empty;
 
   // Assembly
   asm_state_e                  asm_state;
@@ -244,7 +246,7 @@ module pfh_msg_framer
 
   // Walk message boundaries ahead of assembly
   assign walk_start        = load && in.first;
-  assign walk_start_active = !in.meta.insert && !in.meta.fence && !discard_next;
+  assign walk_start_active = !in.meta.insert && !in.meta.fence && !discard_next && !start_empty;
   assign walk_flush        = act_end || (asm_state == ASM_DONE);
   assign walk_pop          = act_complete || (act_fault && head_fault);
 
@@ -288,6 +290,11 @@ module pfh_msg_framer
       .second_end    (second_end),
       .hold_old      (walk_hold)
   );
+
+  // Find per-packet units without messages
+  assign start_empty = (cfg.feed[FEED_INDEX].numbering == NUMBER_PER_PACKET) && !in.meta.insert
+      && !in.meta.fence && (in.meta.count == '0);
+  assign empty_unit = per_packet && ctx_data && (ctx.count == '0);
 
   // Output room
   assign msg_free = !msg_valid_q || msg.ready;
@@ -350,7 +357,9 @@ module pfh_msg_framer
               && !(head_valid && head_fault && !act_fault && !fault_in_bad_beat);
         end
       end else begin
-        frame_record = old_error;
+        // An empty unit has nothing to frame, so it gives no record for a frame error or for bytes
+        // after its header
+        frame_record = old_error && !empty_unit;
         tail_record  = tail_armed && !old_error && (asm_start != old_end);
         act_end      = old_last && end_free && (!(frame_record || tail_record) || ins_free);
         release_old  = !old_last || act_end;
@@ -421,6 +430,12 @@ module pfh_msg_framer
     end else if (discard) begin
       end_next.short_end = 1'b1;
       end_next.next_idx  = ctx.first_idx;
+    end else if (empty_unit) begin
+      // Report index 0 as released, because the last index of an empty unit is all ones and no
+      // next index can pass it
+      end_next.short_end = 1'b0;
+      end_next.last_idx  = '0;
+      end_next.next_idx  = idx_t'(1);
     end else if (kept_unit && (fault_seen || (asm_state == ASM_RUN))) begin
       // A per-packet unit with released messages is kept, as a copy would repeat them
       end_next.short_end = 1'b0;
@@ -509,7 +524,7 @@ module pfh_msg_framer
       end
 
       if (load && in.first) begin
-        asm_state    <= ASM_RUN;
+        asm_state    <= start_empty ? ASM_DONE : ASM_RUN;
         asm_idx      <= '0;
         asm_in_range <= (in.meta.first_idx == '0);
         asm_start    <= POS_W'(cfg.feed[FEED_INDEX].hdr_len);

@@ -480,12 +480,16 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        skew, so the quota is reached first. Every gap record must have cause
        quota, and the gaps counter of each feed must equal its gap records
    * - ``output_stall_drop``
-     - The ``targets`` frames sent in rounds, one frame per line at once, with
-       ``m_rec_tready`` high in 20% of cycles (large) or 3% (small). After each
-       round every line's packets and dropped counters are read. Each frame
-       must add exactly one to one of them, and the frames counted as dropped
-       are handed to the model as having found no FIFO room. Fails if no frame
-       is dropped
+     - The ``targets`` frames sent in rounds, one frame on every line at the
+       start of each round, with ``m_rec_tready`` high in 17% of cycles
+       (large, 160 rounds of 768 cycles) or 2% (small, 120 rounds of 1,536
+       cycles), under the stall policy. The hold time is 5.5 rounds and the
+       recovery server answers after 1.5 rounds, so every deadline and
+       recovered packet falls half a round away from the line decisions.
+       After each round every line's packets and dropped counters are read.
+       Each frame must add exactly one to one of them, and the frames counted
+       as dropped are handed to the model as having found no FIFO room. Fails
+       if no frame is dropped
 
 Random formats
 --------------
@@ -638,19 +642,19 @@ the last byte of its message.
      - Large build
      - Small build
    * - Message records per cycle
-     - 0.857
+     - 0.859
      - 0.086
    * - Engine busy fraction
-     - 0.348
-     - 0.172
+     - 0.349
+     - 0.171
    * - Microwords per message
      - 1.25 (``bin64``, ``le32``), 2.00 (``stopbit``)
      - 2.00 (``stopbit``)
    * - Worst latency, cycles
      - 37
-     - 29
+     - 31
    * - Mean latency, cycles
-     - 26.3
+     - 26.2
      - 26.1
    * - Overruns, dropped and malformed counts
      - 0
@@ -663,20 +667,22 @@ the last byte of its message.
      - Large build
      - Small build
    * - ``skew_loss_none``
-     - Fails, listed
+     - Fails, listed. Lines 4 and 5 drop 16 frames at full FIFOs
      - Passes
    * - ``skew_loss_half``
-     - Fails, listed
+     - Passes
      - Passes
    * - ``skew_loss_edge``
-     - Fails, listed
+     - Fails, listed. No gap record, but lines 0 to 3 drop at least 48
+       frames at full FIFOs
      - Passes
    * - ``store_envelope``
-     - Fails, listed
+     - Fails, listed. 38 quota gap records against 22 in the model
      - Passes, 6 quota gap records and 6 late copies
    * - ``output_stall_drop``
-     - Fails, listed
-     - Fails, listed
+     - Fails, listed. 300 frames without FIFO room, 12 on both lines, every
+       record agrees, 2 recovery requests too many
+     - Passes, 66 frames without FIFO room, 5 on both lines
 
 Requirements and review findings
 --------------------------------

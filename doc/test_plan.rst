@@ -472,7 +472,8 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        Every message that either line delivered must leave exactly once, never
        out of order, and no gap or abandoned-gap record may cover it. Units
        lost on both lines go to the recovery server and are exempt from these
-       checks only
+       checks only. Any overrun, dropped or malformed count fails, as in
+       ``full_rate``
    * - ``store_envelope``
      - The ``targets`` case under the stall policy with the same 1% loss and B
        skewed 25% past the time a feed's stored packets take to fill its reset
@@ -673,8 +674,8 @@ the last byte of its message.
      - Passes
      - Passes
    * - ``skew_loss_edge``
-     - Fails, listed. No gap record, but lines 0 to 3 drop at least 48
-       frames at full FIFOs
+     - Fails, listed. No gap record, but the lines drop 84 frames at full
+       FIFOs
      - Passes
    * - ``store_envelope``
      - Fails, listed. 38 quota gap records against 22 in the model

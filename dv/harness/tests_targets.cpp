@@ -129,7 +129,9 @@ void check_overruns(Bench &bench) {
 void check_no_drops(Bench &bench) {
   uint64_t dropped = 0, malformed = 0;
   for (unsigned source = 0; source < bench.shape.lines; ++source) {
-    dropped += bench.read64(PFH_REG_SRC_CNT_LO(source, PFH_CNT_DROPPED));
+    uint64_t line_dropped = bench.read64(PFH_REG_SRC_CNT_LO(source, PFH_CNT_DROPPED));
+    if (line_dropped) printf("  line %u: %" PRIu64 " frames dropped\n", source, line_dropped);
+    dropped += line_dropped;
     malformed += bench.read64(PFH_REG_SRC_CNT_LO(source, PFH_CNT_MALFORMED));
   }
   for (unsigned feed = 0; feed < bench.shape.feeds; ++feed) {
@@ -137,8 +139,8 @@ void check_no_drops(Bench &bench) {
     malformed += bench.read64(PFH_REG_FEED_CNT_LO(feed, PFH_CNT_MALFORMED));
   }
   printf("  dropped counts %" PRIu64 ", malformed counts %" PRIu64 " over every line and feed\n", dropped, malformed);
-  if (dropped) bench.fail("packets were dropped at full rate");
-  if (malformed) bench.fail("packets were counted as malformed at full rate");
+  if (dropped) bench.fail("packets were dropped at line rate");
+  if (malformed) bench.fail("packets were counted as malformed at line rate");
 }
 
 // Microwords each feed's messages execute, from the model's engine
@@ -372,6 +374,7 @@ void test_skew_loss(Bench &bench, double skew_fraction) {
   send_lines(bench, settings, 2000000);
   bench.drain(50000, 400000);
   check_overruns(bench);
+  check_no_drops(bench);
   check_delivery(bench, delivery);
   finish_checks(bench);
 }

@@ -38,6 +38,8 @@ rtl/common/pfh_ram_1r1w.sv
 rtl/common/pfh_rr_arb.sv
 rtl/common/pfh_skid.sv
 rtl/ingress/pfh_hdr_decoder.sv
+rtl/ingress/pfh_ingress_parse.sv
+rtl/ingress/pfh_ingress_realign.sv
 rtl/ingress/pfh_ingress_filter.sv
 rtl/ingress/pfh_line_fifo.sv
 rtl/ingress/pfh_match_table.sv

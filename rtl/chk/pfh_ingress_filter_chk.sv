@@ -93,9 +93,9 @@ bind pfh_ingress_filter pfh_ingress_filter_chk u_chk (
     .count_packet   (cnt.events[CNT_PACKETS]),
     .count_dropped  (cnt.events[CNT_DROPPED]),
     .count_malformed(cnt.events[CNT_MALFORMED]),
-    .pay_active     (pay_active),
-    .fin_valid      (fin_valid),
-    .beat_a         (beat_a),
-    .fin_new_out    (fin_new_out),
-    .fin_held_out   (fin_held_out)
+    .pay_active     (u_realign.pay_active),
+    .fin_valid      (u_realign.fin_valid),
+    .beat_a         (u_realign.beat_a),
+    .fin_new_out    (u_realign.fin_new_out),
+    .fin_held_out   (u_realign.fin_held_out)
 );

@@ -462,6 +462,23 @@ package pfh_pkg;
     return ext;
   endfunction
 
+  // Ingress filter header fields passed from the parser to the checks
+  localparam int unsigned INGRESS_BEAT_W = 4;
+  localparam int unsigned INGRESS_WIDX_W = INGRESS_BEAT_W + 2;
+
+  typedef struct packed {
+    logic                      e_known;
+    logic [INGRESS_WIDX_W-1:0] e_half;
+    logic [3:0]                ihl;
+    logic                      offset6;
+    logic [15:0]               ethertype;
+    logic [3:0]                version;
+    logic [15:0]               total_len;
+    logic [15:0]               frag;
+    logic [7:0]                protocol;
+    logic [15:0]               udp_len;
+  } ingress_check_t;
+
   // RAM macro selection for the wrappers
   localparam int unsigned RAM_FLOP_MAX_BITS = 4096;
   localparam int unsigned RAM_KINDS_MAX = 8;

@@ -89,6 +89,7 @@ module pfh_hdr_decoder
   hdr_field_t               cur_session_field;
   hdr_field_t               cur_seq_field;
   hdr_field_t               cur_count_field;
+  logic       [        7:0] cur_min_len;
   logic       [       63:0] session_bytes;
   logic       [       63:0] seq_bytes;
   logic       [       63:0] count_bytes;
@@ -120,12 +121,14 @@ module pfh_hdr_decoder
     cur_session_field = cfg.feed[0].session;
     cur_seq_field = cfg.feed[0].seq;
     cur_count_field = cfg.feed[0].count;
+    cur_min_len = cfg.feed[0].min_msg_len;
     for (int f = 1; f < NUM_FEEDS; f++) begin
       if (cur_feed == FEED_W'(f)) begin
         cur_hdr_len = cfg.feed[f].hdr_len;
         cur_session_field = cfg.feed[f].session;
         cur_seq_field = cfg.feed[f].seq;
         cur_count_field = cfg.feed[f].count;
+        cur_min_len = cfg.feed[f].min_msg_len;
       end
     end
   end
@@ -173,17 +176,30 @@ module pfh_hdr_decoder
   end
 
   // Extract the fields in the cycle the header completes
-  logic            y_valid;
-  logic  [Q_W-1:0] y_idx;
-  logic            y_short;
-  feed_t           y_feed;
-  logic            y_side_b;
-  len_t            y_len;
-  time_t           y_time;
-  cyc_t            y_stamp;
-  logic  [   63:0] y_session;
-  logic  [   63:0] y_seq;
-  logic  [   63:0] y_count;
+  // The count saturates past the payload size first, so a narrow multiplier is enough.
+  logic [      63:0] count_now;
+  logic [ SAT_W-1:0] count_sat;
+  logic [PROD_W-1:0] needed_now;
+
+  always_comb begin
+    count_now  = field_value(count_bytes, cur_count_field);
+    count_sat  = (count_now[31:LEN_W] != '0) ? SAT_W'(1 << LEN_W) : SAT_W'(count_now[LEN_W-1:0]);
+    needed_now = PROD_W'(count_sat) * PROD_W'(cur_min_len);
+  end
+
+  // Register the extracted header
+  logic               y_valid;
+  logic  [   Q_W-1:0] y_idx;
+  logic               y_short;
+  feed_t              y_feed;
+  logic               y_side_b;
+  len_t               y_len;
+  time_t              y_time;
+  cyc_t               y_stamp;
+  logic  [      63:0] y_session;
+  logic  [      63:0] y_seq;
+  logic  [      63:0] y_count;
+  logic  [PROD_W-1:0] y_needed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) y_valid <= 1'b0;
@@ -201,38 +217,31 @@ module pfh_hdr_decoder
       y_stamp   <= cycle;
       y_session <= cur_session_field.present ? field_value(session_bytes, cur_session_field) : '0;
       y_seq     <= field_value(seq_bytes, cur_seq_field);
-      y_count   <= field_value(count_bytes, cur_count_field);
+      y_count   <= count_now;
+      y_needed  <= needed_now;
     end
   end
 
   // Check the count against the payload
-  // The count saturates past the payload size first, so a narrow multiplier is enough.
-  logic                   y_seq_wide;
-  logic                   y_count_wide;
-  logic      [       7:0] y_hdr_len;
-  logic      [       7:0] y_min_len;
-  logic      [ SAT_W-1:0] count_sat;
-  logic      [PROD_W-1:0] needed;
-  logic      [ LEN_W-1:0] room;
-  logic                   count_wide_bad;
-  pkt_desc_t              y_desc;
+  logic                  y_seq_wide;
+  logic                  y_count_wide;
+  logic      [      7:0] y_hdr_len;
+  logic      [LEN_W-1:0] room;
+  logic                  count_wide_bad;
+  pkt_desc_t             y_desc;
 
   always_comb begin
     y_seq_wide = cfg.feed[0].seq.wide;
     y_count_wide = cfg.feed[0].count.wide;
     y_hdr_len = cfg.feed[0].hdr_len;
-    y_min_len = cfg.feed[0].min_msg_len;
     for (int f = 1; f < NUM_FEEDS; f++) begin
       if (y_feed == FEED_W'(f)) begin
         y_seq_wide = cfg.feed[f].seq.wide;
         y_count_wide = cfg.feed[f].count.wide;
         y_hdr_len = cfg.feed[f].hdr_len;
-        y_min_len = cfg.feed[f].min_msg_len;
       end
     end
     count_wide_bad = y_count_wide && (y_count[63:32] != '0);
-    count_sat = (y_count[31:LEN_W] != '0) ? SAT_W'(1 << LEN_W) : SAT_W'(y_count[LEN_W-1:0]);
-    needed = PROD_W'(count_sat) * PROD_W'(y_min_len);
     room = y_len - LEN_W'(y_hdr_len);
 
     y_desc = '0;
@@ -247,7 +256,7 @@ module pfh_hdr_decoder
     y_desc.ingress_time = y_time;
     y_desc.stamp = y_stamp;
     y_desc.malformed = y_short || (y_len < LEN_W'(y_hdr_len)) || count_wide_bad
-        || (needed > PROD_W'(room));
+        || (y_needed > PROD_W'(room));
   end
 
   // Keep the queue
@@ -290,8 +299,13 @@ module pfh_hdr_decoder
   assign in.desc_room = (q_count < (Q_W + 1)'(QDEPTH));
 
   // Show the oldest packet
-  assign head.valid = (q_count != '0) && q_hdr[q_rd];
-  assign head.desc = q_desc[q_rd];
+  // A descriptor is shown from the extraction registers in the cycle it is written, so the
+  // tracker sees a new head one cycle sooner.
+  logic head_bypass;
+
+  assign head_bypass = y_valid && (y_idx == q_rd);
+  assign head.valid = (q_count != '0) && (q_hdr[q_rd] || head_bypass);
+  assign head.desc = head_bypass ? y_desc : q_desc[q_rd];
   assign head.tail_done = q_tail[q_rd];
   assign head.frame_error = q_err[q_rd];
 

@@ -103,8 +103,8 @@ These work today and are exercised by the tests named in the test plan:
 
 | Figure | Large | Small | Target | Measured by |
 | --- | --- | --- | --- | --- |
-| Worst latency at light load | 31 cycles | 24 cycles | 40 | `make test` (`latency`) |
-| Worst latency, uniform 32-byte messages on every feed | 34 cycles | 24 cycles | 40 | `make test` (`full_load_latency`) |
+| Worst latency at light load | 28 cycles | 22 cycles | 40 | `make test` (`latency`) |
+| Worst latency, uniform 32-byte messages on every feed | 31 cycles | 22 cycles | 40 | `make test` (`full_load_latency`) |
 | Other feeds' worst latency while one catches up | 38 cycles | | 40 | `make test` (`catch_up`) |
 | Engine, three microwords a message | 3.0 cycles a message | | 4.6 | `make test-unit-fx` (`performance`) |
 | Engine latency, isolated message | 11 cycles | | 12 | `make test-unit-fx` (`performance`) |
@@ -117,9 +117,9 @@ These work today and are exercised by the tests named in the test plan:
 
 Failing tests, each kept in its suite with this reason:
 
-- `malformed` (both builds): a count smaller than the packet's messages is
-  not reported as a count mismatch when the accepted range ends at the last
-  counted message, because the framer does not compare the count.
+- `malformed` (both builds): the feed's packets counter reads 79 where the
+  model expects 77, because the tracker counts the two packets it drops as
+  malformed as decided and the model does not.
 - `loss_skew` (large): the feed stops after unit 31 and `NEXT_SEQ` passes
   units that were never emitted.
 - `overload` (large): units 103 to 133 of feed 2 lie below `NEXT_SEQ` but
@@ -147,8 +147,9 @@ Open design work:
   microcode fetch loop has 69 ps of slack. The reorder store was not timed
   to the end. These come from the first steps of `make pnr-<unit>`.
 - Records of held data drained after a feed is disabled still leave.
-- The header-to-verdict path takes 5 to 7 cycles, against 4 in the
-  latency budget, although the end-to-end latency meets its target.
+- A verdict reaches the line FIFO 6 cycles after its header completes,
+  against 4 in the latency budget, although the end-to-end latency meets
+  its target. The tracker takes 5 of them.
 - A declaration waits until no emitted unit is in flight, so a deadline can
   act later than 64 cycles behind a long drain, and units that keep ending
   short restart their abandon time.

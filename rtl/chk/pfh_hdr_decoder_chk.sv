@@ -78,6 +78,12 @@ module pfh_hdr_decoder_chk
   a_head_in_queue :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> q_count != '0);
 
+  // A head shown from the extraction stays the same head once it is in the queue
+  a_head_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid && !pop |=> head_valid && $stable(
+      head_stamp
+  ));
+
 endmodule
 
 bind pfh_hdr_decoder pfh_hdr_decoder_chk #(

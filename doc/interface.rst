@@ -416,11 +416,27 @@ measured from that decision: the hold deadline after ``HOLD`` cycles (425 to
 425,000) and the abandon deadline after ``ABANDON`` cycles, which must be at
 least ``HOLD``. A gap that is split by a fill keeps the state and the
 deadlines of the gap it came from. A gap whose in-order fill has been
-emitted but has not yet ended is marked as being filled, and its deadlines
-wait until the fill ends. Each deadline acts between 0 and 64 cycles after it falls due,
-and a decision follows the header completion of its packet by at most 64
-cycles, so a test must keep every packet at least 128 cycles away from a
-deadline it wants to race.
+emitted but has not yet ended is marked as being filled. It closes when the
+fill ends, so the held run behind it drains only then, and its deadlines
+wait until then. Units given back by a packet that ended short form
+a gap with fresh deadlines, except that they keep the deadlines of a gap
+they rejoin (see `End of an emitted packet`_).
+
+A deadline acts between 0 and 64 cycles after it falls due. This holds for
+the hold and abandon deadlines and for the end of a session change. An
+action that issues a gap record or moves ``P`` past a gap (every action but
+a recovery request under the stall policy) may in addition wait until every
+packet of the feed that was emitted before the deadline fell due has ended,
+and then acts within 64 cycles. A packet has ended by the cycle in which its
+last record is accepted at ``m_rec_tdata``. From the cycle the deadline
+falls due until it acts, no packet of the feed is emitted and no packet
+whose units lie in one of the feed's gaps is decided, so the feed's records
+are the same as if the deadline had acted at once. Outside that wait, and
+unless it is deferred, a decision follows the header completion of its
+packet by at most 64 cycles, so a test must keep every packet at least 128
+cycles away from a deadline it wants to race. Under publish-through a hold
+deadline also sends its recovery request, so it falls due only once the
+request queue of four entries has room.
 
 On the hold deadline a recovery request for the gap's units is queued.
 What follows depends on the feed's policy.
@@ -463,13 +479,15 @@ or a count that disagrees with the lengths) gives the rest back:
 3. The given-back units are then treated like units that were never seen.
    A copy already waiting (deferred) or arriving later fills them in order,
    otherwise they form a gap of their own, in front of the oldest gap, with
-   fresh timers.
+   fresh deadlines. If the oldest gap was being filled, they join it
+   instead and take its deadlines, so a gap whose fills keep ending short
+   reaches its abandon deadline no later than ``ABANDON`` cycles after it
+   first opened.
 
 A declaration that issues a gap record, or that moves ``P`` past a gap,
 waits until no emitted unit of the feed is still in flight, so a later
-give-back never reaches a unit that already has a gap record. While a long
-drain is in flight this wait can delay a deadline action beyond the 64
-cycles given below.
+give-back never reaches a unit that already has a gap record. The bound
+under `Gaps, timers and policies`_ includes this wait.
 
 So a frame error on the leading line never publishes a gap when the other
 line delivers the units within the hold time.

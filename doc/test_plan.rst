@@ -486,6 +486,23 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        must add exactly one to one of them, and the frames counted as dropped
        are handed to the model as having found no FIFO room. Fails if no frame
        is dropped
+   * - ``drain_deadline``
+     - Stall policy, no recovery answers, 100 idle cycles after every
+       frame, B skewed by 4,000 cycles (5,000 in the small build), hold and
+       abandon 600 cycles above the skew. A loses packets 20 and 50, B brings
+       packet 20 late and loses 21 to 50. Once packet 20's fill leaves,
+       ``m_rec_tready`` is high in 1% of cycles until 200 cycles after packet
+       50's abandon deadline, so the drain of 21 to 49 is still leaving when
+       it falls due. The gap record of packet 50 must meet the bound under
+       Gaps, timers and policies
+   * - ``short_fills``
+     - Stall policy with the le32 format, a hold of 1,000 and an abandon time
+       of 5,000 cycles. The first packet of one message from packet 40 on is
+       lost on both lines, and every recovery request for it is answered 300
+       cycles later with a copy that carries a frame error, except a copy
+       that would arrive within 250 cycles of the abandon deadline. The gap
+       record must still come at the first abandon deadline, within the same
+       bound
 
 Random formats
 --------------
@@ -729,6 +746,8 @@ Requirements and review findings
        feed at line rate, ``loss_skew``, ``frame_error_leading``
    * - Gap requests, recovery and both policies
      - ``recovery_stall``, ``recovery_publish``
+   * - Tolerance of the hold and abandon deadlines
+     - ``drain_deadline``, ``short_fills``
    * - Team formats within 3 microwords per 32-byte message
      - ``microcode``
    * - Latency at full load, four feeds on both lines

@@ -19,13 +19,16 @@ int main(int argc, char **argv) {
     else if (!strncmp(argv[i], "+seed=", 6)) seed = strtoull(argv[i] + 6, nullptr, 0);
   }
 
+  std::vector<TestEntry> tests = all_tests();
+  tests.insert(tests.end(), timer_tests().begin(), timer_tests().end());
+
   // List the tests
   if (test.empty() || test == "list") {
-    for (auto &entry : all_tests()) printf("%s\n", entry.name.c_str());
+    for (auto &entry : tests) printf("%s\n", entry.name.c_str());
     return test.empty() ? 2 : 0;
   }
 
-  for (auto &entry : all_tests()) {
+  for (auto &entry : tests) {
     if (entry.name != test) continue;
     Bench bench(test, seed, argc, argv);
     try {

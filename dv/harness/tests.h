@@ -13,3 +13,4 @@ struct TestEntry {
 };
 
 const std::vector<TestEntry> &all_tests();
+const std::vector<TestEntry> &timer_tests();

@@ -140,6 +140,10 @@ struct OutItem {
   unsigned slot = 0;
   unsigned bank = 0;
   uint64_t ready = 0;
+  // Deadlines of the gap an in-order fill came from
+  bool fills_gap = false;
+  uint64_t hold_at = 0;
+  uint64_t abandon_at = 0;
 };
 
 struct FeedRegs {
@@ -442,7 +446,7 @@ struct Model::Impl {
               [](const Gap& a, const Gap& b) { return before(a.start, b.start); });
   }
 
-  void add_gap(unsigned f, uint64_t start, uint64_t end, bool published) {
+  void add_gap(unsigned f, uint64_t start, uint64_t end, bool published, const OutItem* rejoined = nullptr) {
     FeedState& fs = feeds[f];
     Gap gap;
     gap.start = start;
@@ -450,6 +454,10 @@ struct Model::Impl {
     gap.published = published;
     gap.hold_at = now() + regs[f].hold;
     gap.abandon_at = now() + regs[f].abandon;
+    if (rejoined) {
+      gap.hold_at = rejoined->hold_at;
+      gap.abandon_at = rejoined->abandon_at;
+    }
     gap.order = ++fs.gap_order;
     fs.gaps.push_back(gap);
     sort_gaps(fs);
@@ -493,7 +501,7 @@ struct Model::Impl {
   }
 
   // Open a gap for every missing stretch between from and to that no gap covers
-  void open_missing_gaps(unsigned f, uint64_t from, uint64_t to) {
+  void open_missing_gaps(unsigned f, uint64_t from, uint64_t to, const OutItem* rejoined = nullptr) {
     FeedState& fs = feeds[f];
     std::vector<std::pair<uint64_t, uint64_t>> stretches;
     uint64_t unit = from;
@@ -503,12 +511,22 @@ struct Model::Impl {
       if (seg.kind == Segment::none && !before(unit, fs.next)) stretches.push_back({unit, end});
       unit = end;
     }
-    for (const auto& stretch : stretches) add_gap(f, stretch.first, stretch.second, false);
+    for (const auto& stretch : stretches) add_gap(f, stretch.first, stretch.second, false, rejoined);
   }
 
   // Drain what lies in order at P
+  // An in-order fill that closes the oldest gap is in flight, so the gap is still being filled
+  bool filling(const FeedState& fs) const {
+    for (const OutItem& item : fs.out) {
+      if (item.is_packet && item.fills_gap) return true;
+    }
+    return false;
+  }
+
   void settle(unsigned f) {
     FeedState& fs = feeds[f];
+    // The held run behind a gap drains only once the fill that closes it has ended
+    if (filling(fs)) return;
     for (;;) {
       auto held = fs.held.find(fs.next);
       if (held != fs.held.end()) {
@@ -549,8 +567,13 @@ struct Model::Impl {
   }
 
   void emit_item(unsigned f, const PacketPtr& packet, uint64_t first, uint64_t end,
-                 bool out_of_order, uint64_t ready) {
+                 bool out_of_order, uint64_t ready, const Gap* filled = nullptr) {
     OutItem item;
+    if (filled) {
+      item.fills_gap = true;
+      item.hold_at = filled->hold_at;
+      item.abandon_at = filled->abandon_at;
+    }
     item.is_packet = true;
     item.packet = packet;
     item.first = first;
@@ -931,8 +954,15 @@ struct Model::Impl {
 
       // Emit at P in direct mode or at the oldest open gap
       if (run.start == fs.next && (run.gap_index >= 0 || direct_mode(f))) {
-        if (run.gap_index >= 0) split_gap(f, run.gap_index, run.start, run.end);
-        emit_item(f, pointer, run.start, run.end, false, packet.last_cycle);
+        // A fill that reaches the end of its gap marks the gap as being filled
+        Gap filled;
+        bool whole = false;
+        if (run.gap_index >= 0) {
+          filled = fs.gaps[size_t(run.gap_index)];
+          whole = !before(run.end, filled.end);
+          split_gap(f, run.gap_index, run.start, run.end);
+        }
+        emit_item(f, pointer, run.start, run.end, false, packet.last_cycle, whole ? &filled : nullptr);
         accept(f, packet);
         fs.next = run.end;
         packet.resume = run.end;
@@ -1162,6 +1192,7 @@ struct Model::Impl {
     uint64_t& settle = bank_settle[item.slot][item.bank];
     settle = std::max(settle, now() + kRaceGuard);
 
+    OutItem rejoined;
     if (result.give_back) {
       std::vector<OutItem> returned;
       OutItem head = item;
@@ -1180,21 +1211,24 @@ struct Model::Impl {
           add_gap(f, back.first, back.end, true);
         else if (before(back.first, fs.next))
           fs.next = back.first;
+        if (back.fills_gap && !rejoined.fills_gap) rejoined = back;
       }
     }
 
     flush(f);
+    if (item.fills_gap && !result.give_back) this->settle(f);
     redecide_deferred(f);
     pump(f);
 
-    // Units given back and not refilled form a fresh gap below held data
+    // Units given back and not refilled form a fresh gap below held data, or rejoin the gap that
+    // their given-back fill was closing and keep its deadlines
     if (result.give_back) {
       uint64_t frontier = fs.next;
       for (const auto& held : fs.held) frontier = serial_max(frontier, held.second.end);
       for (const Gap& gap : fs.gaps) {
         if (!gap.published) frontier = serial_max(frontier, gap.end);
       }
-      open_missing_gaps(f, fs.next, frontier);
+      open_missing_gaps(f, fs.next, frontier, rejoined.fills_gap ? &rejoined : nullptr);
     }
     flush(f);
   }
@@ -1210,12 +1244,17 @@ struct Model::Impl {
     const FeedState& fs = feeds[f];
     Deadline best;
     if (!regs[f].enabled()) return best;
+    // A declaration waits for the fill of the oldest gap to end, a request or a published gap's
+    // abandon does not
+    bool wait = filling(fs);
     for (size_t i = 0; i < fs.gaps.size(); ++i) {
       const Gap& gap = fs.gaps[i];
-      if (!gap.requested && gap.hold_at < best.cycle) best = Deadline{gap.hold_at, 0, i};
-      if (gap.abandon_at < best.cycle) best = Deadline{gap.abandon_at, 1, i};
+      bool declares = !gap.published && wait;
+      if (!gap.requested && gap.hold_at < best.cycle && !(declares && regs[f].publish()))
+        best = Deadline{gap.hold_at, 0, i};
+      if (gap.abandon_at < best.cycle && !declares) best = Deadline{gap.abandon_at, 1, i};
     }
-    if (fs.changing && fs.change_deadline < best.cycle) best = Deadline{fs.change_deadline, 2, 0};
+    if (fs.changing && fs.change_deadline < best.cycle && !wait) best = Deadline{fs.change_deadline, 2, 0};
     return best;
   }
 

@@ -548,6 +548,31 @@ void test_gap(uint32_t policy, bool recovered) {
   check(model.direct_mode(0), name + ": back to direct mode");
 }
 
+// Recovered fills that keep ending short leave the abandon deadline where it was
+void test_short_fills() {
+  std::printf("short fills\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 1000, 5000);
+
+  send(model, 0, 100, 1, 1000);
+  send(model, 0, 102, 1, 2000);
+  uint64_t decided = 2000 + 7;
+  for (uint64_t start : {3500u, 4700u, 5900u}) {
+    std::vector<uint8_t> bytes = payload(101, messages(101, 1));
+    model.recovered_packet(0, bytes, beats(bytes.size() + 8, start), true, 0x1000 + start);
+  }
+  model.advance_to(decided + 5000 - pfh::kRaceGuard);
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, "no gap record before the first abandon deadline");
+  check(model.requests(0).size() >= 3, "a request after every copy that ended short");
+  model.advance_to(decided + 5000 + pfh::kRaceGuard);
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 1, "gap record at the first abandon deadline");
+  check_value(model.feed_counters(0)[PFH_CNT_ERRORS], 3, "every copy ended short");
+  bool found = false;
+  for (const pfh::Record& record : model.records(0))
+    found |= record.kind() == PFH_KIND_GAP && record.index() == PFH_CAUSE_ABANDON && record.sequence() == 101;
+  check(found, "gap record of unit 101 with cause abandon");
+  check_value(model.next_sequence(0), 103, "P past the gap");
+}
 
 pfh::Record expected_error(unsigned source, unsigned cause, uint64_t sequence, uint64_t start,
                            uint64_t first, uint64_t count) {
@@ -1469,6 +1494,7 @@ int main() {
   test_gap(0, false);
   test_gap(PFH_FEED_CTRL_PUBLISH, true);
   test_gap(PFH_FEED_CTRL_PUBLISH, false);
+  test_short_fills();
   test_framing();
   test_per_packet();
   test_wrap();

@@ -43,6 +43,8 @@ module pfh_seq_tracker_chk
     input seq_t               next_seq,
     input logic               pointer_back,
 
+    input logic declare_due,
+
     input logic pending,
     input logic newer_any,
     input logic gap_record,
@@ -124,6 +126,19 @@ module pfh_seq_tracker_chk
   a_record_window :
   assert property (@(posedge clk) disable iff (!rst_n) gap_record |-> window_empty);
 
+  // A due declaration acts within 64 cycles once no emitted unit is in flight, so new decisions
+  // never keep it waiting
+  localparam int unsigned DECLARE_BOUND = 64;
+  logic [6:0] declare_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !declare_due || !window_empty) declare_wait <= '0;
+    else if (declare_wait != 7'(DECLARE_BOUND)) declare_wait <= declare_wait + 1'b1;
+  end
+
+  a_declare_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) declare_wait < 7'(DECLARE_BOUND));
+
   // No decision starts while held runs of a disabled feed are being queued
   a_flush_alone :
   assert property (@(posedge clk) disable iff (!rst_n) flush_active |-> !job_start);
@@ -165,6 +180,7 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .gap_record     (event_commit && push0 && (push0_cmd.kind == CMD_INSERT) &&
                      (push0_cmd.ins.kind == REC_GAP)),
     .window_empty(window_empty),
+    .declare_due(declare_due),
     .flush_active(flush_active),
     .job_start(start_packet || start_end || start_event)
 );

@@ -512,7 +512,9 @@ module pfh_seq_commit
           fencing_d   = 1'b0;
           next_seq_d  = flight_lo;
           // Open a gap with fresh timers for the given-back units in front of the oldest one. A
-          // fill in flight is given back whole, so its gap takes fresh timers too.
+          // fill in flight is given back whole and rejoins its gap, which keeps its deadlines so
+          // that fills ending short again and again cannot postpone the abandon deadline. A full
+          // table also merges into the oldest gap without moving its deadlines.
           if (head_valid && ((gap.state[head_index] == GAP_FILLING) || table_full)) begin
             gap.wr_valid = 1'b1;
             gap.wr_index = head_index;
@@ -524,7 +526,6 @@ module pfh_seq_commit
             gap.wr_prev = '0;
             gap.wr_next_valid = gap.next_valid[head_index];
             gap.wr_next = gap.next[head_index];
-            gap.wr_fresh = 1'b1;
           end else if (!table_full) begin
             // The old head's front packet has left, so its fills link from the new gap instead
             if (head_valid) begin

@@ -49,6 +49,7 @@ module pfh_seq_decide
     input logic cur_tail_done,
     input logic cur_frame_error,
     input logic handle_valid,
+    input logic hold_back,
 
     output logic [3:0] hit_index,
     output logic fill_start,
@@ -207,6 +208,12 @@ module pfh_seq_decide
 
     // Free a table entry first for a 17th gap
     if (((outcome == OUT_STORE) || (outcome == OUT_EMIT)) && need_insert && table_full) begin
+      outcome = OUT_NONE;
+    end
+
+    // Wait for a due declaration before emitting or filling a gap
+    if (hold_back && ((outcome == OUT_EMIT) ||
+                      ((outcome == OUT_STORE) && (hit_any || (run == RUN_IN_ORDER))))) begin
       outcome = OUT_NONE;
     end
   end

@@ -220,7 +220,8 @@ module pfh_seq_tracker
     end else if (pub_found) begin
       ev_next = EV_PUB_ABANDON;
       ev_next_index = pub_index;
-    end else if (req_found && gap.req_room && !window_empty) begin
+    end else if (req_found && gap.req_room) begin
+      // A hold deadline that falls due with the abandon deadline still sends its request first
       ev_next = EV_REQUEST;
       ev_next_index = req_index;
     end else if (!window_empty) begin
@@ -243,9 +244,27 @@ module pfh_seq_tracker
     end else if (quota_pending) begin
       ev_next = EV_QUOTA;
       ev_next_index = head_index;
-    end else if (req_found && gap.req_room) begin
-      ev_next = EV_REQUEST;
-      ev_next_index = req_index;
+    end
+  end
+
+  // A declaration is due. It acts once no emitted unit is in flight, and until then no packet is
+  // emitted and no gap is filled, so that the feed's records come out as if it had acted at once
+  // and new emissions cannot keep it waiting.
+  logic declare_due;
+
+  always_comb begin
+    declare_due = 1'b0;
+    if (fcfg.enable && !give_back && !fencing && session_valid) begin
+      if (session_ending || (pending && (gap.boundary_due || (old_count == '0)))) begin
+        declare_due = (old_count == '0) || (gap.state[0] != GAP_FILLING);
+      end else begin
+        declare_due = table_full_pending || quota_pending ||
+            ((fcfg.policy == POLICY_STALL) && head_valid &&
+             (gap.state[head_index] != GAP_FILLING) && gap.abandon_due[head_index]) ||
+            ((fcfg.policy == POLICY_PUBLISH) && head_valid && gap.hold_due[head_index] &&
+             ((gap.state[head_index] == GAP_REQUESTED) ||
+              ((gap.state[head_index] == GAP_OPEN) && gap.req_room)));
+      end
     end
   end
 
@@ -655,6 +674,7 @@ module pfh_seq_tracker
       .cur_tail_done(desc.tail_done[cur_pos]),
       .cur_frame_error(desc.frame_error[cur_pos]),
       .handle_valid(store.handle_valid),
+      .hold_back(declare_due),
       .hit_index(hit_index),
       .fill_start(fill_start),
       .fill_stop(fill_stop),

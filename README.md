@@ -85,9 +85,10 @@ These work today and are exercised by the tests named in the test plan:
   32-bit sequence wrap.
 - Gaps with hold and abandon timers under the stall and publish-through
   policies, recovery requests and recovered packets, the 17th gap, the
-  store quota with early declaration, and a session change. Held mode under
-  loss on several feeds of the large build still has failures (see the
-  known issues).
+  store quota with early declaration, and a session change. Deadlines act
+  within the bound the specification gives, which `drain_deadline` and
+  `short_fills` check behind a long drain and against fills that keep
+  ending short.
 - The reorder store with per-feed quotas, held-list links and drains at
   16 bytes a cycle.
 - Message framing with the framing faults and the frame-error rule, except
@@ -111,7 +112,7 @@ These work today and are exercised by the tests named in the test plan:
 | Store writer and reader | 16 bytes a cycle each | 16 bytes a cycle each | 16 | `make test-unit-store` (`throughput`) |
 | Microwords a message (formats 1, 2, 3) | 1.35, 1.27, 2.00 | | 3 | `make test` (`microcode`) |
 | Ingress filter after routing, WC setup / BC hold slack | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
-| Protocol model states (messages, pipeline) | 20,035, 72,582 | | no error | `make model` |
+| Protocol model states (messages, pipeline) | 20,035, 41,479 | | no error | `make model` |
 
 ## Known issues
 
@@ -120,12 +121,9 @@ Failing tests, each kept in its suite with this reason:
 - `malformed` (both builds): a count smaller than the packet's messages is
   not reported as a count mismatch when the accepted range ends at the last
   counted message, because the framer does not compare the count.
-- `loss_skew` (large): the feed stops after unit 31 and `NEXT_SEQ` passes
-  units that were never emitted.
-- `overload` (large): units 103 to 133 of feed 2 lie below `NEXT_SEQ` but
-  were neither emitted nor declared.
-- `reset_traffic` (both builds): after a reset under traffic some units
-  lie below `NEXT_SEQ` without a record, and some counters differ by one.
+- `reset_traffic` (small build): after a reset under traffic a frame cut by
+  the reset is counted as dropped rather than malformed, and line 1 drops
+  four frames at its FIFO that the model admits, so some counters differ.
 - `defer_head` (both builds) and `bank_swap` (small build): the reference
   model is wrong here. It decides a packet behind a deferred copy on the
   same line, and it predicts `BANK_BUSY` free before the old bank's last
@@ -149,9 +147,9 @@ Open design work:
 - Records of held data drained after a feed is disabled still leave.
 - The header-to-verdict path takes 5 to 7 cycles, against 4 in the
   latency budget, although the end-to-end latency meets its target.
-- A declaration waits until no emitted unit is in flight, so a deadline can
-  act later than 64 cycles behind a long drain, and units that keep ending
-  short restart their abandon time.
+- After a give-back with a full gap table, the given-back units join the
+  oldest gap and take its deadlines, where the specification declares the
+  oldest gap first as for any 17th gap.
 - `pfh_seq_tracker.sv` and `pfh_seq_commit.sv` are longer than the
   600-line guide.
 

@@ -85,9 +85,10 @@ These work today and are exercised by the tests named in the test plan:
   32-bit sequence wrap.
 - Gaps with hold and abandon timers under the stall and publish-through
   policies, recovery requests and recovered packets, the 17th gap, the
-  store quota with early declaration, and a session change. Held mode under
-  loss on several feeds of the large build still has failures (see the
-  known issues).
+  store quota with early declaration, and a session change. Deadlines act
+  within the bound the specification gives, which `drain_deadline` and
+  `short_fills` check behind a long drain and against fills that keep
+  ending short.
 - The reorder store with per-feed quotas, held-list links and drains at
   16 bytes a cycle.
 - Message framing with the framing faults and the frame-error rule, except
@@ -111,7 +112,7 @@ These work today and are exercised by the tests named in the test plan:
 | Store writer and reader | 16 bytes a cycle each | 16 bytes a cycle each | 16 | `make test-unit-store` (`throughput`) |
 | Microwords a message (formats 1, 2, 3) | 1.35, 1.27, 2.00 | | 3 | `make test` (`microcode`) |
 | Ingress filter after routing, WC setup / BC hold slack | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
-| Protocol model states (messages, pipeline) | 20,035, 72,582 | | no error | `make model` |
+| Protocol model states (messages, pipeline) | 20,035, 41,479 | | no error | `make model` |
 
 ## Known issues
 

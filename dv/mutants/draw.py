@@ -66,19 +66,75 @@ def shuffled(items, seed):
     return [line for line in result.stdout.splitlines() if line]
 
 
+def read_table(path):
+    if not os.path.exists(path):
+        return []
+    with open(path, newline="", encoding="utf-8") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(path, rows):
+    with open(path, "w", newline="", encoding="utf-8") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def relocate(args):
+    rows = read_table(args.table)
+    wanted = set(args.id or [])
+    refused = 0
+    moved = 0
+    for row in rows:
+        if wanted and row["id"] not in wanted:
+            continue
+
+        # Find the drawn text on exactly one line of its file
+        if not os.path.exists(row["file"]):
+            print(f"row {row['id']}: {row['file']} is gone, refused")
+            refused += 1
+            continue
+        with open(row["file"], encoding="utf-8") as handle:
+            lines = handle.read().split("\n")
+        number = int(row["line"])
+        if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+            continue
+        found = [number for number, text in enumerate(lines, start=1) if text.strip() == row["old"]]
+        if len(found) != 1:
+            where = ", ".join(str(number) for number in found) or "no line"
+            print(f"row {row['id']}: the drawn text is on {where} of {row['file']}, refused")
+            refused += 1
+            continue
+        if str(found[0]) != row["line"]:
+            print(f"row {row['id']}: {row['file']} line {row['line']} moved to {found[0]}")
+            row["line"] = str(found[0])
+            moved += 1
+
+    # Leave the table as it was if any row could not be placed
+    if refused:
+        print(f"table {args.table}: {refused} rows refused, nothing written")
+        return 1
+    write_table(args.table, rows)
+    print(f"table {args.table}: {moved} rows moved")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
-    parser.add_argument("--unit", action="append", required=True,
-                        help="name:test:file[,file...]")
-    parser.add_argument("--count", type=int, required=True, help="mutants per unit")
+    parser.add_argument("--relocate", action="store_true",
+                        help="find each row's line again by its drawn text")
+    parser.add_argument("--id", action="append", help="row to relocate, all rows if none")
+    parser.add_argument("--unit", action="append", help="name:test:file[,file...]")
+    parser.add_argument("--count", type=int, help="mutants per unit")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
+    if args.relocate:
+        return relocate(args)
+    if not args.unit or args.count is None:
+        parser.error("a draw needs --unit and --count")
 
-    existing = []
-    if os.path.exists(args.table):
-        with open(args.table, newline="", encoding="utf-8") as handle:
-            existing = list(csv.DictReader(handle, delimiter="\t"))
+    existing = read_table(args.table)
     taken = {(row["file"], row["line"]) for row in existing}
     next_id = 1 + max((int(row["id"]) for row in existing), default=0)
 
@@ -108,10 +164,7 @@ def main():
                 next_id += 1
                 print(f"drew {name} {kind} {path}:{number}")
 
-    with open(args.table, "w", newline="", encoding="utf-8") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
-        writer.writeheader()
-        writer.writerows(existing + added)
+    write_table(args.table, existing + added)
     print(f"table {args.table}: {len(existing)} kept, {len(added)} added")
     return 0
 

@@ -6,6 +6,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 out=$(mkdir -p "${1:-$root/build/dv}" && cd "${1:-$root/build/dv}" && pwd)
 list=${TESTS:-$root/dv/tests/tests.list}
 known=$root/dv/tests/known_issues.txt
+source "$root/dv/known_issues.sh"
 verilator=${VERILATOR:-verilator}
 export TMPDIR=${TMPDIR:-/tmp}
 
@@ -15,12 +16,22 @@ for tool in "$verilator" python3 tshark g++; do
 done
 python3 -c "import scapy" 2> /dev/null || { echo "run_tests: scapy is missing"; echo "0 passed, 1 failed"; exit 1; }
 
-# Write the case pcaps
-echo "run_tests: generating cases in $out"
-if ! python3 "$root/dv/tests/cases/gen_cases.py" --out "$out"; then
-  echo "run_tests: case generation failed"
-  echo "0 passed, 1 failed"
-  exit 1
+# Write the case pcaps, or link a folder written by an earlier run
+[ -L "$out/cases" ] && rm "$out/cases"
+if [ -n "${CASES:-}" ]; then
+  cases=$(cd "$CASES" 2> /dev/null && pwd) || { echo "run_tests: no cases in $CASES"; echo "0 passed, 1 failed"; exit 1; }
+  echo "run_tests: using the cases in $cases"
+  if [ "$cases" != "$out/cases" ]; then
+    rm -rf "$out/cases"
+    ln -s "$cases" "$out/cases"
+  fi
+else
+  echo "run_tests: generating cases in $out"
+  if ! python3 "$root/dv/tests/cases/gen_cases.py" --out "$out"; then
+    echo "run_tests: case generation failed"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
 fi
 
 # Write the random formats while the testbenches build
@@ -51,16 +62,25 @@ build() {
   local start=$SECONDS
   echo "run_tests: building the $name testbench with $build_jobs jobs, load $(cut -d' ' -f1 /proc/loadavg)"
 
+  # Under ccache, compile every split file alone and without the precompiled
+  # header. The header's binary differs between folders, and a grouped file
+  # would recompile whole for a one-line change elsewhere in its group.
+  local cache_flags=() cache_make=""
+  if [ -n "${OBJCACHE:-}" ]; then
+    cache_flags=(--output-groups 0)
+    cache_make="VK_PCH_I_FAST= VK_PCH_I_SLOW="
+  fi
+
   # Split the C++ finely and compile it at -O1, so that the large build fits CI.
   # The object folder is kept, so a later run compiles only what changed.
   (cd "$root" && "$verilator" --cc --exe --build -j "$build_jobs" --assert --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style --top-module pfh_top -f rtl/pfh_$name.f "${checkers[@]}" ${VERILATOR_FLAGS:-} \
-    --output-split 5000 --output-split-cfuncs 500 \
+    --output-split 5000 --output-split-cfuncs 500 "${cache_flags[@]}" \
     -GNUM_LINES="$lines" -GNUM_FEEDS="$feeds" -GNUM_ENGINES="$engines" -GSTORE_KIB="$kib" -GSTORE_BANKS="$banks" \
     -CFLAGS "-std=c++17 -I$root/sw -I$root/dv/model -I$root/dv/harness $model_flag" \
     -CFLAGS "-DPFH_NUM_LINES=$lines -DPFH_NUM_FEEDS=$feeds -DPFH_NUM_ENGINES=$engines" \
     -CFLAGS "-DPFH_STORE_KIB=$kib -DPFH_STORE_BANKS=$banks" \
-    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O2 $cache_make" \
     -Mdir "$out/obj_$name" -o "tb_$name" "${sources[@]}" "${model_sources[@]}") \
     > "$out/build_$name.log" 2>&1
   local status=$?
@@ -69,14 +89,23 @@ build() {
   return $status
 }
 
-# Build both at once, each with every core
+# Find the builds that the list needs
+need_large=0
+need_small=0
+while read -r test builds _; do
+  [[ -z "$test" || "$test" == \#* ]] && continue
+  [[ "$builds" == both || "$builds" == large ]] && need_large=1
+  [[ "$builds" == both || "$builds" == small ]] && need_small=1
+done < "$list"
+
+# Build them at once, each with every core
 build_jobs=${BUILD_JOBS:-$(nproc)}
-build large 8 4 4 256 4 &
-large_build=$!
-build small 2 1 1 32 2 &
-small_build=$!
-wait $large_build && built_large=1 || built_large=0
-wait $small_build && built_small=1 || built_small=0
+built_large=0
+built_small=0
+[ "$need_large" -eq 1 ] && { build large 8 4 4 256 4 & large_build=$!; }
+[ "$need_small" -eq 1 ] && { build small 2 1 1 32 2 & small_build=$!; }
+[ "$need_large" -eq 1 ] && wait "$large_build" && built_large=1
+[ "$need_small" -eq 1 ] && wait "$small_build" && built_small=1
 wait $random_cases || echo "run_tests: random format generation failed, so random_formats will fail"
 cat "$out/gen_random.log"
 
@@ -114,9 +143,6 @@ done < "$list"
 wait
 
 # Report every test in list order
-passed=0
-failed=0
-listed_failures=0
 for entry in "${names[@]}"; do
   read -r build_name test seed <<< "$entry"
   name="$build_name/$test"
@@ -125,19 +151,7 @@ for entry in "${names[@]}"; do
   grep -q "^PASS $test " "$log" || status=1
   echo "run_tests: $name seed $seed"
   sed 's/^/    /' "$log" | tail -n 40
-  reason=$(awk -v n="$name" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$known" 2> /dev/null)
-  if [ "$status" -eq 0 ]; then
-    passed=$((passed + 1))
-    echo "PASS $name"
-  else
-    failed=$((failed + 1))
-    if [ -n "$reason" ]; then
-      listed_failures=$((listed_failures + 1))
-      echo "FAIL $name (known issue: $reason)"
-    else
-      echo "FAIL $name"
-    fi
-  fi
+  known_result "$name" "$status" "$(known_reason "$name" "$known")" || true
 done
 
 # Sum the record-level cover points over every test
@@ -146,6 +160,4 @@ if compgen -G "$out/cover/*.txt" > /dev/null; then
   awk '{ hits[$1] += $2 } END { for (name in hits) printf "    %-20s %d\n", name, hits[name] }' "$out"/cover/*.txt | sort
 fi
 
-echo "run_tests: $listed_failures of the failures are listed in known_issues.txt"
-echo "$passed passed, $failed failed"
-[ $((failed - listed_failures)) -eq 0 ]
+known_summary run_tests

@@ -7,6 +7,7 @@ out=$(mkdir -p "${1:-$root/build}" && cd "${1:-$root/build}" && pwd)
 suites=(model unit_fx unit_store top)
 passed=0
 failed=0
+listed=0
 status=0
 
 # Start the suites side by side, each with its own log
@@ -28,7 +29,7 @@ for suite in "${suites[@]}"; do
   wait "${pids[$suite]}"
   code=$?
   log="$out/$suite.log"
-  tail -n 40 "$log" | grep -E "^(PASS|FAIL|KNOWN|  )" | tail -n 20 || true
+  grep -E "^FAIL |^PASS .*candidate to take off" "$log" | sed "s/^/  $suite: /" || true
   line=$(grep -E "^[0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
   if [ -z "$line" ]; then
     echo "test: $suite printed no closing line (exit $code)"
@@ -40,10 +41,11 @@ for suite in "${suites[@]}"; do
   suite_passed=$(sed -E 's/^([0-9]+) passed.*/\1/' <<< "$line")
   suite_failed=$(sed -E 's/^[0-9]+ passed, ([0-9]+) failed.*/\1/' <<< "$line")
   passed=$((passed + suite_passed))
+  listed=$((listed + $(grep -c "^FAIL .*(known issue: " "$log")))
   failed=$((failed + suite_failed))
   [ "$code" -eq 0 ] || status=1
 done
 
-echo "test: failures on the known-issue lists do not fail the run; see each suite's log"
+echo "test: $listed of the failures are known issues"
 echo "$passed passed, $failed failed"
 exit $status

@@ -7,6 +7,7 @@ root=$(cd "$here/../../.." && pwd)
 out=$(mkdir -p "${1:-$root/build/unit_fx}" && cd "${1:-$root/build/unit_fx}" && pwd)
 list=${TESTS:-$here/tests.list}
 known=$here/known_issues.txt
+source "$root/dv/known_issues.sh"
 verilator=${VERILATOR:-verilator}
 jobs=${JOBS:-4}
 export TMPDIR=${TMPDIR:-/tmp}
@@ -34,39 +35,22 @@ if [ $? -ne 0 ]; then
 fi
 
 # Run the list
-passed=0
-failed=0
-listed=0
 mkdir -p "$out/logs"
 while read -r test seed _; do
   [[ -z "$test" || "$test" == \#* ]] && continue
   log="$out/logs/$test.$seed.log"
-  reason=$(awk -v n="$test" -v s="$seed" '$1 == n && ($2 == s || $2 == "*") { $1 = ""; $2 = ""; sub(/^  */, ""); print; exit }' "$known" 2> /dev/null)
   echo "unit_fx: $test seed $seed"
   (cd "$out" && timeout 900 "$out/obj/tb_fx" +test="$test" +seed="$seed" \
     +verilator+rand+reset+2 +verilator+seed+"$seed") > "$log" 2>&1
   status=$?
   sed 's/^/    /' "$log" | tail -n 40
   grep -q "^PASS $test\$" "$log" || status=1
-  if [ "$status" -eq 0 ]; then
-    passed=$((passed + 1))
-    echo "PASS $test $seed"
-  else
-    failed=$((failed + 1))
-    if [ -n "$reason" ]; then
-      listed=$((listed + 1))
-      echo "FAIL $test $seed (known issue: $reason)"
-    else
-      echo "FAIL $test $seed"
-      # A mutant run needs only the first failure
-      if [ -n "${FAIL_FAST:-}" ]; then
-        echo "unit_fx: stopping at the first unlisted failure"
-        break
-      fi
-    fi
+
+  # Stop a mutant run at its first unlisted failure
+  if ! known_result "$test $seed" "$status" "$(known_reason "$test" "$seed" "$known")" && [ -n "${FAIL_FAST:-}" ]; then
+    echo "unit_fx: stopping at the first unlisted failure"
+    break
   fi
 done < "$list"
 
-echo "unit_fx: $listed of the failures are known issues"
-echo "$passed passed, $failed failed"
-[ $((failed - listed)) -eq 0 ]
+known_summary unit_fx

@@ -7,6 +7,7 @@ root=$(cd "$here/../../.." && pwd)
 out=$(mkdir -p "${1:-$root/build/unit_store}" && cd "${1:-$root/build/unit_store}" && pwd)
 list=${TESTS:-$here/tests.list}
 known=$here/known_issues.txt
+source "$root/dv/known_issues.sh"
 verilator=${VERILATOR:-verilator}
 jobs=${JOBS:-4}
 export TMPDIR=${TMPDIR:-/tmp}
@@ -16,12 +17,19 @@ for tool in "$verilator" g++; do
   command -v "$tool" > /dev/null || { echo "unit_store: $tool is missing"; echo "0 passed, 1 failed"; exit 1; }
 done
 
+# Under ccache, compile small split files alone and without the precompiled
+# header, so that a mutant recompiles only the files its fault changed
+cache_flags=()
+if [ -n "${OBJCACHE:-}" ]; then
+  cache_flags=(--output-split 5000 --output-split-cfuncs 500 --output-groups 0 -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW=")
+fi
+
 # Build one testbench per store size
 build() {
   local name=$1 sources=$2 feeds=$3 blocks=$4 banks=$5
   echo "unit_store: building the $name testbench in $out/obj_$name"
   (cd "$root" && "$verilator" --cc --exe --build -j "$jobs" --assert --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style --top-module pfh_store_tb \
+    -Wno-fatal -Wno-lint -Wno-style --top-module pfh_store_tb "${cache_flags[@]}" \
     -GNUM_SRC="$sources" -GNUM_FEEDS="$feeds" -GSTORE_BLOCKS="$blocks" -GSTORE_BANKS="$banks" \
     rtl/pkg/pfh_pkg.sv rtl/if/*.sv rtl/common/*.sv \
     rtl/store/pfh_reorder_store.sv rtl/store/pfh_store_*.sv -f dv/models/pfh_models.f \
@@ -35,12 +43,20 @@ build() {
   return $status
 }
 
-build large 9 4 4096 4 &
-large_build=$!
-build small 3 1 512 2 &
-small_build=$!
-wait $large_build && built_large=1 || built_large=0
-wait $small_build && built_small=1 || built_small=0
+# Build only the sizes that the list needs
+need_large=0
+need_small=0
+while read -r test sizes _; do
+  [[ -z "$test" || "$test" == \#* ]] && continue
+  [[ "$sizes" == both || "$sizes" == large ]] && need_large=1
+  [[ "$sizes" == both || "$sizes" == small ]] && need_small=1
+done < "$list"
+built_large=0
+built_small=0
+[ "$need_large" -eq 1 ] && { build large 9 4 4096 4 & large_build=$!; }
+[ "$need_small" -eq 1 ] && { build small 3 1 512 2 & small_build=$!; }
+[ "$need_large" -eq 1 ] && wait "$large_build" && built_large=1
+[ "$need_small" -eq 1 ] && wait "$small_build" && built_small=1
 
 # Run the list, several tests at a time
 mkdir -p "$out/logs"
@@ -72,10 +88,7 @@ while read -r test sizes seed _; do
 done < "$list"
 wait
 
-# Report every test in list order
-passed=0
-failed=0
-listed=0
+# Report every test in list order, with the kinds of failure each one saw
 for entry in "${names[@]}"; do
   read -r size test seed <<< "$entry"
   name="$size/$test"
@@ -84,30 +97,13 @@ for entry in "${names[@]}"; do
   grep -q "^PASS $test\$" "$log" || status=1
   echo "unit_store: $name seed $seed"
   sed 's/^/    /' "$log" | tail -n 30
-  kinds=$(sed -n "s/^FAIL $test \([a-z_,]*\) (.*/\1/p" "$log" | head -n 1)
-  grep -q "Assertion failed" "$log" && kinds=${kinds:+$kinds,}assert
-  [ -n "$kinds" ] || kinds=abort
-  reason=$(awk -v n="$name" -v s="$seed" -v k="$kinds" '
-    $1 == n && ($2 == s || $2 == "*") {
-      allowed = "," $3 ","
-      count = split(k, seen, ",")
-      for (i = 1; i <= count; i++) if (index(allowed, "," seen[i] ",") == 0) next
-      $1 = ""; $2 = ""; $3 = ""; sub(/^ */, ""); print; exit
-    }' "$known" 2> /dev/null)
-  if [ "$status" -eq 0 ]; then
-    passed=$((passed + 1))
-    echo "PASS $name $seed"
-  else
-    failed=$((failed + 1))
-    if [ -n "$reason" ]; then
-      listed=$((listed + 1))
-      echo "FAIL $name $seed (known issue: $reason)"
-    else
-      echo "FAIL $name $seed ($kinds)"
-    fi
+  kinds=""
+  if [ "$status" -ne 0 ]; then
+    kinds=$(sed -n "s/^FAIL $test \([a-z_,]*\) (.*/\1/p" "$log" | head -n 1)
+    grep -q "Assertion failed" "$log" && kinds=${kinds:+$kinds,}assert
+    [ -n "$kinds" ] || kinds=abort
   fi
+  known_result "$name $seed" "$status" "$(known_reason "$name" "$seed" "$kinds" "$known")" "$kinds" || true
 done
 
-echo "unit_store: $listed of the failures are known issues"
-echo "$passed passed, $failed failed"
-[ $((failed - listed)) -eq 0 ]
+known_summary unit_store

@@ -60,7 +60,7 @@ rtl/fx/pfh_fx_bytes.sv
 rtl/fx/pfh_fx_converter.sv
 rtl/fx/pfh_fx_csa.sv
 rtl/fx/pfh_fx_engine.sv
-rtl/fx/pfh_fx_field_starts.sv
+rtl/fx/pfh_fx_field_find.sv
 rtl/fx/pfh_fx_gather.sv
 rtl/fx/pfh_fx_rescale.sv
 rtl/fx/pfh_fx_results.sv

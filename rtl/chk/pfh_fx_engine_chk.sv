@@ -3,7 +3,9 @@
 module pfh_fx_engine_chk
   import pfh_pkg::*;
 #(
-    parameter int unsigned DEPTH = 8
+    parameter  int unsigned DEPTH   = 8,
+    parameter  int unsigned BUFFERS = 3,
+    localparam int unsigned BUF_W   = $clog2(BUFFERS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,9 +27,9 @@ module pfh_fx_engine_chk
     input logic wr_done,
 
     // Buffers and execution
-    input logic [             1:0] buf_full,
-    input logic                    load_ptr,
-    input logic                    run_ptr,
+    input logic [     BUFFERS-1:0] buf_full,
+    input logic [       BUF_W-1:0] load_ptr,
+    input logic [       BUF_W-1:0] run_ptr,
     input logic                    running,
     input logic                    e1_live,
     input logic                    e1_last,
@@ -159,7 +161,9 @@ module pfh_fx_engine_chk
 
 endmodule
 
-bind pfh_fx_engine pfh_fx_engine_chk u_chk (
+bind pfh_fx_engine pfh_fx_engine_chk #(
+    .BUFFERS(BUFFERS)
+) u_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .msg_valid (msg.valid),

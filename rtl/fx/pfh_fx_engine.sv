@@ -16,6 +16,8 @@ module pfh_fx_engine
 );
 
   localparam int unsigned BUFFERS = 2;
+  localparam int unsigned PTR_W = $clog2(BUFFERS);
+  localparam int unsigned FINDS = XSLOTS + 2;
   localparam int unsigned CONTEXTS = 4;
   localparam int unsigned CTX_W = $clog2(CONTEXTS);
   localparam int unsigned WINDOW = 32;
@@ -28,44 +30,51 @@ module pfh_fx_engine
     $error("ENGINE_INDEX must be below NUM_ENGINES");
   end
 
-  // Message buffers
-  logic      [      BUFFERS-1:0]                               buf_full;
-  logic      [      BUFFERS-1:0][       MSG_DW-1:0]            buf_data;
-  logic      [      BUFFERS-1:0][MSG_MAX_BYTES-1:0]            buf_in_msg;
-  msg_meta_t                                                   buf_meta       [BUFFERS];
-  logic      [      BUFFERS-1:0][              7:0]            buf_type;
-  logic      [      BUFFERS-1:0]                               buf_type_ok;
-  logic      [      BUFFERS-1:0]                               buf_known;
-  logic      [      BUFFERS-1:0]                               buf_unknown;
-  upc_t                                                        buf_start      [BUFFERS];
-  logic      [      BUFFERS-1:0][MSG_MAX_BYTES-1:0][      6:0] buf_before;
-  logic      [      BUFFERS-1:0][        POS_W-1:0]            buf_total;
-  logic      [      BUFFERS-1:0][MSG_MAX_BYTES-1:0][POS_W-1:0] buf_starts;
+  typedef logic [PTR_W-1:0] ptr_t;
 
-  logic                                                        load_ptr;
-  logic                                                        start_ptr;
-  logic                                                        run_ptr;
-  logic                                                        accept;
+  function automatic ptr_t next_ptr(ptr_t ptr);
+    return (ptr == PTR_W'(BUFFERS - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // Message buffers
+  logic      [      BUFFERS-1:0]                         buf_full;
+  logic      [      BUFFERS-1:0][       MSG_DW-1:0]      buf_data;
+  logic      [      BUFFERS-1:0][MSG_MAX_BYTES-1:0]      buf_in_msg;
+  msg_meta_t                                             buf_meta       [BUFFERS];
+  logic      [      BUFFERS-1:0][              7:0]      buf_type;
+  logic      [      BUFFERS-1:0]                         buf_type_ok;
+  logic      [      BUFFERS-1:0]                         buf_known;
+  logic      [      BUFFERS-1:0]                         buf_unknown;
+  upc_t                                                  buf_start      [BUFFERS];
+  logic      [      BUFFERS-1:0][MSG_MAX_BYTES-1:0]      buf_stops;
+  logic      [      BUFFERS-1:0][MSG_MAX_BYTES-1:0][6:0] buf_before;
+  logic      [      BUFFERS-1:0][        POS_W-1:0]      buf_total;
+
+  ptr_t                                                  load_ptr;
+  ptr_t                                                  start_ptr;
+  ptr_t                                                  run_ptr;
+  logic                                                  accept;
 
   // Load side
-  logic      [              6:0]                               type_offset;
-  logic      [              7:0]                               in_type;
-  logic                                                        in_type_ok;
-  logic      [MSG_MAX_BYTES-1:0]                               in_in_msg;
-  logic      [MSG_MAX_BYTES-1:0]                               in_stops;
-  logic      [MSG_MAX_BYTES-1:0][              6:0]            in_before;
-  logic      [        POS_W-1:0]                               in_total;
+  logic      [              6:0]                         type_offset;
+  logic      [              7:0]                         in_type;
+  logic                                                  in_type_ok;
+  logic      [MSG_MAX_BYTES-1:0]                         in_in_msg;
+  logic      [MSG_MAX_BYTES-1:0]                         in_stops;
+  logic      [MSG_MAX_BYTES-1:0]                         load_stops;
+  logic      [MSG_MAX_BYTES-1:0][              6:0]      load_before;
+  logic      [        POS_W-1:0]                         load_total;
 
   // Jump table lookup of the message being accepted
-  logic                                                        lookup_pending;
-  logic                                                        lookup_ptr;
-  jt_entry_t                                                   lookup_data;
+  logic                                                  lookup_pending;
+  ptr_t                                                  lookup_ptr;
+  jt_entry_t                                             lookup_data;
 
   // Microcode fetch
-  logic                                                        fetch_en;
-  logic      [      UADDR_W-1:0]                               fetch_addr;
-  uword_t                                                      uw;
-  logic                                                        fetch_stolen;
+  logic                                                  fetch_en;
+  logic      [      UADDR_W-1:0]                         fetch_addr;
+  uword_t                                                uw;
+  logic                                                  fetch_stolen;
 
   pfh_fx_ucode_store u_store (
       .clk         (clk),
@@ -81,10 +90,6 @@ module pfh_fx_engine
       .lookup_data (lookup_data)
   );
 
-  // Take a message into the free buffer, never during reset
-  assign msg.ready = rst_n && !buf_full[load_ptr];
-  assign accept = msg.valid && msg.ready;
-
   // Find the type byte and the stop bytes as the message arrives
   always_comb begin
     type_offset = cfg.slot[msg.meta.slot].type_offset;
@@ -96,26 +101,11 @@ module pfh_fx_engine
     end
   end
 
+  // Count the stops of the message loaded last cycle, alongside its jump table lookup
   pfh_fx_stop_prefix u_prefix (
-      .stops       (in_stops),
-      .stops_before(in_before),
-      .total       (in_total)
-  );
-
-  // Field starts of the buffer loaded last cycle
-  logic [MSG_MAX_BYTES-1:0] lookup_stops;
-  logic [MSG_MAX_BYTES-1:0][POS_W-1:0] lookup_starts;
-
-  always_comb begin
-    for (int i = 0; i < MSG_MAX_BYTES; i++) begin
-      lookup_stops[i] = buf_in_msg[lookup_ptr][i] && buf_data[lookup_ptr][8*i+7];
-    end
-  end
-
-  pfh_fx_field_starts u_starts (
-      .stops       (lookup_stops),
-      .stops_before(buf_before[lookup_ptr]),
-      .starts      (lookup_starts)
+      .stops       (load_stops),
+      .stops_before(load_before),
+      .total       (load_total)
   );
 
   // Execution state
@@ -128,6 +118,7 @@ module pfh_fx_engine
   logic                                           pend_valid;
   logic     [       POS_W-1:0]                    pend_amount;
   logic     [STEP_LIMIT_W-1:0]                    step;
+  logic                                           step_last;
   logic                                           next_valid;
   upc_t                                           next_pc;
 
@@ -164,13 +155,16 @@ module pfh_fx_engine
   logic                                           alloc_valid;
   logic                                           taken;
   logic                                           e1_live;
+  logic                                           fetch_last;
   logic                                           e1_last;
   logic                                           e1_step_error;
   logic                                           start_ready;
   logic                                           start_unknown;
   upc_t                                           start_pc;
+  logic                                           start_free;
   logic                                           start_go;
   logic                                           start_fetch;
+  logic                                           start_run;
   logic                                           start_error;
   logic                                           cur_fetch;
   upc_t                                           cur_pc;
@@ -189,12 +183,18 @@ module pfh_fx_engine
   logic     [       POS_W-1:0]                    next_count;
   logic     [         POS_W:0]                    field_target;
 
-  // Decide what the next fetch is. A branch resolves in the second stage and discards the
-  // microword behind it, and a stolen cycle parks the fetch address until the next cycle.
+  // Take a message into the free buffer, never during reset
+  assign msg.ready = rst_n && !buf_full[load_ptr];
+  assign accept = msg.valid && msg.ready;
+
+  // Decide what the next fetch is. The fetch assumes that no branch is taken, because the
+  // branch compare settles too late to steer the microcode address. A taken branch then
+  // discards the microword behind it and the one being fetched, and parks its target as
+  // the next fetch, so it costs two cycles. A stolen cycle parks the address the same way.
   always_comb begin
+    fetch_last = e1_valid && ((uw.seq_op == SEQ_END) || step_last);
     e1_live = e1_valid && !taken;
-    e1_last = e1_live && ((uw.seq_op == SEQ_END) ||
-                          ({1'b0, step} + 1'b1 >= {1'b0, cfg.step_limit}));
+    e1_last = fetch_last && !taken;
     e1_step_error = e1_last && (uw.seq_op != SEQ_END);
 
     if (buf_known[start_ptr]) begin
@@ -206,17 +206,16 @@ module pfh_fx_engine
       start_unknown = !lookup_data.valid || !buf_type_ok[start_ptr];
       start_pc      = lookup_data.start;
     end
-    start_go = (!running || e1_last) && start_ready && alloc_ready &&
-               (start_unknown || !fetch_stolen);
-    start_fetch = start_go && !start_unknown;
+    start_free = (!running || fetch_last) && start_ready && alloc_ready &&
+                 (start_unknown || !fetch_stolen);
+    start_go = start_free && !taken;
+    start_fetch = start_free && !start_unknown;
+    start_run = start_go && !start_unknown;
     start_error = start_go && start_unknown;
 
     cur_fetch = 1'b0;
     cur_pc = next_pc;
-    if (taken) begin
-      cur_fetch = 1'b1;
-      cur_pc = e2_target;
-    end else if (e1_live && !e1_last) begin
+    if (e1_valid && !fetch_last) begin
       cur_fetch = 1'b1;
       cur_pc = (uw.seq_op == SEQ_JUMP) ? uw.target : e1_pc + 1'b1;
     end else if (running && !e1_valid && next_valid) begin
@@ -238,30 +237,31 @@ module pfh_fx_engine
     if (!rst_n) begin
       buf_full <= '0;
       buf_known <= '0;
-      load_ptr <= 1'b0;
-      start_ptr <= 1'b0;
-      run_ptr <= 1'b0;
+      load_ptr <= '0;
+      start_ptr <= '0;
+      run_ptr <= '0;
       lookup_pending <= 1'b0;
-      lookup_ptr <= 1'b0;
+      lookup_ptr <= '0;
       running <= 1'b0;
       e1_valid <= 1'b0;
       e2_valid <= 1'b0;
       next_valid <= 1'b0;
       pend_valid <= 1'b0;
       step <= '0;
+      step_last <= 1'b0;
     end else begin
       lookup_pending <= accept;
       if (accept) begin
         buf_full[load_ptr] <= 1'b1;
         buf_known[load_ptr] <= 1'b0;
-        load_ptr <= !load_ptr;
+        load_ptr <= next_ptr(load_ptr);
         lookup_ptr <= load_ptr;
       end
       if (lookup_pending) begin
         buf_known[lookup_ptr] <= 1'b1;
       end
       if (start_go) begin
-        start_ptr <= !start_ptr;
+        start_ptr <= next_ptr(start_ptr);
       end
       if (start_error) begin
         buf_full[start_ptr] <= 1'b0;
@@ -269,20 +269,29 @@ module pfh_fx_engine
       if (e1_last) begin
         buf_full[run_ptr] <= 1'b0;
       end
-      if (start_fetch) begin
+      if (start_run) begin
         run_ptr <= start_ptr;
         running <= 1'b1;
       end else if (e1_last) begin
         running <= 1'b0;
       end
 
-      e1_valid <= fetch_en;
+      e1_valid <= fetch_en && !taken;
       e2_valid <= e1_live;
 
-      if (cur_fetch && fetch_stolen) begin
+      if (taken || (cur_fetch && fetch_stolen)) begin
         next_valid <= 1'b1;
       end else if (cur_fetch) begin
         next_valid <= 1'b0;
+      end
+
+      // Compare the step after this one with the limit a cycle ahead
+      if (e1_last) begin
+        step_last <= (cfg.step_limit <= STEP_LIMIT_W'(1));
+      end else if (e1_live) begin
+        step_last <= ({1'b0, step} + (STEP_LIMIT_W + 1)'(2) >= {1'b0, cfg.step_limit});
+      end else begin
+        step_last <= ({1'b0, step} + 1'b1 >= {1'b0, cfg.step_limit});
       end
 
       if (e1_last) begin
@@ -305,20 +314,23 @@ module pfh_fx_engine
       buf_in_msg[load_ptr] <= in_in_msg;
       buf_type[load_ptr] <= in_type;
       buf_type_ok[load_ptr] <= in_type_ok;
-      buf_before[load_ptr] <= in_before;
-      buf_total[load_ptr] <= in_total;
+      buf_stops[load_ptr] <= in_stops;
+      load_stops <= in_stops;
     end
     if (lookup_pending) begin
       buf_start[lookup_ptr]   <= lookup_data.start;
       buf_unknown[lookup_ptr] <= !lookup_data.valid || !buf_type_ok[lookup_ptr];
-      buf_starts[lookup_ptr]  <= lookup_starts;
+      buf_before[lookup_ptr]  <= load_before;
+      buf_total[lookup_ptr]   <= load_total;
     end
-    if (start_fetch) begin
+    if (start_run) begin
       run_bank <= buf_meta[start_ptr].bank;
       run_slot <= buf_meta[start_ptr].slot;
       run_ctx  <= alloc_ctx;
     end
-    if (cur_fetch) begin
+    if (taken) begin
+      next_pc <= e2_target;
+    end else if (cur_fetch) begin
       next_pc <= cur_pc;
     end
     if (fetch_en) begin
@@ -326,22 +338,45 @@ module pfh_fx_engine
     end
   end
 
-  // Table lookups of the running message
-  function automatic logic [POS_W-1:0] field_start(logic [ADDR_W-1:0] index);
-    if (index >= ADDR_W'(MSG_MAX_BYTES)) return POS_MAX;
-    return buf_starts[run_ptr][index[6:0]];
-  endfunction
+  // Stop tables of the running message
+  logic [MSG_MAX_BYTES-1:0]      run_stops;
+  logic [MSG_MAX_BYTES-1:0][6:0] run_before;
+
+  assign run_stops  = buf_stops[run_ptr];
+  assign run_before = buf_before[run_ptr];
 
   function automatic logic [POS_W-1:0] stops_before_pos(logic [POS_W-1:0] pos);
     if (pos >= POS_W'(MSG_MAX_BYTES)) return buf_total[run_ptr];
-    return POS_W'(buf_before[run_ptr][pos[6:0]]);
+    return POS_W'(run_before[pos[6:0]]);
   endfunction
 
+  // Find the field starts each slot, the converter and a field advance ask for
+  logic [FINDS-1:0][ADDR_W-1:0] find_index;
+  logic [FINDS-1:0][ POS_W-1:0] find_start;
+
+  always_comb begin
+    for (int s = 0; s < XSLOTS; s++) begin
+      find_index[s] = ADDR_W'(field_count) + ADDR_W'(uw.slot[s].offset) - 1'b1;
+    end
+    find_index[XSLOTS]   = ADDR_W'(field_count) + ADDR_W'(uw.conv.offset) - 1'b1;
+    find_index[XSLOTS+1] = {1'b0, field_count} + ADDR_W'(uw.adv_amount) - 1'b1;
+  end
+
+  for (genvar f = 0; f < FINDS; f++) begin : g_find
+    pfh_fx_field_find u_find (
+        .stops       (run_stops),
+        .stops_before(run_before),
+        .index       (find_index[f]),
+        .start       (find_start[f])
+    );
+  end
+
   // Read address of a slot or of the converter
-  function automatic logic [ADDR_W-1:0] read_addr(logic field_mode, logic [5:0] offset);
+  function automatic logic [ADDR_W-1:0] read_addr(logic field_mode, logic [5:0] offset,
+                                                  logic [POS_W-1:0] field_start);
     if (!field_mode) return ADDR_W'(cursor) + ADDR_W'(offset);
     if (offset == '0) return ADDR_W'(cursor);
-    return ADDR_W'(field_start(ADDR_W'(field_count) + ADDR_W'(offset) - 1'b1));
+    return ADDR_W'(field_start);
   endfunction
 
   // Gather each slot's bytes and the converter window
@@ -354,9 +389,9 @@ module pfh_fx_engine
 
   always_comb begin
     for (int s = 0; s < XSLOTS; s++) begin
-      e1_slot_addr[s] = read_addr(uw.slot[s].field_mode, uw.slot[s].offset);
+      e1_slot_addr[s] = read_addr(uw.slot[s].field_mode, uw.slot[s].offset, find_start[s]);
     end
-    e1_conv_addr = read_addr(uw.conv.field_mode, uw.conv.offset);
+    e1_conv_addr = read_addr(uw.conv.field_mode, uw.conv.offset, find_start[XSLOTS]);
   end
 
   for (genvar s = 0; s < XSLOTS; s++) begin : g_gather
@@ -400,7 +435,7 @@ module pfh_fx_engine
     if (uw.adv_kind == ADV_BYTES) begin
       step_bytes = uw.adv_amount;
     end else if (uw.adv_kind == ADV_FIELDS && uw.adv_amount != '0) begin
-      base_pos = field_start(field_target - 1'b1);
+      base_pos = find_start[XSLOTS+1];
       direct_count = !conv_pending_now && (late_fixed == '0);
     end
 

@@ -22,7 +22,9 @@ module pfh_fx_converter
     // Converted length of the operation at the input
     output logic [5:0] length,
 
-    // Result at 1e-8, six cycles after the input
+    // Result at 1e-8, six cycles after the input, and its valid and tag a cycle ahead
+    output logic             early_valid,
+    output logic [TAG_W-1:0] early_tag,
     output logic             out_valid,
     output logic [     63:0] out_value,
     output logic             out_error,
@@ -157,6 +159,9 @@ module pfh_fx_converter
       stage_tag[s] <= stage_tag[s-1];
     end
   end
+
+  assign early_valid = stage_valid[STAGES-1];
+  assign early_tag   = stage_tag[STAGES-1];
 
   // Pick the quotient for a scale above eight, with the shift that matches each reciprocal
   logic [63:0] quotient;

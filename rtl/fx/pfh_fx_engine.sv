@@ -15,7 +15,7 @@ module pfh_fx_engine
           pfh_res_if.src            res
 );
 
-  localparam int unsigned BUFFERS = 2;
+  localparam int unsigned BUFFERS = 3;
   localparam int unsigned PTR_W = $clog2(BUFFERS);
   localparam int unsigned FINDS = XSLOTS + 2;
   localparam int unsigned CONTEXTS = 4;
@@ -53,6 +53,8 @@ module pfh_fx_engine
   ptr_t                                                  load_ptr;
   ptr_t                                                  start_ptr;
   ptr_t                                                  run_ptr;
+  logic      [        PTR_W-1:0]                         waiting;
+  logic                                                  exec_free;
   logic                                                  accept;
 
   // Load side
@@ -183,8 +185,12 @@ module pfh_fx_engine
   logic     [       POS_W-1:0]                    next_count;
   logic     [         POS_W:0]                    field_target;
 
-  // Take a message into the free buffer, never during reset
-  assign msg.ready = rst_n && !buf_full[load_ptr];
+  // Take a message only when it can start as soon as its jump table entry is read, so
+  // that no message waits out a whole program. A taken branch or a full set of result
+  // contexts can still hold it back, which costs latency only.
+  assign exec_free = !running || (e1_valid && uw.seq_op == SEQ_END);
+  assign msg.ready = rst_n && !buf_full[load_ptr] &&
+      (waiting == '0 || (waiting == PTR_W'(1) && exec_free));
   assign accept = msg.valid && msg.ready;
 
   // Decide what the next fetch is. The fetch assumes that no branch is taken, because the
@@ -240,6 +246,7 @@ module pfh_fx_engine
       load_ptr <= '0;
       start_ptr <= '0;
       run_ptr <= '0;
+      waiting <= '0;
       lookup_pending <= 1'b0;
       lookup_ptr <= '0;
       running <= 1'b0;
@@ -263,6 +270,7 @@ module pfh_fx_engine
       if (start_go) begin
         start_ptr <= next_ptr(start_ptr);
       end
+      waiting <= waiting + PTR_W'(accept) - PTR_W'(start_go);
       if (start_error) begin
         buf_full[start_ptr] <= 1'b0;
       end
@@ -576,6 +584,11 @@ module pfh_fx_engine
   logic [     63:0] conv_out_value;
   logic             conv_out_error;
   logic [CTX_W+5:0] conv_out_tag;
+  logic             conv_early_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the context of an early result is used
+  logic [CTX_W+5:0] conv_early_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   pfh_fx_converter #(
       .TAG_W (CTX_W + 6),
@@ -592,6 +605,8 @@ module pfh_fx_engine
       .in_in_msg    (e2_window_in_msg),
       .in_tag       ({e2_ctx, e2_conv_dest}),
       .length       (conv_length),
+      .early_valid  (conv_early_valid),
+      .early_tag    (conv_early_tag),
       .out_valid    (conv_out_valid),
       .out_value    (conv_out_value),
       .out_error    (conv_out_error),
@@ -624,6 +639,8 @@ module pfh_fx_engine
       .word_last        (e2_last),
       .word_step_error  (e2_step_error),
       .word_conv        (e2_conv_op != CONV_NONE),
+      .conv_early_valid (conv_early_valid),
+      .conv_early_ctx   (conv_early_tag[CTX_W+5:6]),
       .conv_valid       (conv_out_valid),
       .conv_ctx         (conv_out_tag[CTX_W+5:6]),
       .conv_dest        (conv_out_tag[5:0]),

@@ -29,7 +29,9 @@ module pfh_fx_results
     input logic                  word_step_error,
     input logic                  word_conv,
 
-    // Converter results
+    // Converter results, announced a cycle ahead
+    input logic             conv_early_valid,
+    input logic [CTX_W-1:0] conv_early_ctx,
     input logic             conv_valid,
     input logic [CTX_W-1:0] conv_ctx,
     input logic [      5:0] conv_dest,
@@ -106,7 +108,7 @@ module pfh_fx_results
         end else begin
           ctx_inflight[c] <= ctx_inflight[c]
               + INFLIGHT_W'(word_valid && word_conv && word_ctx == CTX_W'(c))
-              - INFLIGHT_W'(conv_valid && conv_ctx == CTX_W'(c));
+              - INFLIGHT_W'(conv_early_valid && conv_early_ctx == CTX_W'(c));
         end
       end
       if (release_head) begin
@@ -153,7 +155,13 @@ module pfh_fx_results
     end
   end
 
-  // Drive the oldest record, converter bytes over slot bytes
+  // Drive the oldest record, converter bytes over slot bytes. A context counts its
+  // converter results done a cycle early, so a result arriving now for the head is
+  // passed straight through and written to the context at the same edge.
+  logic head_conv;
+
+  assign head_conv = conv_valid && conv_ctx == head;
+
   always_comb begin
     res.valid = rst_n && head_done;
     res.result.meta = ctx_meta[head];
@@ -167,10 +175,15 @@ module pfh_fx_results
     end else begin
       res.result.kind = REC_MESSAGE;
       res.result.action = ctx_action[head];
-      res.result.field_error = ctx_field_error[head];
+      res.result.field_error = ctx_field_error[head] || (head_conv && conv_error);
       for (int j = 0; j < BODY_BYTES; j++) begin
-        res.result.body[8*j+:8] = ctx_conv_mask[head][j] ? ctx_conv_body[head][8*j+:8]
-                                                         : ctx_body[head][8*j+:8];
+        if (head_conv && conv_enable[j]) begin
+          res.result.body[8*j+:8] = conv_bytes[8*j+:8];
+        end else if (ctx_conv_mask[head][j]) begin
+          res.result.body[8*j+:8] = ctx_conv_body[head][8*j+:8];
+        end else begin
+          res.result.body[8*j+:8] = ctx_body[head][8*j+:8];
+        end
       end
     end
   end

@@ -60,8 +60,10 @@ rtl/fx/pfh_fx_bytes.sv
 rtl/fx/pfh_fx_converter.sv
 rtl/fx/pfh_fx_csa.sv
 rtl/fx/pfh_fx_engine.sv
+rtl/fx/pfh_fx_fetch.sv
 rtl/fx/pfh_fx_field_find.sv
 rtl/fx/pfh_fx_gather.sv
+rtl/fx/pfh_fx_msg_buffers.sv
 rtl/fx/pfh_fx_rescale.sv
 rtl/fx/pfh_fx_results.sv
 rtl/fx/pfh_fx_stop_prefix.sv

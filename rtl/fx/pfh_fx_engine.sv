@@ -30,53 +30,32 @@ module pfh_fx_engine
     $error("ENGINE_INDEX must be below NUM_ENGINES");
   end
 
-  typedef logic [PTR_W-1:0] ptr_t;
-
-  function automatic ptr_t next_ptr(ptr_t ptr);
-    return (ptr == PTR_W'(BUFFERS - 1)) ? '0 : ptr + 1'b1;
-  endfunction
+  // Buffer and run state, read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [      BUFFERS-1:0]      buf_full;
+  logic      [        PTR_W-1:0]      load_ptr;
+  logic      [        PTR_W-1:0]      run_ptr;
+  logic                               running;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Message buffers
-  logic      [      BUFFERS-1:0]                         buf_full;
-  logic      [      BUFFERS-1:0][       MSG_DW-1:0]      buf_data;
-  logic      [      BUFFERS-1:0][MSG_MAX_BYTES-1:0]      buf_in_msg;
-  msg_meta_t                                             buf_meta       [BUFFERS];
-  logic      [      BUFFERS-1:0][              7:0]      buf_type;
-  logic      [      BUFFERS-1:0]                         buf_type_ok;
-  logic      [      BUFFERS-1:0]                         buf_known;
-  logic      [      BUFFERS-1:0]                         buf_unknown;
-  upc_t                                                  buf_start      [BUFFERS];
-  logic      [      BUFFERS-1:0][MSG_MAX_BYTES-1:0]      buf_stops;
-  logic      [      BUFFERS-1:0][MSG_MAX_BYTES-1:0][6:0] buf_before;
-  logic      [      BUFFERS-1:0][        POS_W-1:0]      buf_total;
-
-  ptr_t                                                  load_ptr;
-  ptr_t                                                  start_ptr;
-  ptr_t                                                  run_ptr;
-  logic      [        PTR_W-1:0]                         waiting;
-  logic                                                  exec_free;
-  logic                                                  accept;
-
-  // Load side
-  logic      [              6:0]                         type_offset;
-  logic      [              7:0]                         in_type;
-  logic                                                  in_type_ok;
-  logic      [MSG_MAX_BYTES-1:0]                         in_in_msg;
-  logic      [MSG_MAX_BYTES-1:0]                         in_stops;
-  logic      [MSG_MAX_BYTES-1:0]                         load_stops;
-  logic      [MSG_MAX_BYTES-1:0][              6:0]      load_before;
-  logic      [        POS_W-1:0]                         load_total;
-
-  // Jump table lookup of the message being accepted
-  logic                                                  lookup_pending;
-  ptr_t                                                  lookup_ptr;
-  jt_entry_t                                             lookup_data;
+  logic                               exec_free;
+  logic                               lookup_en;
+  logic      [      JADDR_W-1:0]      lookup_addr;
+  jt_entry_t                          lookup_data;
+  msg_meta_t                          start_meta;
+  logic      [              7:0]      start_type;
+  logic      [       MSG_DW-1:0]      run_data;
+  logic      [MSG_MAX_BYTES-1:0]      run_in_msg;
+  logic      [MSG_MAX_BYTES-1:0]      run_stops;
+  logic      [MSG_MAX_BYTES-1:0][6:0] run_before;
+  logic      [        POS_W-1:0]      run_total;
 
   // Microcode fetch
-  logic                                                  fetch_en;
-  logic      [      UADDR_W-1:0]                         fetch_addr;
-  uword_t                                                uw;
-  logic                                                  fetch_stolen;
+  logic                               fetch_en;
+  logic      [      UADDR_W-1:0]      fetch_addr;
+  uword_t                             uw;
+  logic                               fetch_stolen;
 
   pfh_fx_ucode_store u_store (
       .clk         (clk),
@@ -87,226 +66,141 @@ module pfh_fx_engine
       .fetch_addr  (fetch_addr),
       .fetch_data  (uw),
       .fetch_stolen(fetch_stolen),
-      .lookup_en   (accept),
-      .lookup_addr ({msg.meta.bank, msg.meta.slot, in_type}),
+      .lookup_en   (lookup_en),
+      .lookup_addr (lookup_addr),
       .lookup_data (lookup_data)
   );
 
-  // Find the type byte and the stop bytes as the message arrives
-  always_comb begin
-    type_offset = cfg.slot[msg.meta.slot].type_offset;
-    in_type_ok = ({1'b0, type_offset} < msg.meta.len);
-    in_type = in_type_ok ? msg.data[8*type_offset+:8] : 8'd0;
-    for (int i = 0; i < MSG_MAX_BYTES; i++) begin
-      in_in_msg[i] = (POS_W'(i) < msg.meta.len);
-      in_stops[i]  = in_in_msg[i] && msg.data[8*i+7];
-    end
-  end
-
-  // Count the stops of the message loaded last cycle, alongside its jump table lookup
-  pfh_fx_stop_prefix u_prefix (
-      .stops       (load_stops),
-      .stops_before(load_before),
-      .total       (load_total)
-  );
-
   // Execution state
-  logic                                           running;
-  logic     [       CTX_W-1:0]                    run_ctx;
-  logic                                           run_bank;
-  slot_t                                          run_slot;
-  logic     [       POS_W-1:0]                    cursor;
-  logic     [       POS_W-1:0]                    field_count;
-  logic                                           pend_valid;
-  logic     [       POS_W-1:0]                    pend_amount;
-  logic     [STEP_LIMIT_W-1:0]                    step;
-  logic                                           step_last;
-  logic                                           next_valid;
-  upc_t                                           next_pc;
-
-  // First execute stage
-  logic                                           e1_valid;
-  upc_t                                           e1_pc;
+  logic     [   CTX_W-1:0]                    run_ctx;
+  logic     [   POS_W-1:0]                    cursor;
+  logic     [   POS_W-1:0]                    field_count;
+  logic                                       pend_valid;
+  logic     [   POS_W-1:0]                    pend_amount;
 
   // Second execute stage
-  logic                                           e2_valid;
-  logic                                           e2_last;
-  logic                                           e2_step_error;
-  logic     [       CTX_W-1:0]                    e2_ctx;
-  xslot_t                                         e2_slot            [XSLOTS];
-  logic     [      XSLOTS-1:0][FIELD_BYTES*8-1:0] e2_field;
-  logic     [      XSLOTS-1:0][  FIELD_BYTES-1:0] e2_field_in_msg;
-  conv_op_e                                       e2_conv_op;
-  logic                                           e2_conv_field_mode;
-  logic     [             4:0]                    e2_conv_len;
-  logic     [             4:0]                    e2_conv_scale;
-  logic     [             5:0]                    e2_conv_dest;
-  logic     [    WINDOW*8-1:0]                    e2_window;
-  logic     [      WINDOW-1:0]                    e2_window_in_msg;
-  seq_op_e                                        e2_seq_op;
-  cond_e                                          e2_cond;
-  logic     [             1:0]                    e2_cmp_slot;
-  logic     [             7:0]                    e2_imm;
-  upc_t                                           e2_target;
-  adv_e                                           e2_adv_kind;
-  logic     [             5:0]                    e2_adv_amount;
+  logic                                       e2_valid;
+  logic                                       e2_last;
+  logic                                       e2_step_error;
+  logic     [   CTX_W-1:0]                    e2_ctx;
+  xslot_t                                     e2_slot            [XSLOTS];
+  logic     [  XSLOTS-1:0][FIELD_BYTES*8-1:0] e2_field;
+  logic     [  XSLOTS-1:0][  FIELD_BYTES-1:0] e2_field_in_msg;
+  conv_op_e                                   e2_conv_op;
+  logic                                       e2_conv_field_mode;
+  logic     [         4:0]                    e2_conv_len;
+  logic     [         4:0]                    e2_conv_scale;
+  logic     [         5:0]                    e2_conv_dest;
+  logic     [WINDOW*8-1:0]                    e2_window;
+  logic     [  WINDOW-1:0]                    e2_window_in_msg;
+  seq_op_e                                    e2_seq_op;
+  cond_e                                      e2_cond;
+  logic     [         1:0]                    e2_cmp_slot;
+  logic     [         7:0]                    e2_imm;
+  upc_t                                       e2_target;
+  adv_e                                       e2_adv_kind;
+  logic     [         5:0]                    e2_adv_amount;
 
-  // Start and fetch control
-  logic                                           alloc_ready;
-  logic     [       CTX_W-1:0]                    alloc_ctx;
-  logic                                           alloc_valid;
-  logic                                           taken;
-  logic                                           e1_live;
-  logic                                           fetch_last;
-  logic                                           e1_last;
-  logic                                           e1_step_error;
-  logic                                           start_ready;
-  logic                                           start_unknown;
-  upc_t                                           start_pc;
-  logic                                           start_free;
-  logic                                           start_go;
-  logic                                           start_fetch;
-  logic                                           start_run;
-  logic                                           start_error;
-  logic                                           cur_fetch;
-  upc_t                                           cur_pc;
-  logic     [             5:0]                    conv_length;
+  // Message start and first stage
+  logic                                       alloc_ready;
+  logic     [   CTX_W-1:0]                    alloc_ctx;
+  logic                                       alloc_valid;
+  logic                                       taken;
+  logic                                       e1_live;
+  logic                                       e1_last;
+  logic                                       e1_step_error;
+  logic                                       start_ready;
+  logic                                       start_unknown;
+  upc_t                                       start_pc;
+  logic                                       start_go;
+  logic                                       start_run;
+  logic                                       start_error;
+  logic     [         5:0]                    conv_length;
 
   // Cursor advance
-  logic                                           conv_pending_now;
-  logic     [       POS_W-1:0]                    conv_advance;
-  logic     [       POS_W-1:0]                    late_fixed;
-  logic     [       POS_W-1:0]                    base_pos;
-  logic     [             5:0]                    step_bytes;
-  logic                                           direct_count;
-  logic     [         POS_W:0]                    early;
-  logic     [         POS_W:0]                    moved;
-  logic     [       POS_W-1:0]                    next_cursor;
-  logic     [       POS_W-1:0]                    next_count;
-  logic     [         POS_W:0]                    field_target;
+  logic                                       conv_pending_now;
+  logic     [   POS_W-1:0]                    conv_advance;
+  logic     [   POS_W-1:0]                    late_fixed;
+  logic     [   POS_W-1:0]                    base_pos;
+  logic     [         5:0]                    step_bytes;
+  logic                                       direct_count;
+  logic     [     POS_W:0]                    early;
+  logic     [     POS_W:0]                    moved;
+  logic     [   POS_W-1:0]                    next_cursor;
+  logic     [   POS_W-1:0]                    next_count;
+  logic     [     POS_W:0]                    field_target;
 
-  // Take a message only when it can start as soon as its jump table entry is read, so
-  // that no message waits out a whole program. A taken branch or a full set of result
-  // contexts can still hold it back, which costs latency only.
-  assign exec_free = !running || (e1_valid && uw.seq_op == SEQ_END);
-  assign msg.ready = rst_n && !buf_full[load_ptr] &&
-      (waiting == '0 || (waiting == PTR_W'(1) && exec_free));
-  assign accept = msg.valid && msg.ready;
+  pfh_fx_msg_buffers #(
+      .BUFFERS(BUFFERS)
+  ) u_buffers (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .msg          (msg),
+      .exec_free    (exec_free),
+      .lookup_en    (lookup_en),
+      .lookup_addr  (lookup_addr),
+      .lookup_data  (lookup_data),
+      .start_ready  (start_ready),
+      .start_unknown(start_unknown),
+      .start_pc     (start_pc),
+      .start_meta   (start_meta),
+      .start_type   (start_type),
+      .start_go     (start_go),
+      .start_run    (start_run),
+      .start_error  (start_error),
+      .run_done     (e1_last),
+      .run_data     (run_data),
+      .run_in_msg   (run_in_msg),
+      .run_stops    (run_stops),
+      .run_before   (run_before),
+      .run_total    (run_total),
+      .buf_full     (buf_full),
+      .load_ptr     (load_ptr),
+      .run_ptr      (run_ptr)
+  );
 
-  // Decide what the next fetch is. The fetch assumes that no branch is taken, because the
-  // branch compare settles too late to steer the microcode address. A taken branch then
-  // discards the microword behind it and the one being fetched, and parks its target as
-  // the next fetch, so it costs two cycles. A stolen cycle parks the address the same way.
-  always_comb begin
-    fetch_last = e1_valid && ((uw.seq_op == SEQ_END) || step_last);
-    e1_live = e1_valid && !taken;
-    e1_last = fetch_last && !taken;
-    e1_step_error = e1_last && (uw.seq_op != SEQ_END);
-
-    if (buf_known[start_ptr]) begin
-      start_ready   = buf_full[start_ptr];
-      start_unknown = buf_unknown[start_ptr];
-      start_pc      = buf_start[start_ptr];
-    end else begin
-      start_ready   = buf_full[start_ptr] && lookup_pending && (lookup_ptr == start_ptr);
-      start_unknown = !lookup_data.valid || !buf_type_ok[start_ptr];
-      start_pc      = lookup_data.start;
-    end
-    start_free = (!running || fetch_last) && start_ready && alloc_ready &&
-                 (start_unknown || !fetch_stolen);
-    start_go = start_free && !taken;
-    start_fetch = start_free && !start_unknown;
-    start_run = start_go && !start_unknown;
-    start_error = start_go && start_unknown;
-
-    cur_fetch = 1'b0;
-    cur_pc = next_pc;
-    if (e1_valid && !fetch_last) begin
-      cur_fetch = 1'b1;
-      cur_pc = (uw.seq_op == SEQ_JUMP) ? uw.target : e1_pc + 1'b1;
-    end else if (running && !e1_valid && next_valid) begin
-      cur_fetch = 1'b1;
-    end
-
-    fetch_en = (cur_fetch || start_fetch) && !fetch_stolen;
-    if (start_fetch) begin
-      fetch_addr = {buf_meta[start_ptr].bank, buf_meta[start_ptr].slot, start_pc};
-    end else begin
-      fetch_addr = {run_bank, run_slot, cur_pc};
-    end
-  end
+  pfh_fx_fetch #(
+      .CTX_W(CTX_W)
+  ) u_fetch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .step_limit   (cfg.step_limit),
+      .start_ready  (start_ready),
+      .start_unknown(start_unknown),
+      .start_pc     (start_pc),
+      .start_bank   (start_meta.bank),
+      .start_slot   (start_meta.slot),
+      .alloc_ready  (alloc_ready),
+      .alloc_ctx    (alloc_ctx),
+      .start_go     (start_go),
+      .start_run    (start_run),
+      .start_error  (start_error),
+      .exec_free    (exec_free),
+      .fetch_en     (fetch_en),
+      .fetch_addr   (fetch_addr),
+      .seq_op       (uw.seq_op),
+      .jump_target  (uw.target),
+      .fetch_stolen (fetch_stolen),
+      .taken        (taken),
+      .taken_target (e2_target),
+      .running      (running),
+      .e1_live      (e1_live),
+      .e1_last      (e1_last),
+      .e1_step_error(e1_step_error),
+      .run_ctx      (run_ctx)
+  );
 
   assign alloc_valid = start_go;
 
-  // Track buffers, fetch and the running message
+  // Advance the second stage and hold a converted-length advance for the next microword
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      buf_full <= '0;
-      buf_known <= '0;
-      load_ptr <= '0;
-      start_ptr <= '0;
-      run_ptr <= '0;
-      waiting <= '0;
-      lookup_pending <= 1'b0;
-      lookup_ptr <= '0;
-      running <= 1'b0;
-      e1_valid <= 1'b0;
-      e2_valid <= 1'b0;
-      next_valid <= 1'b0;
+      e2_valid   <= 1'b0;
       pend_valid <= 1'b0;
-      step <= '0;
-      step_last <= 1'b0;
     end else begin
-      lookup_pending <= accept;
-      if (accept) begin
-        buf_full[load_ptr] <= 1'b1;
-        buf_known[load_ptr] <= 1'b0;
-        load_ptr <= next_ptr(load_ptr);
-        lookup_ptr <= load_ptr;
-      end
-      if (lookup_pending) begin
-        buf_known[lookup_ptr] <= 1'b1;
-      end
-      if (start_go) begin
-        start_ptr <= next_ptr(start_ptr);
-      end
-      waiting <= waiting + PTR_W'(accept) - PTR_W'(start_go);
-      if (start_error) begin
-        buf_full[start_ptr] <= 1'b0;
-      end
-      if (e1_last) begin
-        buf_full[run_ptr] <= 1'b0;
-      end
-      if (start_run) begin
-        run_ptr <= start_ptr;
-        running <= 1'b1;
-      end else if (e1_last) begin
-        running <= 1'b0;
-      end
-
-      e1_valid <= fetch_en && !taken;
       e2_valid <= e1_live;
-
-      if (taken || (cur_fetch && fetch_stolen)) begin
-        next_valid <= 1'b1;
-      end else if (cur_fetch) begin
-        next_valid <= 1'b0;
-      end
-
-      // Compare the step after this one with the limit a cycle ahead
-      if (e1_last) begin
-        step_last <= (cfg.step_limit <= STEP_LIMIT_W'(1));
-      end else if (e1_live) begin
-        step_last <= ({1'b0, step} + (STEP_LIMIT_W + 1)'(2) >= {1'b0, cfg.step_limit});
-      end else begin
-        step_last <= ({1'b0, step} + 1'b1 >= {1'b0, cfg.step_limit});
-      end
-
-      if (e1_last) begin
-        step <= '0;
-        pend_valid <= 1'b0;
-      end else if (e1_live) begin
-        step <= step + 1'b1;
+      if (e1_last || e1_live) begin
         pend_valid <= 1'b0;
       end else if (conv_pending_now) begin
         pend_valid <= 1'b1;
@@ -314,47 +208,8 @@ module pfh_fx_engine
     end
   end
 
-  // Load data, tables and the start of each program
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      buf_data[load_ptr] <= msg.data;
-      buf_meta[load_ptr] <= msg.meta;
-      buf_in_msg[load_ptr] <= in_in_msg;
-      buf_type[load_ptr] <= in_type;
-      buf_type_ok[load_ptr] <= in_type_ok;
-      buf_stops[load_ptr] <= in_stops;
-      load_stops <= in_stops;
-    end
-    if (lookup_pending) begin
-      buf_start[lookup_ptr]   <= lookup_data.start;
-      buf_unknown[lookup_ptr] <= !lookup_data.valid || !buf_type_ok[lookup_ptr];
-      buf_before[lookup_ptr]  <= load_before;
-      buf_total[lookup_ptr]   <= load_total;
-    end
-    if (start_run) begin
-      run_bank <= buf_meta[start_ptr].bank;
-      run_slot <= buf_meta[start_ptr].slot;
-      run_ctx  <= alloc_ctx;
-    end
-    if (taken) begin
-      next_pc <= e2_target;
-    end else if (cur_fetch) begin
-      next_pc <= cur_pc;
-    end
-    if (fetch_en) begin
-      e1_pc <= start_fetch ? start_pc : cur_pc;
-    end
-  end
-
-  // Stop tables of the running message
-  logic [MSG_MAX_BYTES-1:0]      run_stops;
-  logic [MSG_MAX_BYTES-1:0][6:0] run_before;
-
-  assign run_stops  = buf_stops[run_ptr];
-  assign run_before = buf_before[run_ptr];
-
   function automatic logic [POS_W-1:0] stops_before_pos(logic [POS_W-1:0] pos);
-    if (pos >= POS_W'(MSG_MAX_BYTES)) return buf_total[run_ptr];
+    if (pos >= POS_W'(MSG_MAX_BYTES)) return run_total;
     return POS_W'(run_before[pos[6:0]]);
   endfunction
 
@@ -406,8 +261,8 @@ module pfh_fx_engine
     pfh_fx_gather #(
         .OUT_BYTES(FIELD_BYTES)
     ) u_gather (
-        .data      (buf_data[run_ptr]),
-        .in_msg    (buf_in_msg[run_ptr]),
+        .data      (run_data),
+        .in_msg    (run_in_msg),
         .addr      (e1_slot_addr[s]),
         .out_data  (e1_field[s]),
         .out_in_msg(e1_field_in_msg[s])
@@ -417,8 +272,8 @@ module pfh_fx_engine
   pfh_fx_gather #(
       .OUT_BYTES(WINDOW)
   ) u_conv_gather (
-      .data      (buf_data[run_ptr]),
-      .in_msg    (buf_in_msg[run_ptr]),
+      .data      (run_data),
+      .in_msg    (run_in_msg),
       .addr      (e1_conv_addr),
       .out_data  (e1_window),
       .out_in_msg(e1_window_in_msg)
@@ -627,8 +482,8 @@ module pfh_fx_engine
       .alloc_ctx        (alloc_ctx),
       .alloc_valid      (alloc_valid),
       .alloc_unknown    (start_error),
-      .alloc_meta       (buf_meta[start_ptr]),
-      .alloc_type       (buf_type[start_ptr]),
+      .alloc_meta       (start_meta),
+      .alloc_type       (start_type),
       .word_valid       (e2_valid),
       .word_ctx         (e2_ctx),
       .word_bytes       (word_bytes),

@@ -1,0 +1,186 @@
+// Engine message buffers
+
+module pfh_fx_msg_buffers
+  import pfh_pkg::*;
+#(
+    parameter  int unsigned BUFFERS = 3,
+    localparam int unsigned PTR_W   = $clog2(BUFFERS)
+) (
+    input logic           clk,
+    input logic           rst_n,
+          pfh_cfg_if.unit cfg,
+          pfh_msg_if.dst  msg,
+
+    // Executor about to take the next message
+    input logic exec_free,
+
+    // Jump table lookup, data the next cycle
+    output logic                    lookup_en,
+    output logic      [JADDR_W-1:0] lookup_addr,
+    input  jt_entry_t               lookup_data,
+
+    // Next message to start
+    output logic            start_ready,
+    output logic            start_unknown,
+    output upc_t            start_pc,
+    output msg_meta_t       start_meta,
+    output logic      [7:0] start_type,
+    input  logic            start_go,
+    input  logic            start_run,
+    input  logic            start_error,
+
+    // Running message and its stop tables
+    input  logic                          run_done,
+    output logic [       MSG_DW-1:0]      run_data,
+    output logic [MSG_MAX_BYTES-1:0]      run_in_msg,
+    output logic [MSG_MAX_BYTES-1:0]      run_stops,
+    output logic [MSG_MAX_BYTES-1:0][6:0] run_before,
+    output logic [    MSG_LEN_W-1:0]      run_total,
+
+    // Buffer state
+    output logic [BUFFERS-1:0] buf_full,
+    output logic [  PTR_W-1:0] load_ptr,
+    output logic [  PTR_W-1:0] run_ptr
+);
+
+  typedef logic [PTR_W-1:0] ptr_t;
+
+  function automatic ptr_t next_ptr(ptr_t ptr);
+    return (ptr == PTR_W'(BUFFERS - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  logic      [      BUFFERS-1:0][       MSG_DW-1:0]      buf_data;
+  logic      [      BUFFERS-1:0][MSG_MAX_BYTES-1:0]      buf_in_msg;
+  msg_meta_t                                             buf_meta       [BUFFERS];
+  logic      [      BUFFERS-1:0][              7:0]      buf_type;
+  logic      [      BUFFERS-1:0]                         buf_type_ok;
+  logic      [      BUFFERS-1:0]                         buf_known;
+  logic      [      BUFFERS-1:0]                         buf_unknown;
+  upc_t                                                  buf_start      [BUFFERS];
+  logic      [      BUFFERS-1:0][MSG_MAX_BYTES-1:0]      buf_stops;
+  logic      [      BUFFERS-1:0][MSG_MAX_BYTES-1:0][6:0] buf_before;
+  logic      [      BUFFERS-1:0][    MSG_LEN_W-1:0]      buf_total;
+
+  ptr_t                                                  start_ptr;
+  ptr_t                                                  lookup_ptr;
+  logic      [        PTR_W-1:0]                         waiting;
+  logic                                                  lookup_pending;
+  logic                                                  accept;
+
+  logic      [              6:0]                         type_offset;
+  logic      [              7:0]                         in_type;
+  logic                                                  in_type_ok;
+  logic      [MSG_MAX_BYTES-1:0]                         in_in_msg;
+  logic      [MSG_MAX_BYTES-1:0]                         in_stops;
+  logic      [MSG_MAX_BYTES-1:0]                         load_stops;
+  logic      [MSG_MAX_BYTES-1:0][              6:0]      load_before;
+  logic      [    MSG_LEN_W-1:0]                         load_total;
+
+  // Take a message only when it can start as soon as its jump table entry is read, so
+  // that no message waits out a whole program. A taken branch or a full set of result
+  // contexts can still hold it back, which costs latency only.
+  assign msg.ready = rst_n && !buf_full[load_ptr] &&
+      (waiting == '0 || (waiting == PTR_W'(1) && exec_free));
+  assign accept = msg.valid && msg.ready;
+
+  // Find the type byte and the stop bytes as the message arrives
+  always_comb begin
+    type_offset = cfg.slot[msg.meta.slot].type_offset;
+    in_type_ok = ({1'b0, type_offset} < msg.meta.len);
+    in_type = in_type_ok ? msg.data[8*type_offset+:8] : 8'd0;
+    for (int i = 0; i < MSG_MAX_BYTES; i++) begin
+      in_in_msg[i] = (MSG_LEN_W'(i) < msg.meta.len);
+      in_stops[i]  = in_in_msg[i] && msg.data[8*i+7];
+    end
+  end
+
+  assign lookup_en   = accept;
+  assign lookup_addr = {msg.meta.bank, msg.meta.slot, in_type};
+
+  // Count the stops of the message loaded last cycle, alongside its jump table lookup
+  pfh_fx_stop_prefix u_prefix (
+      .stops       (load_stops),
+      .stops_before(load_before),
+      .total       (load_total)
+  );
+
+  // Offer the oldest message, straight from the jump table in its lookup cycle
+  always_comb begin
+    if (buf_known[start_ptr]) begin
+      start_ready   = buf_full[start_ptr];
+      start_unknown = buf_unknown[start_ptr];
+      start_pc      = buf_start[start_ptr];
+    end else begin
+      start_ready   = buf_full[start_ptr] && lookup_pending && (lookup_ptr == start_ptr);
+      start_unknown = !lookup_data.valid || !buf_type_ok[start_ptr];
+      start_pc      = lookup_data.start;
+    end
+  end
+
+  assign start_meta = buf_meta[start_ptr];
+  assign start_type = buf_type[start_ptr];
+
+  // Track buffer state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buf_full <= '0;
+      buf_known <= '0;
+      load_ptr <= '0;
+      start_ptr <= '0;
+      run_ptr <= '0;
+      waiting <= '0;
+      lookup_pending <= 1'b0;
+      lookup_ptr <= '0;
+    end else begin
+      lookup_pending <= accept;
+      if (accept) begin
+        buf_full[load_ptr] <= 1'b1;
+        buf_known[load_ptr] <= 1'b0;
+        load_ptr <= next_ptr(load_ptr);
+        lookup_ptr <= load_ptr;
+      end
+      if (lookup_pending) begin
+        buf_known[lookup_ptr] <= 1'b1;
+      end
+      if (start_go) begin
+        start_ptr <= next_ptr(start_ptr);
+      end
+      waiting <= waiting + PTR_W'(accept) - PTR_W'(start_go);
+      if (start_error) begin
+        buf_full[start_ptr] <= 1'b0;
+      end
+      if (run_done) begin
+        buf_full[run_ptr] <= 1'b0;
+      end
+      if (start_run) begin
+        run_ptr <= start_ptr;
+      end
+    end
+  end
+
+  // Load data, stop tables and the start of each program
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      buf_data[load_ptr] <= msg.data;
+      buf_meta[load_ptr] <= msg.meta;
+      buf_in_msg[load_ptr] <= in_in_msg;
+      buf_type[load_ptr] <= in_type;
+      buf_type_ok[load_ptr] <= in_type_ok;
+      buf_stops[load_ptr] <= in_stops;
+      load_stops <= in_stops;
+    end
+    if (lookup_pending) begin
+      buf_start[lookup_ptr]   <= lookup_data.start;
+      buf_unknown[lookup_ptr] <= !lookup_data.valid || !buf_type_ok[lookup_ptr];
+      buf_before[lookup_ptr]  <= load_before;
+      buf_total[lookup_ptr]   <= load_total;
+    end
+  end
+
+  assign run_data   = buf_data[run_ptr];
+  assign run_in_msg = buf_in_msg[run_ptr];
+  assign run_stops  = buf_stops[run_ptr];
+  assign run_before = buf_before[run_ptr];
+  assign run_total  = buf_total[run_ptr];
+
+endmodule

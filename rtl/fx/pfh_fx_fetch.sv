@@ -54,6 +54,11 @@ module pfh_fx_fetch
   logic                     start_fetch;
   logic                     cur_fetch;
   upc_t                     cur_pc;
+  logic                     word_next;
+  logic                     park_fetch;
+  logic                     start_first;
+  upc_t                     word_pc;
+  logic  [     UADDR_W-1:0] other_addr;
 
   // Tell the buffers when the next message can start at once
   assign exec_free = !running || (e1_valid && seq_op == SEQ_END);
@@ -74,22 +79,22 @@ module pfh_fx_fetch
     start_fetch = start_free && !start_unknown;
     start_run = start_go && !start_unknown;
     start_error = start_go && start_unknown;
+  end
 
-    cur_fetch = 1'b0;
-    cur_pc = next_pc;
-    if (e1_valid && !fetch_last) begin
-      cur_fetch = 1'b1;
-      cur_pc = (seq_op == SEQ_JUMP) ? jump_target : e1_pc + 1'b1;
-    end else if (running && !e1_valid && next_valid) begin
-      cur_fetch = 1'b1;
-    end
+  // Choose the fetch address with the microword's own opcode as the last select, as the
+  // microword arrives late from the RAM. Every other choice is made from earlier terms.
+  always_comb begin
+    word_next = e1_valid && !step_last && (seq_op != SEQ_END);
+    park_fetch = running && !e1_valid && next_valid;
+    start_first = (!running || e1_valid) && start_ready && alloc_ready && !start_unknown;
 
-    fetch_en = (cur_fetch || start_fetch) && !fetch_stolen;
-    if (start_fetch) begin
-      fetch_addr = {start_bank, start_slot, start_pc};
-    end else begin
-      fetch_addr = {run_bank, run_slot, cur_pc};
-    end
+    cur_fetch = word_next || park_fetch;
+    word_pc = (seq_op == SEQ_JUMP) ? jump_target : e1_pc + 1'b1;
+    cur_pc = word_next ? word_pc : next_pc;
+
+    other_addr = start_first ? {start_bank, start_slot, start_pc} : {run_bank, run_slot, next_pc};
+    fetch_en = !fetch_stolen && (word_next || park_fetch || start_first);
+    fetch_addr = word_next ? {run_bank, run_slot, word_pc} : other_addr;
   end
 
   // Track the running message

@@ -43,6 +43,7 @@ module pfh_fx_engine
   logic                               lookup_en;
   logic      [      JADDR_W-1:0]      lookup_addr;
   jt_entry_t                          lookup_data;
+  logic                               lookup_stolen;
   msg_meta_t                          start_meta;
   logic      [              7:0]      start_type;
   logic      [       MSG_DW-1:0]      run_data;
@@ -58,17 +59,18 @@ module pfh_fx_engine
   logic                               fetch_stolen;
 
   pfh_fx_ucode_store u_store (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ucode       (ucode),
-      .write_done  (done.wr_done),
-      .fetch_en    (fetch_en),
-      .fetch_addr  (fetch_addr),
-      .fetch_data  (uw),
-      .fetch_stolen(fetch_stolen),
-      .lookup_en   (lookup_en),
-      .lookup_addr (lookup_addr),
-      .lookup_data (lookup_data)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ucode        (ucode),
+      .write_done   (done.wr_done),
+      .fetch_en     (fetch_en),
+      .fetch_addr   (fetch_addr),
+      .fetch_data   (uw),
+      .fetch_stolen (fetch_stolen),
+      .lookup_en    (lookup_en),
+      .lookup_addr  (lookup_addr),
+      .lookup_data  (lookup_data),
+      .lookup_stolen(lookup_stolen)
   );
 
   // Execution state
@@ -141,6 +143,7 @@ module pfh_fx_engine
       .lookup_en    (lookup_en),
       .lookup_addr  (lookup_addr),
       .lookup_data  (lookup_data),
+      .lookup_stolen(lookup_stolen),
       .start_ready  (start_ready),
       .start_unknown(start_unknown),
       .start_pc     (start_pc),

@@ -18,6 +18,7 @@ module pfh_fx_msg_buffers
     output logic                    lookup_en,
     output logic      [JADDR_W-1:0] lookup_addr,
     input  jt_entry_t               lookup_data,
+    input  logic                    lookup_stolen,
 
     // Next message to start
     output logic            start_ready,
@@ -66,6 +67,7 @@ module pfh_fx_msg_buffers
   logic      [        PTR_W-1:0]                         waiting;
   logic                                                  lookup_pending;
   logic                                                  accept;
+  logic                                                  capture;
 
   logic      [              6:0]                         type_offset;
   logic      [              7:0]                         in_type;
@@ -78,8 +80,9 @@ module pfh_fx_msg_buffers
 
   // Take a message only when it can start as soon as its jump table entry is read, so
   // that no message waits out a whole program. A taken branch or a full set of result
-  // contexts can still hold it back, which costs latency only.
-  assign msg.ready = rst_n && !buf_full[load_ptr] &&
+  // contexts can still hold it back, which costs latency only. A jump table write holds
+  // off the message for its cycle.
+  assign msg.ready = rst_n && !lookup_stolen && !buf_full[load_ptr] &&
       (waiting == '0 || (waiting == PTR_W'(1) && exec_free));
   assign accept = msg.valid && msg.ready;
 
@@ -94,7 +97,9 @@ module pfh_fx_msg_buffers
     end
   end
 
-  assign lookup_en   = accept;
+  // Read the jump table for every offered message, so the RAM enable does not wait for
+  // the ready, which depends on the microword just read
+  assign lookup_en   = msg.valid;
   assign lookup_addr = {msg.meta.bank, msg.meta.slot, in_type};
 
   // Count the stops of the message loaded last cycle, alongside its jump table lookup
@@ -158,9 +163,13 @@ module pfh_fx_msg_buffers
     end
   end
 
+  // Write every offered message into the free buffer, taken or not, so the wide load
+  // does not wait for the ready. A copy that was not taken sits in a free buffer only.
+  assign capture = msg.valid && !buf_full[load_ptr];
+
   // Load data, stop tables and the start of each program
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (capture) begin
       buf_data[load_ptr] <= msg.data;
       buf_meta[load_ptr] <= msg.meta;
       buf_in_msg[load_ptr] <= in_in_msg;

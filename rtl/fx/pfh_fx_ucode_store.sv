@@ -17,7 +17,8 @@ module pfh_fx_ucode_store
     // Jump table lookup, data the next cycle
     input  logic                    lookup_en,
     input  logic      [JADDR_W-1:0] lookup_addr,
-    output jt_entry_t               lookup_data
+    output jt_entry_t               lookup_data,
+    output logic                    lookup_stolen
 );
 
   localparam int unsigned UWORDS = 1 << UADDR_W;
@@ -41,10 +42,11 @@ module pfh_fx_ucode_store
   assign uc_take = ucode.uc_valid && !uc_seen;
   assign jt_take = ucode.jt_valid && !jt_seen;
 
-  // A pending microcode write takes the next cycle, and a lookup keeps the jump table
+  // A pending write takes the next cycle of its RAM from a fetch or from a new message
   assign uc_write = uc_pending;
-  assign jt_write = jt_pending && !lookup_en;
+  assign jt_write = jt_pending;
   assign fetch_stolen = uc_write;
+  assign lookup_stolen = jt_write;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -1032,7 +1032,7 @@ is accepted.
    * - 0
      - packets
      - Packets admitted to the FIFO
-     - Packets decided
+     - Packets that reached the tracker, whatever the verdict, malformed ones included
    * - 1
      - duplicates
      - Packets dropped as duplicates

@@ -22,9 +22,6 @@ constexpr bool kSharedMicrowordStaging = true;
 // A frame that ends inside its UDP header is malformed and never admitted
 constexpr bool kShortUdpHeaderIsMalformed = true;
 
-// A packet dropped as malformed is not counted as decided on its feed
-constexpr bool kMalformedCountsAsDecided = false;
-
 // A session ID keeps all 64 bits of a 64-bit field
 constexpr bool kSessionIdIs32Bits = false;
 

@@ -855,20 +855,16 @@ struct Model::Impl {
       return;
     }
 
-    // Drop malformed packets and heartbeats
+    // Count the packet once
     if (!packet.decoded) decode(f, packet);
-    if (packet.malformed) {
-      if (!packet.counted) {
-        packet.counted = true;
-        count(f, packet, PFH_CNT_MALFORMED);
-        if (choice::kMalformedCountsAsDecided) ++feed_counts[f][PFH_CNT_PACKETS];
-      }
-      return;
-    }
     if (!packet.counted) {
       packet.counted = true;
       ++feed_counts[f][PFH_CNT_PACKETS];
+      if (packet.malformed) count(f, packet, PFH_CNT_MALFORMED);
     }
+
+    // Drop malformed packets and heartbeats
+    if (packet.malformed) return;
     if (!r.per_packet() && packet.count == 0) return;
 
     // Check the session

@@ -613,9 +613,44 @@ void test_framing() {
   model.advance_to(4000);
   check_value(model.feed_counters(0)[PFH_CNT_MALFORMED], 2, "feed malformed");
   check_value(model.source_counters(0)[PFH_CNT_MALFORMED], 2, "line 0 malformed");
-  check_value(model.feed_counters(0)[PFH_CNT_PACKETS], 8, "heartbeat counted as decided");
+  check_value(model.feed_counters(0)[PFH_CNT_PACKETS], 10, "malformed and heartbeat counted as packets");
   check_value(model.next_sequence(0), 209, "P unchanged by malformed and heartbeat");
   check(model.records(0).empty(), "no record from malformed or heartbeat");
+}
+
+// Feed packets counter
+
+void test_feed_packets() {
+  std::printf("feed packets counter\n");
+  Options options;
+  options.session = true;
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 1000, 5000, options);
+
+  // Send one packet of every verdict
+  send(model, 0, 100, 2, 1000, false, 1);
+  send(model, 1, 100, 2, 1200, false, 1);
+  send(model, 0, 500, 1, 2000, false, 2);
+  send(model, 0, 101, 1, 3000, false, 1);
+  send_payload(model, 0, {0, 0, 0, 0, 0, 0, 0, 0}, 3200);
+  send_payload(model, 1, payload(501, {message(0x41, 501)}, 2, 5), 3400);
+  send_payload(model, 0, payload(501, {}, 2), 3600);
+  model.advance_to(5000);
+
+  // Check every verdict is counted as a packet
+  const auto& counts = model.feed_counters(0);
+  check_value(counts[PFH_CNT_PACKETS], 7, "feed packets include every verdict");
+  check_value(counts[PFH_CNT_DUPLICATES], 1, "feed duplicates");
+  check_value(counts[PFH_CNT_LATE], 1, "feed late");
+  check_value(counts[PFH_CNT_MALFORMED], 2, "feed malformed");
+  check_value(model.source_counters(0)[PFH_CNT_MALFORMED], 1, "line 0 malformed");
+  check_value(model.source_counters(1)[PFH_CNT_MALFORMED], 1, "line 1 malformed");
+  check_value(model.read_reg(PFH_REG_FEED_CNT_LO(0, PFH_CNT_PACKETS)), 7, "feed packets register");
+  check(counts[PFH_CNT_DUPLICATES] + counts[PFH_CNT_LATE] + counts[PFH_CNT_DROPPED] +
+                counts[PFH_CNT_MALFORMED] <=
+            counts[PFH_CNT_PACKETS],
+        "drop counters are a subset of packets");
+  check_value(model.next_sequence(0), 501, "P unchanged by the drops");
 }
 
 // Per-packet numbering
@@ -1478,6 +1513,7 @@ int main() {
   test_gap(PFH_FEED_CTRL_PUBLISH, true);
   test_gap(PFH_FEED_CTRL_PUBLISH, false);
   test_framing();
+  test_feed_packets();
   test_per_packet();
   test_wrap();
   test_gap_table();

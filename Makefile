@@ -89,6 +89,8 @@ PATHS = run RUN_SCRIPT=$(abspath syn/paths.tcl)
 synth:
 	@echo "synth: pfh_top $(SYN_BUILD) build"
 	$(ORFS) UNIT=pfh_top WORK_HOME=$(SYN_OUT)/pfh_top_$(SYN_BUILD) synth-report
+	@echo "synth: whole-netlist check"
+	python3 syn/netlist_check.py $(SYN_BUILD) $(SYN_OUT)/pfh_top_$(SYN_BUILD)
 	@echo "synth: first floorplan step"
 	$(ORFS) UNIT=pfh_top WORK_HOME=$(SYN_OUT)/pfh_top_$(SYN_BUILD) do-2_1_floorplan
 	@echo "synth: worst paths"

@@ -138,10 +138,11 @@ Failing tests, each kept in its suite with this reason:
 
 Open design work:
 
-- `make synth` of the whole top gives a broken netlist. The flow reads the
-  per-instance drivers of the shared interface arrays (descriptors,
-  verdicts, feed paths, status, counters) as conflicting drivers and
-  removes most of the logic. Units synthesized alone are whole.
+- `make synth` of the whole top stops in synthesis, because each header
+  decoder keeps its descriptor queue (16 entries of 273 bits, 4,368 bits)
+  in flops, above the flow's 4,096-bit limit for an array outside the RAM
+  wrapper. Every net of the top now has one driving instance, and
+  `make synth` checks each unit instance of the netlist against the RTL.
 - The engine misses 425 MHz by 177 ps before placement, from a message's
   length to the stop-bit prefix count in the cycle it is accepted, and its
   microcode fetch loop has 69 ps of slack. The reorder store was not timed

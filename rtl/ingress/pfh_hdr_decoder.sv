@@ -65,7 +65,9 @@ module pfh_hdr_decoder
   end
 
   // Descriptor queue
-  pkt_desc_t                q_desc            [QDEPTH];
+  // A packed array keeps the 16 entries in flops, where an unpacked one would be
+  // inferred as a memory over the flow's 4,096-bit limit.
+  pkt_desc_t  [ QDEPTH-1:0] q_desc;
   logic       [ QDEPTH-1:0] q_hdr;
   logic       [ QDEPTH-1:0] q_tail;
   logic       [ QDEPTH-1:0] q_err;

@@ -234,9 +234,10 @@ A kept frame becomes a packet whose payload is the UDP payload. Its
 ingress time is ``ptp_tod`` in the cycle its first beat was accepted. A
 packet whose payload is empty is kept and later dropped as malformed.
 
-Each line FIFO holds 4,096 payload bytes. A packet needs
-``8 * ceil(payload / 8)`` bytes of it, and is admitted only if that much is
-free when its UDP header has been parsed. The FIFO frees a packet's space
+Each line FIFO holds 4,096 payload bytes and at most 31 packets. A packet
+needs ``8 * ceil(payload / 8)`` bytes of it, and is admitted only if that
+much is free and fewer than 31 packets are held when its UDP header has been
+parsed. The FIFO frees a packet's space
 once its last verdict has been carried out.
 
 A stalled record output stops the engines, the framers and then the reading

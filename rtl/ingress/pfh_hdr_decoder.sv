@@ -19,7 +19,9 @@ module pfh_hdr_decoder
           pfh_head_if.decoder  head
 );
 
-  localparam int unsigned QDEPTH = 16;
+  // One descriptor for every packet the line FIFO can hold, because a lagging line whose packet
+  // is deferred behind a long drain must back up into the FIFO without losing frames
+  localparam int unsigned QDEPTH = 32;
   localparam int unsigned Q_W = $clog2(QDEPTH);
   localparam int unsigned BEAT_MAX = 15;
   localparam int unsigned BYTES_W = LEN_W + 1;

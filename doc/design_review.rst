@@ -174,3 +174,61 @@ Second review
        during ASCII accumulation, never a divide.
      - Engine unit testbench (``ascii`` with more than eight decimals and
        ``binary`` with a scale above 8).
+
+Findings from testing
+---------------------
+
+These faults were found by the top-level tests and the random formats after
+the block was whole. The changes they brought to the sequencing core were
+checked again in the pipeline model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A drain of several packets holds the head of the scheduler until its
+       last packet ends, while in-order packets emitted behind it fill the
+       tracker's command queue. The tracker then refuses end reports for
+       lack of room, the framer waits for its report, and the feed stops
+       with units below ``NEXT_SEQ`` neither emitted nor declared.
+     - Critical
+     - The command queue holds eight entries, decisions and deadline
+       actions leave two of them to end reports, and a report that pushes
+       nothing is always taken.
+     - ``model/pfh_pipeline.m`` (drains that report every packet), the
+       bound assertion ``a_end_taken``, and the top-level tests
+       ``loss_skew`` and ``overload``.
+   * - A declaration waits until no emitted unit is in flight, so behind a
+       long drain a deadline acted far later than 64 cycles, and a fill
+       that kept ending short restarted its gap's abandon time.
+     - Major
+     - The specification bounds every deadline. While a declaration is
+       due the tracker emits nothing new for the feed, and a fill that ends
+       short rejoins its gap with the gap's deadlines.
+     - The bound assertion ``a_declare_bound`` and the top-level tests
+       ``drain_deadline`` and ``short_fills``.
+   * - Every instance that received a shared interface through an output
+       modport drove the whole array, so synthesis of the top saw 1,938
+       nets with conflicting drivers and removed most of the logic.
+     - Major
+     - Each instance drives a link interface of its own, gathered in the
+       top, and ``make elab`` checks every module with the hierarchy kept
+       and fails on a conflicting driver.
+     - ``make elab`` (fails on the old structure) and ``make synth`` with
+       its per-instance netlist check.
+   * - A count smaller than the packet's messages went unreported when the
+       accepted range ended at the last counted message.
+     - Major
+     - Bytes left after the last counted message give an error record of
+       cause count mismatch.
+     - Top-level test ``malformed``.
+   * - A per-packet unit with count 0 and no message gave a count-mismatch
+       error record and was given back, so the other line's copy gave the
+       same record.
+     - Major
+     - An empty unit ends complete with no record.
+     - Top-level test ``random_formats``.

@@ -85,81 +85,92 @@ These work today and are exercised by the tests named in the test plan:
   32-bit sequence wrap.
 - Gaps with hold and abandon timers under the stall and publish-through
   policies, recovery requests and recovered packets, the 17th gap, the
-  store quota with early declaration, and a session change. Deadlines act
+  store quota with early declaration, and a session change. Held mode under
+  loss at full line rate still drops frames in the large build (see the
+  known issues). Deadlines act
   within the bound the specification gives, which `drain_deadline` and
   `short_fills` check behind a long drain and against fills that keep
   ending short.
 - The reorder store with per-feed quotas, held-list links and drains at
   16 bytes a cycle.
-- Message framing with the framing faults and the frame-error rule, except
-  a count smaller than the packet's messages (see the known issues).
+- Message framing with the framing faults, the count check and the
+  frame-error rule.
 - Microcoded extraction with the full microword: byte and stop-bit field
   slots, ASCII, varint and binary conversion with rescaling to 1e-8,
   branches, the step limit, and double-banked microcode with bank swaps
   between packets.
 - Per-feed record order by ticket on the 512-bit output, with backpressure.
-- Three team wire formats with their microcode (see the test plan).
+- Three team wire formats with their microcode (see the test plan), and a
+  generator of random formats with matching microcode and messages.
 
 ## Results
+
+Every figure comes from the run named beside it. The top-level figures are
+printed by the tests themselves in `make test`.
 
 | Figure | Large | Small | Target | Measured by |
 | --- | --- | --- | --- | --- |
 | Worst latency at light load | 28 cycles | 22 cycles | 40 | `make test` (`latency`) |
 | Worst latency, uniform 32-byte messages on every feed | 31 cycles | 22 cycles | 40 | `make test` (`full_load_latency`) |
+| Worst and mean latency at full line rate, mixed sizes averaging 32 bytes | 35 / 26.1 cycles | 29 / 26.1 cycles | 40 | `make test` (`full_rate`) |
+| Records a cycle at full line rate, no frame dropped | 0.859 | 0.086 | four feeds at 25 GbE (large), one pair at 10 GbE (small) | `make test` (`full_rate`) |
+| Engines' busy fraction at full line rate, from the model's microword count | 0.349 | 0.171 | | `make test` (`full_rate`) |
 | Other feeds' worst latency while one catches up | 38 cycles | | 40 | `make test` (`catch_up`) |
+| Skew and 1% loss per line, no gap record on delivered units (skew 0, half and just under the hold window) | passes at half the window only | passes at all three | all three | `make test` (`skew_loss_none`, `skew_loss_half`, `skew_loss_edge`) |
+| Random formats agreeing with the model | 40 of 40 | 199 of 200 | 95% | `make test` (`random_formats`) |
 | Engine, three microwords a message | 3.0 cycles a message | | 4.6 | `make test-unit-fx` (`performance`) |
-| Engine latency, isolated message | 11 cycles | | 12 | `make test-unit-fx` (`performance`) |
+| Engine latency, isolated message and at full load | 10 and 12 cycles | | 12 | `make test-unit-fx` (`performance`) |
 | Store writer and reader | 16 bytes a cycle each | 16 bytes a cycle each | 16 | `make test-unit-store` (`throughput`) |
 | Microwords a message (formats 1, 2, 3) | 1.35, 1.27, 2.00 | | 3 | `make test` (`microcode`) |
-| Ingress filter after routing, WC setup / BC hold slack | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
+| Ingress filter after routing, WC setup / BC hold slack, before its split | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
 | Protocol model states (messages, pipeline) | 20,035, 41,479 | | no error | `make model` |
+
+The synthesis figures of units and the top are in `syn/README.rst`.
 
 ## Known issues
 
-Failing tests, each kept in its suite with this reason:
+Failing tests, each kept in its suite with this reason (the lists are the
+reference):
 
-- `malformed` (both builds): the feed's packets counter reads 79 where the
-  model expects 77, because the tracker counts the two packets it drops as
-  malformed as decided and the model does not.
-- `loss_skew` (large): the feed stops after unit 31 and `NEXT_SEQ` passes
-  units that were never emitted.
-- `overload` (large): units 103 to 133 of feed 2 lie below `NEXT_SEQ` but
-  were neither emitted nor declared.
-- `reset_traffic` (both builds): after a reset under traffic some units
-  lie below `NEXT_SEQ` without a record, and some counters differ by one.
-- `defer_head` (both builds) and `bank_swap` (small build): the reference
-  model is wrong here. It decides a packet behind a deferred copy on the
-  same line, and it predicts `BANK_BUSY` free before the old bank's last
-  message completes. The block follows the specification.
-- Engine `performance`: one back-to-back message of 2,000 takes 13 cycles
-  from acceptance to result, against 12.
-- Store `full_store` and `last_block`: the tests fill the store beyond the
-  quota limit that the specification now sets (the store less one block
-  per feed), so they test the old contract.
+- `skew_loss_none`, `skew_loss_edge` and `store_envelope` (large): at full
+  line rate with loss, line FIFOs drop frames although the record output is
+  always ready, so units that both lines delivered can get a gap record and
+  return through recovery. In `store_envelope` the block also gives more
+  quota gap records than the model.
+- `output_stall_drop` (large): under output backpressure with FIFO drops,
+  feed 2 sends 5 recovery requests where the model sends 3, although every
+  record agrees.
+- `reset_traffic` (small): the rest of a frame cut by reset is counted as
+  dropped where the specification counts it as malformed.
+
+Faults found by reasoning or by a test that still passes:
+
+- In `random_formats` (small, case 188, per-packet numbering) a packet
+  ahead of `NEXT_SEQ` whose last beat carries the frame-error flag is
+  emitted from its own line when the other line fills the gap before its
+  last byte, where the specification drops it as a lost packet. The run
+  still passes its 95% target and prints the miss.
+- After a loss on one line with no skew, the block takes the next packet
+  from the other line where the model, from the beat cycles, has the first
+  header complete on the line that lost (seen in `skew_loss_none`).
 
 Open design work:
 
-- `make synth` of the whole top stops in synthesis, because each header
-  decoder keeps its descriptor queue (16 entries of 273 bits, 4,368 bits)
-  in flops, above the flow's 4,096-bit limit for an array outside the RAM
-  wrapper. Every net of the top now has one driving instance, and
-  `make synth` checks each unit instance of the netlist against the RTL.
-- The engine misses 425 MHz by 177 ps before placement, from a message's
-  length to the stop-bit prefix count in the cycle it is accepted, and its
-  microcode fetch loop has 69 ps of slack. The reorder store was not timed
-  to the end. These come from the first steps of `make pnr-<unit>`.
-- Records of held data drained after a feed is disabled still leave.
+- The header descriptor queues hold 32 descriptors of 273 bits in flops
+  for each source, where they belong in the RAM wrapper.
 - A verdict reaches the line FIFO 6 cycles after its header completes,
   against 4 in the latency budget, although the end-to-end latency meets
   its target. The tracker takes 5 of them.
-- A declaration waits until no emitted unit is in flight, so a deadline can
-  act later than 64 cycles behind a long drain, and units that keep ending
-  short restart their abandon time.
+- Records of held data drained after a feed is disabled still leave.
+- The whole top has not been synthesized to the end in either build (see
+  `syn/README.rst`), so its paths are timed only unit by unit.
 - `pfh_seq_tracker.sv` and `pfh_seq_commit.sv` are longer than the
   600-line guide.
 
-Not built or not run yet: the coverage and formal targets, the mutants of
-units other than the engine (the table holds their rows), the random format
-generator with its 95% agreement target, full-load throughput with mixed
-message sizes, skew at and past the store envelope, the gate-level test of
-a synthesized netlist, and layout of any unit but the ingress filter.
+Not built or not run yet: the coverage and formal targets, the gate-level
+test of a synthesized netlist, layout of any unit but the ingress filter,
+and the mutants of units other than the engine in CI. The table has their
+rows, but each top-level mutant rebuilds the top-level testbench and runs
+its tests, which does not fit CI's time, and in a trial run by hand row 11
+(the framer's frame-error trigger) survived every passing top-level test.
+Rows 21 to 30 wait for their units' own tests.

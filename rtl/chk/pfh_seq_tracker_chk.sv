@@ -42,6 +42,7 @@ module pfh_seq_tracker_chk
     input logic [QUOTA_W-1:0] held_blocks,
     input seq_t               next_seq,
     input logic               pointer_back,
+    input logic               cmd_push,
 
     input logic declare_due,
 
@@ -118,6 +119,19 @@ module pfh_seq_tracker_chk
       $past(next_seq), next_seq
   ));
 
+  // The pointer passes units only together with the command that emits, drains or declares them,
+  // so no unit below it is left without a record
+  a_pointer_covered :
+  assert property (@(posedge clk) disable iff (!rst_n) enable && $past(
+      enable
+  ) && (next_seq != $past(
+      next_seq
+  )) && !$past(
+      pointer_back
+  ) |-> $past(
+      cmd_push
+  ));
+
   // Gap entries of a new session exist only while its change is pending
   a_newer_pending :
   assert property (@(posedge clk) disable iff (!rst_n) enable && newer_any |-> pending);
@@ -175,6 +189,7 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .held_blocks(held_blocks),
     .next_seq(next_seq),
     .pointer_back(session_open || session_switch || (event_commit && (cur_ev == EV_GIVE_BACK))),
+    .cmd_push(push0 || push1),
     .pending(pending),
     .newer_any(|gap.newer),
     .gap_record     (event_commit && push0 && (push0_cmd.kind == CMD_INSERT) &&

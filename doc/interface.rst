@@ -163,19 +163,23 @@ Reset clears all control state. It empties every FIFO and the reorder
 store, drops every packet and record in flight, invalidates every match
 table entry, disables every feed, sets every register to its reset value
 and clears the counters. RAM contents are not reset, so you must load the
-microcode and the jump tables before you enable a feed.
-A frame that is in progress on a line port when reset ends is dropped
-(counted as malformed, since its first beat was not seen). Records that were
+microcode and the jump tables before you enable a feed. Records that were
 not accepted at ``m_rec_tdata`` before reset are lost.
 
 A packet belongs to the side of the reset on which its first beat was
-accepted. A frame whose first beat came before reset ended is never a
-packet after it. It produces no record and no decision, and its only trace
-is the one malformed count on its line. A recovered packet whose prefix beat
-came before reset is dropped the same way and counted as malformed on the
-recovery input. A frame or recovered packet whose first beat is accepted in
-the first cycle after reset is an ordinary packet. A recovery request that
-was only partly sent when reset began is abandoned, and host software must
+accepted. A frame or recovered packet whose first beat is accepted in the
+first cycle after reset is an ordinary packet.
+
+A line port carries no start-of-frame marker, so after reset the block cannot
+tell the rest of a frame cut by the reset from a new frame. The beats that
+the line delivers after reset, up to and including the one with ``tlast``,
+are taken as a new frame. Its first beat samples ``ptp_tod``, and it goes
+through the ingress filter checks in their order like any other frame. It is
+therefore counted once on its line, as malformed or dropped according to the
+first check it fails. If it passes every check, it is an ordinary packet.
+A recovered packet whose prefix beat came before reset is dropped and
+counted as malformed on the recovery input. A recovery request that was
+only partly sent when reset began is abandoned, and host software must
 discard its beats.
 
 The counters restart at zero and count only packets whose first beat came

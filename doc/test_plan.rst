@@ -55,7 +55,8 @@ random state with its assertions on.
        that were in flight when a reset came may be missing, so before a reset the
        block's records need only be the start of the model's list. A frame or
        recovered packet cut by a reset is handed to the model at its first beat
-       after the reset. A microcode or jump table write, or a swap, made within
+       after the reset. Only the beats of such a frame that follow the reset are
+       handed over, as a new frame with ``ptp_tod`` of the first of them. A microcode or jump table write, or a swap, made within
        128 cycles after the last beat of a packet that used the bank may find
        the bank busy or free, so the replay takes the block's response for it
        and prints how many writes it took that way.
@@ -338,9 +339,10 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
    * - ``reset_first_beat``
      - Line 0 starts a frame and reset follows in the next cycle, while line 1
        starts a frame in the first cycle after reset. The line counters are read
-       before the block is configured again (line 0's frame must count once as
-       malformed, line 1's as dropped for want of a match entry), and then the
-       pair case must pass untouched
+       before the block is configured again (line 0's frame must count once, as
+       the filter checks classify its beats after the reset, and line 1's as
+       dropped for want of a match entry), and then the pair case must pass
+       untouched
    * - ``start_gap``
      - The pair case with its first 21 packets lost on both lines, so the feed
        starts held behind a gap from ``FIRST_SEQ`` and recovers it through the

@@ -70,8 +70,8 @@ bool Bench::compare_with_model() {
     uint64_t cycle = access.write ? std::max(access.address_cycle, access.data_cycle) : access.address_cycle;
     events.push_back({cycle, 2, EventKind::Access, i});
   }
-  // A frame cut by a reset is handed over with its first beat after the
-  // reset, so that the model sees it arrive without its start
+  // Hand a frame cut by a reset over at its first beat after the reset,
+  // where the block starts to parse the rest as a new frame
   for (size_t i = 0; i < log.frames.size(); ++i) {
     const std::vector<uint64_t> &beats = log.frames[i].beat_cycles;
     if (beats.empty()) continue;
@@ -145,8 +145,23 @@ bool Bench::compare_with_model() {
       }
       case EventKind::Frame: {
         const LineFrame &frame = log.frames[event.index];
-        model.line_frame(frame.line, frame.bytes, frame.beat_cycles, frame.frame_error, frame.tod,
-                         !frame.no_fifo_room);
+        const std::vector<uint64_t> &beats = frame.beat_cycles;
+        size_t first = 0;
+        for (uint64_t reset_cycle : log.reset_low_cycles)
+          if (beats.front() < reset_cycle && beats.back() >= reset_cycle)
+            first = size_t(std::lower_bound(beats.begin(), beats.end(), reset_cycle) - beats.begin());
+        if (first == 0) {
+          model.line_frame(frame.line, frame.bytes, beats, frame.frame_error, frame.tod, !frame.no_fifo_room);
+          break;
+        }
+
+        // Hand over the beats after the reset, stamped with ptp_tod of the first of them
+        std::vector<uint8_t> rest(frame.bytes.begin() + long(first * 8), frame.bytes.end());
+        std::vector<uint64_t> rest_cycles(beats.begin() + long(first), beats.end());
+        printf("  line %u frame %u cut by reset, %zu bytes from cycle %" PRIu64 " go to the model as a frame\n",
+               frame.line, frame.number, rest.size(), rest_cycles.front());
+        model.line_headless_frame(frame.line, rest, rest_cycles, frame.frame_error, tod_base + rest_cycles.front(),
+                                  !frame.no_fifo_room);
         break;
       }
       case EventKind::Recovered: {

@@ -363,7 +363,7 @@ void test_reset_traffic(Bench &bench) {
   }
   if (cut == 0) bench.fail("no frame was in progress across the reset");
 
-  // A frame whose first beat came before the reset ended is never a packet
+  // Check that no record after the reset carries a time from before it
   unsigned early = 0;
   for (auto &record : bench.records) {
     bool stamped = record.kind() == PFH_KIND_MESSAGE || record.kind() == PFH_KIND_ERROR;

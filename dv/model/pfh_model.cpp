@@ -1370,9 +1370,18 @@ struct Model::Impl {
       return;
     }
 
-    // Frame cut by a reset, seen without its first beat
+    // Keep only the beats after a reset that cut the frame
     if (beat_cycle.front() < reset_cycle && beat_cycle.back() >= reset_cycle) {
-      ++counts[PFH_CNT_MALFORMED];
+      size_t first = size_t(std::lower_bound(beat_cycle.begin(), beat_cycle.end(), reset_cycle) -
+                            beat_cycle.begin());
+      std::vector<uint8_t> rest(frame.begin() + long(first * 8), frame.end());
+      std::vector<uint64_t> rest_cycles(beat_cycle.begin() + long(first), beat_cycle.end());
+      size_t admitted = counts[PFH_CNT_PACKETS];
+      line_frame(line, rest, rest_cycles, frame_error, tod, fifo_room);
+      if (counts[PFH_CNT_PACKETS] != admitted)
+        warn("line " + std::to_string(line) +
+             " frame cut by reset was given whole and its remainder passed the filter, so its time of day "
+             "is that of the cut first beat");
       return;
     }
 
@@ -1902,9 +1911,13 @@ void Model::recovered_packet(unsigned feed, const std::vector<uint8_t>& payload,
   impl_->recovered_packet(feed, payload, beat_cycle, error, tod);
 }
 
-void Model::line_headless_frame(unsigned line) {
+void Model::line_headless_frame(unsigned line, const std::vector<uint8_t>& rest,
+                                const std::vector<uint64_t>& beat_cycle, bool frame_error, uint64_t tod,
+                                bool fifo_room) {
   if (line >= build_.lines) throw std::out_of_range("line outside the build");
-  ++impl_->source_counts[line][PFH_CNT_MALFORMED];
+  if (!beat_cycle.empty() && beat_cycle.front() < impl_->reset_cycle)
+    impl_->warn("line " + std::to_string(line) + " remainder of a cut frame starts before the reset ended");
+  impl_->line_frame(line, rest, beat_cycle, frame_error, tod, fifo_room);
 }
 
 void Model::advance_to(uint64_t cycle) { impl_->advance_to(cycle); }

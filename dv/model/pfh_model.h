@@ -252,10 +252,14 @@ class Model {
                   const std::vector<uint64_t>& beat_cycle, bool frame_error, uint64_t tod,
                   bool fifo_room = true);
 
-  // Frame already in progress when reset ended, counted as malformed. A
-  // frame given to line_frame with beats on both sides of the last reset
-  // call is counted the same way.
-  void line_headless_frame(unsigned line);
+  // Remainder of a frame cut by reset, from its first beat after reset up to
+  // tlast. The block cannot tell it from a new frame, so it is filtered like
+  // any line frame and tod is ptp_tod at its own first beat. A frame given
+  // whole to line_frame with beats on both sides of the last reset call is
+  // cut to its remainder the same way, but keeps the tod of its first beat.
+  void line_headless_frame(unsigned line, const std::vector<uint8_t>& rest,
+                           const std::vector<uint64_t>& beat_cycle, bool frame_error, uint64_t tod,
+                           bool fifo_room = true);
 
   // Recovered packet, beat_cycle[0] is the prefix beat. A packet with beats
   // on both sides of the last reset call is counted as malformed.

@@ -949,7 +949,8 @@ void test_reset() {
   check_value(model.records(0).size(), 1, "only the record released before reset");
   model.records(0).clear();
   check_value(model.source_counters(1)[PFH_CNT_PACKETS], 0, "counters cleared");
-  check_value(model.source_counters(0)[PFH_CNT_MALFORMED], 1, "frame cut by reset is malformed");
+  check_value(model.source_counters(0)[PFH_CNT_MALFORMED] + model.source_counters(0)[PFH_CNT_DROPPED], 1,
+              "frame cut by reset is counted once");
   check_value(model.source_counters(0)[PFH_CNT_PACKETS], 0, "frame cut by reset is no packet");
   check_value(model.feed_counters(0)[PFH_CNT_PACKETS], 0, "frame cut by reset is never decided");
   check_value(model.read_reg(PFH_REG_FEED_CTRL(0)), 0, "feed disabled by reset");
@@ -978,6 +979,40 @@ void test_reset() {
   model.advance_to(3120);
   model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE | PFH_FEED_CTRL_FIRST_SEEN);
   check_value(model.warnings().size(), warnings + 1, "enable close to a dropped packet warns");
+}
+
+// Remainders of frames cut by reset
+
+void test_reset_remainder() {
+  std::printf("remainder of a cut frame\n");
+  pfh::Model model(pfh::Build::small());
+  model.advance_to(999);
+  model.reset();
+  configure(model, 0, 100000, 200000);
+  std::vector<uint8_t> head(32, 0x5A);
+  std::vector<uint64_t> head_cycles = {996, 997, 998, 999};
+
+  // Give line 1 a frame whose last two beats follow the reset
+  std::vector<uint8_t> runt = head;
+  runt.insert(runt.end(), 10, 0x08);
+  std::vector<uint64_t> runt_cycles = head_cycles;
+  runt_cycles.insert(runt_cycles.end(), {1200, 1201});
+  model.line_frame(1, runt, runt_cycles, false, 0x1000 + 996);
+
+  // Send a remainder that misses the match table, then one that is a whole frame
+  std::vector<uint8_t> miss = frame(payload(600, messages(600, 1)), 0, false, kGroup + 1);
+  model.line_headless_frame(0, miss, beats(miss.size(), 1300), false, 0x1000 + 1300);
+  std::vector<uint8_t> whole = frame(payload(500, messages(500, 2)));
+  model.line_headless_frame(0, whole, beats(whole.size(), 1400), false, 0x1000 + 1400);
+  model.advance_to(2500);
+
+  check_value(model.source_counters(1)[PFH_CNT_MALFORMED], 1, "runt remainder is malformed");
+  check_value(model.source_counters(1)[PFH_CNT_PACKETS], 0, "runt remainder is no packet");
+  check_value(model.source_counters(0)[PFH_CNT_DROPPED], 1, "remainder missing the table is dropped");
+  check_value(model.source_counters(0)[PFH_CNT_MALFORMED], 0, "no remainder on line 0 is malformed");
+  check_value(model.source_counters(0)[PFH_CNT_PACKETS], 1, "remainder passing the filter is a packet");
+  expect_records(model, {expected_message(0, 500, 0, 1400), expected_message(0, 501, 1, 1400)},
+                 "remainder packet stamped at its first beat after reset");
 }
 
 // One packet contributing several ranges
@@ -1548,6 +1583,7 @@ int main() {
   test_bank_swap();
   test_skew();
   test_reset();
+  test_reset_remainder();
   test_ranges();
   test_split();
   test_two_feeds();

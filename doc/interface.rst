@@ -177,8 +177,9 @@ are taken as a new frame. Its first beat samples ``ptp_tod``, and it goes
 through the ingress filter checks in their order like any other frame. It is
 therefore counted once on its line, as malformed or dropped according to the
 first check it fails. If it passes every check, it is an ordinary packet.
-A recovered packet whose prefix beat came before reset is dropped and
-counted as malformed on the recovery input. A recovery request that was
+The recovered-packet input takes its first beat after reset as a prefix
+beat, so host software must abandon a recovered packet that the reset cut
+and start the next one with its prefix beat. A recovery request that was
 only partly sent when reset began is abandoned, and host software must
 discard its beats.
 

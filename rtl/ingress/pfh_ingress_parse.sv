@@ -54,14 +54,13 @@ module pfh_ingress_parse
     logic [15:0]        udp_len;
   } hdr_t;
 
-  // Track frames across reset
-  // A line that shows no valid beat during reset has no frame in progress. This flop is not cleared
-  // by reset otherwise, so a frame cut by reset is recognized and dropped after it.
+  // Track the frame in progress
+  // Reset clears it, so the rest of a frame cut by reset is parsed as a new frame.
   logic mid_frame;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      if (!s_tvalid) mid_frame <= 1'b0;
+      mid_frame <= 1'b0;
     end else if (s_tvalid) begin
       mid_frame <= !s_tlast;
     end

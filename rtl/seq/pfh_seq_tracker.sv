@@ -282,6 +282,8 @@ module pfh_seq_tracker
   logic queue_push1;
   cmd_t queue_cmd0;
   cmd_t queue_cmd1;
+  logic queue_extend;
+  logic [QUEUE_PTR_W-1:0] queue_last;
 
   assign queue_room = (queue_count <= QUEUE_CNT_W'(DECIDE_LEVEL));
   assign queue_pop = cmd.valid && cmd.ready;
@@ -296,6 +298,7 @@ module pfh_seq_tracker
   assign end_room = (queue_count < QUEUE_CNT_W'(QUEUE_DEPTH)) || !end_may_push;
   assign cmd.valid = (queue_count != '0);
   assign cmd.cmd = queue[queue_rd];
+  assign queue_last = queue_wr - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -313,6 +316,7 @@ module pfh_seq_tracker
   always_ff @(posedge clk) begin
     if (queue_push0) queue[queue_wr] <= queue_cmd0;
     if (queue_push1) queue[queue_push0?queue_wr+1'b1 : queue_wr] <= queue_cmd1;
+    if (queue_extend) queue[queue_last].tail <= store.handle;
   end
 
   // Held runs handed to the drain reader on a disable, one run a cycle
@@ -411,7 +415,7 @@ module pfh_seq_tracker
 
   // Merge the flush into the queue writes
   always_comb begin
-    queue_push0 = push0;
+    queue_push0 = push0 && !queue_extend;
     queue_push1 = push1;
     queue_cmd0  = push0_cmd;
     queue_cmd1  = push1_cmd;
@@ -1002,11 +1006,26 @@ module pfh_seq_tracker
   assign feed_verdict.src = verdict_src_q;
   assign feed_verdict.verdict = verdict_data_q;
 
+  // Append an in-order store to the newest queued drain instead of queueing a drain of its own.
+  // Behind a long drain one command per packet fills the queue and stops every decision of the
+  // feed until the drain ends, so its line FIFOs overflow. An entry behind the head never leaves
+  // in this cycle, so its tail can still change.
+  assign queue_extend = packet_commit && (outcome == OUT_STORE) && (run == RUN_IN_ORDER) &&
+      (queue_count >= QUEUE_CNT_W'(2)) && (queue[queue_last].kind == CMD_DRAIN);
+
   // Second link write goes out one cycle after the first
   assign store.handle_take = take_handle;
-  assign store.link_valid = link0_valid || link1_pending;
-  assign store.link_from = link0_valid ? link0_from : link1_from_q;
-  assign store.link_to = link0_valid ? link0_to : link1_to_q;
+  assign store.link_valid = link0_valid || link1_pending || queue_extend;
+
+  always_comb begin
+    if (queue_extend) begin
+      store.link_from = queue[queue_last].tail;
+      store.link_to   = store.handle;
+    end else begin
+      store.link_from = link0_valid ? link0_from : link1_from_q;
+      store.link_to   = link0_valid ? link0_to : link1_to_q;
+    end
+  end
 
   assign cnt.feed_events = feed_event_q;
   assign cnt.src_events = src_event_q;

@@ -690,21 +690,22 @@ the last byte of its message.
      - Large build
      - Small build
    * - ``skew_loss_none``
-     - Fails, listed. Lines 4 and 5 drop 16 frames at full FIFOs
+     - Fails, listed. Line 5 drops 14 frames at a full FIFO while its
+       copies wait behind the drain of the held run
      - Passes
    * - ``skew_loss_half``
      - Passes
      - Passes
    * - ``skew_loss_edge``
-     - Fails, listed. No gap record, but the lines drop 84 frames at full
-       FIFOs
+     - Passes
      - Passes
    * - ``store_envelope``
-     - Fails, listed. 38 quota gap records against 22 in the model
+     - Fails, listed. 22 quota gap records as in the model and no frame
+       dropped, but one late copy on feeds 0 and 3 is counted as a duplicate
      - Passes, 6 quota gap records and 6 late copies
    * - ``output_stall_drop``
-     - Fails, listed. 300 frames without FIFO room, 12 on both lines, every
-       record agrees, 2 recovery requests too many
+     - Fails, listed. 353 frames without FIFO room, 4 on both lines, and
+       one packet of feed 2 is taken from the other line than in the model
      - Passes, 66 frames without FIFO room, 5 on both lines
 
 Requirements and review findings

@@ -232,3 +232,24 @@ checked again in the pipeline model.
      - Major
      - An empty unit ends complete with no record.
      - Top-level test ``random_formats``.
+   * - Every in-order packet stored behind a long drain queued a drain
+       command of its own, which filled the command queues while the drain
+       was limited by the output, so decisions stopped for up to 2,000
+       cycles and the line FIFOs dropped frames at full line rate.
+     - Major
+     - An in-order store extends the newest queued drain instead of
+       queueing its own.
+     - Top-level tests ``skew_loss_edge`` and ``store_envelope`` (large).
+   * - A lagging line whose packet was deferred behind a long drain filled
+       its 16-entry descriptor queue and dropped frames while its FIFO still
+       had room.
+     - Major
+     - The descriptor queue holds 32 entries, and the FIFO admits at most
+       31 packets, as the specification states.
+     - Top-level test ``start_gap``.
+   * - The lagging copy of an in-order packet stored by the other line is
+       deferred until that packet drains and ends, about 2,700 cycles at
+       full rate, against about 350 cycles of line FIFO slack.
+     - Major
+     - None yet. The test stays on the known-issue list.
+     - Top-level test ``skew_loss_none`` (large), failing.

@@ -116,7 +116,7 @@ printed by the tests themselves in `make test`.
 | Records a cycle at full line rate, no frame dropped | 0.859 | 0.086 | four feeds at 25 GbE (large), one pair at 10 GbE (small) | `make test` (`full_rate`) |
 | Engines' busy fraction at full line rate, from the model's microword count | 0.349 | 0.171 | | `make test` (`full_rate`) |
 | Other feeds' worst latency while one catches up | 38 cycles | | 40 | `make test` (`catch_up`) |
-| Skew and 1% loss per line, no gap record on delivered units (skew 0, half and just under the hold window) | passes at half the window only | passes at all three | all three | `make test` (`skew_loss_none`, `skew_loss_half`, `skew_loss_edge`) |
+| Skew and 1% loss per line, no gap record on delivered units (skew 0, half and just under the hold window) | passes at half and just under the window, fails with no skew | passes at all three | all three | `make test` (`skew_loss_none`, `skew_loss_half`, `skew_loss_edge`) |
 | Random formats agreeing with the model | 40 of 40 | 199 of 200 | 95% | `make test` (`random_formats`) |
 | Engine, three microwords a message | 3.0 cycles a message | | 4.6 | `make test-unit-fx` (`performance`) |
 | Engine latency, isolated message and at full load | 10 and 12 cycles | | 12 | `make test-unit-fx` (`performance`) |
@@ -132,16 +132,17 @@ The synthesis figures of units and the top are in `syn/README.rst`.
 Failing tests, each kept in its suite with this reason (the lists are the
 reference):
 
-- `skew_loss_none`, `skew_loss_edge` and `store_envelope` (large): at full
-  line rate with loss, line FIFOs drop frames although the record output is
-  always ready, so units that both lines delivered can get a gap record and
-  return through recovery. In `store_envelope` the block also gives more
-  quota gap records than the model.
-- `output_stall_drop` (large): under output backpressure with FIFO drops,
-  feed 2 sends 5 recovery requests where the model sends 3, although every
-  record agrees.
-- `reset_traffic` (small): the rest of a frame cut by reset is counted as
-  dropped where the specification counts it as malformed.
+- `skew_loss_none` (large): at full line rate with loss and no skew, the
+  lagging line's copy of each in-order packet that the leading line stored
+  is deferred until that packet drains and ends, so the lagging line's FIFO
+  overflows and drops 14 frames although the record output is always ready.
+- `store_envelope` (large): no frame is dropped and every record agrees,
+  but on two feeds one lagging copy is counted as a duplicate where the
+  model counts it as late.
+- `output_stall_drop` (large): after line 4 drops frames for lack of FIFO
+  room under output backpressure, the next packet of feed 2 is taken from
+  line 5 where the model takes line 4's copy, so one record's source and
+  two duplicate counters differ.
 
 Faults found by reasoning or by a test that still passes:
 
@@ -153,6 +154,12 @@ Faults found by reasoning or by a test that still passes:
 - After a loss on one line with no skew, the block takes the next packet
   from the other line where the model, from the beat cycles, has the first
   header complete on the line that lost (seen in `skew_loss_none`).
+- The time a lagging copy stays deferred behind a drain has no bound, so a
+  long held run can overflow the lagging line's FIFO (the cause of the
+  `skew_loss_none` failure). The specification states no envelope for it.
+- The bound output checker keys records by unit and message index, so
+  under per-message numbering it misses a repeated unit that carries a
+  higher index. The harness checks that case.
 
 Open design work:
 

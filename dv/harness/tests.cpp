@@ -62,7 +62,17 @@ void run_traffic(Bench &bench, const std::map<unsigned, MacSettings> &settings, 
   bench.drain(2000, limit);
 }
 
-void end_checks(Bench &bench) {
+// Standard start for case-driven tests
+bool begin_case(Bench &bench, const std::string &name, uint32_t ctrl = 0) {
+  bench.reset();
+  if (!bench.load_case(name)) return false;
+  bench.note("configuring");
+  return bench.standard_setup(ctrl);
+}
+
+}  // namespace
+
+void final_checks(Bench &bench) {
   if (bench.records.empty()) bench.fail("the block emitted no record");
 
   // Read every counter, so that the replay compares them with the model
@@ -81,16 +91,6 @@ void end_checks(Bench &bench) {
   bench.note("checking matches against tshark");
   bench.check_match_with_tshark();
 }
-
-// Standard start for case-driven tests
-bool begin_case(Bench &bench, const std::string &name, uint32_t ctrl = 0) {
-  bench.reset();
-  if (!bench.load_case(name)) return false;
-  bench.note("configuring");
-  return bench.standard_setup(ctrl);
-}
-
-}  // namespace
 
 // Fail when the model's own records never reach the case's scenario
 void expect_model_reaches(Bench &bench, const std::function<bool(const Record &)> &match, const std::string &what) {
@@ -272,7 +272,7 @@ void test_latch(Bench &bench) {
   expect_equal(bench, "NEXT_SEQ after four packets", next, 0x200000002ull);
   for (unsigned index = 4; index < frames.size(); ++index) send(index);
   bench.drain(1000, 20000);
-  end_checks(bench);
+  final_checks(bench);
 }
 
 // An access on every port in the first cycle after reset ends
@@ -371,7 +371,7 @@ void test_reset_traffic(Bench &bench) {
     if (record.time() < bench.tod_base + reset_end && early++ < 5)
       bench.fail("record after the reset carries an ingress time from before it: " + record.describe());
   }
-  end_checks(bench);
+  final_checks(bench);
 }
 
 // Reset in the middle of AXI4-Lite accesses
@@ -414,7 +414,7 @@ void test_reset_axil(Bench &bench) {
 void test_pair(Bench &bench, const std::string &name) {
   if (!begin_case(bench, name)) return;
   run_traffic(bench, pair_settings(bench, 300), 2000000);
-  end_checks(bench);
+  final_checks(bench);
 }
 
 void test_in_order(Bench &bench) { test_pair(bench, "pair"); }
@@ -432,28 +432,28 @@ void test_same_cycle(Bench &bench) {
   for (auto &record : bench.records)
     if (record.kind() == PFH_KIND_MESSAGE && record.source() % 2) ++from_b;
   printf("  %u message records came from the B line\n", from_b);
-  end_checks(bench);
+  final_checks(bench);
 }
 
 // B delivers 100 to 109 after A delivered 100 to 104
 void test_trim(Bench &bench) {
   if (!begin_case(bench, "trim")) return;
   run_traffic(bench, pair_settings(bench, param(bench, "b_delay_cycles", 400)), 2000000);
-  end_checks(bench);
+  final_checks(bench);
 }
 
 // Malformed packets on A with good copies on B
 void test_malformed(Bench &bench) {
   if (!begin_case(bench, "malformed")) return;
   run_traffic(bench, pair_settings(bench, param(bench, "b_delay_cycles", 300)), 2000000);
-  end_checks(bench);
+  final_checks(bench);
 }
 
 // Framing faults and an unknown type on A, good copies on B
 void test_framing(Bench &bench) {
   if (!begin_case(bench, "framing")) return;
   run_traffic(bench, pair_settings(bench, param(bench, "b_delay_cycles", 300)), 2000000);
-  end_checks(bench);
+  final_checks(bench);
   for (unsigned cause : {PFH_CAUSE_LEN_PAST_END, PFH_CAUSE_ZERO_LEN, PFH_CAUSE_OVERSIZE, PFH_CAUSE_UNKNOWN_TYPE})
     expect_model_reaches(
         bench, [&](const Record &r) { return r.kind() == PFH_KIND_ERROR && r.index() == cause; },
@@ -471,7 +471,7 @@ void test_backpressure(Bench &bench) {
   if (large)
     for (auto &entry : settings) entry.second.min_idle_cycles = 60;
   run_traffic(bench, settings, 4000000);
-  end_checks(bench);
+  final_checks(bench);
 }
 
 // Full-rate input against a stalled output. Frames dropped at the lines
@@ -512,7 +512,7 @@ void test_latency(Bench &bench) {
          over);
   if (samples.size() != messages) bench.fail("not every message was measured");
   if (over) bench.fail(std::to_string(over) + " messages took more than 40 cycles");
-  end_checks(bench);
+  final_checks(bench);
 }
 
 // Independent 1% loss on both lines with skew, repaired by the other line.
@@ -527,7 +527,7 @@ void test_loss_skew(Bench &bench) {
   for (auto &record : bench.records)
     if (record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON)
       bench.fail("gap record although one line delivered every packet: " + record.describe());
-  end_checks(bench);
+  final_checks(bench);
 }
 
 // Frame errors on the leading line, repaired by the skewed line
@@ -542,7 +542,7 @@ void test_frame_error_leading(Bench &bench) {
   for (auto &record : bench.records)
     if (record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON)
       bench.fail("gap record although the other line delivered the packet: " + record.describe());
-  end_checks(bench);
+  final_checks(bench);
 }
 
 // Packets lost on both lines, recovered through m_req and s_rcv
@@ -561,7 +561,7 @@ void test_recovery(Bench &bench, uint32_t policy) {
   printf("  %zu requests, %zu recovered packets, %u recovered records\n", bench.log.requests.size(),
          bench.log.recovered.size(), recovered);
   if (bench.log.requests.empty()) bench.fail("no recovery request for packets lost on both lines");
-  end_checks(bench);
+  final_checks(bench);
 }
 
 void test_recovery_stall(Bench &bench) { test_recovery(bench, 0); }
@@ -571,7 +571,7 @@ void test_recovery_publish(Bench &bench) { test_recovery(bench, PFH_FEED_CTRL_PU
 void test_two_ranges(Bench &bench) {
   if (!begin_case(bench, "two_ranges")) return;
   run_traffic(bench, pair_settings(bench, param(bench, "b_delay_cycles", 2000)), 2000000);
-  end_checks(bench);
+  final_checks(bench);
   for (uint64_t unit : {102u, 106u})
     expect_model_reaches(
         bench, [&](const Record &r) { return r.kind() == PFH_KIND_MESSAGE && r.sequence() == unit && r.source() % 2; },
@@ -584,7 +584,7 @@ void test_session_change(Bench &bench) {
   bench.server.settings.delay_cycles = 1000;
   run_traffic(bench, pair_settings(bench, 200), 2000000);
   bench.drain(20000, 400000);
-  end_checks(bench);
+  final_checks(bench);
   expect_model_reaches(bench, [](const Record &r) { return r.kind() == PFH_KIND_SESSION; }, "session record");
 }
 
@@ -600,7 +600,7 @@ void test_over_quota_stall(Bench &bench) {
   std::map<unsigned, MacSettings> settings = pair_settings(bench, 200);
   for (auto &entry : settings) entry.second.lose.insert(40);
   run_traffic(bench, settings, 2000000);
-  end_checks(bench);
+  final_checks(bench);
   expect_model_reaches(
       bench, [](const Record &r) { return r.kind() == PFH_KIND_GAP && r.index() == PFH_CAUSE_QUOTA; },
       "gap record with cause quota");
@@ -633,7 +633,7 @@ void test_return_to_direct(Bench &bench) {
   if (measured == 0) bench.fail("no message after the recovery was measured");
   if (over) bench.fail(std::to_string(over) + " messages after the recovery took more than 40 cycles");
   bench.read(PFH_REG_STATE(0));
-  end_checks(bench);
+  final_checks(bench);
 }
 
 // Load a program into a slot's shadow bank and leave the active bank alone
@@ -742,7 +742,7 @@ void test_bank_swap(Bench &bench) {
     }
   }
   printf("  %u records from the old bank, %u from the new bank\n", old_bank, new_bank);
-  end_checks(bench);
+  final_checks(bench);
   expect_model_reaches(
       bench,
       [&](const Record &r) {
@@ -770,7 +770,7 @@ void test_gap_table(Bench &bench, uint32_t policy) {
   // Let every abandon deadline pass
   bench.run(32000);
   bench.drain(2000, 200000);
-  end_checks(bench);
+  final_checks(bench);
   unsigned kind = policy ? PFH_KIND_ABANDON : PFH_KIND_GAP;
   expect_model_reaches(
       bench, [&](const Record &r) { return r.kind() == kind && r.index() == PFH_CAUSE_TABLE_FULL; },
@@ -789,7 +789,7 @@ void test_defer_head(Bench &bench) {
   for (auto &entry : settings)
     if (entry.first % 2 == 0) entry.second.error.insert(0);
   run_traffic(bench, settings, 2000000);
-  end_checks(bench);
+  final_checks(bench);
   expect_model_reaches(
       bench, [](const Record &r) { return r.kind() == PFH_KIND_ERROR && r.index() == PFH_CAUSE_FRAME_ERROR; },
       "frame error record");
@@ -824,7 +824,7 @@ void test_session_high_water(Bench &bench) {
   if (!session_cycle) bench.fail("no session record");
   else if (session_cycle - first_new >= hold) bench.fail("the old session ran its whole hold time");
   bench.read(PFH_REG_STATE(0));
-  end_checks(bench);
+  final_checks(bench);
   expect_model_reaches(bench, [](const Record &r) { return r.kind() == PFH_KIND_SESSION; }, "session record");
 }
 
@@ -849,7 +849,7 @@ void test_inserted_backpressure(Bench &bench) {
   for (auto &record : bench.records)
     if (record.kind() != PFH_KIND_MESSAGE) inserted[record.feed()]++;
   for (auto &entry : inserted) printf("  feed %u: %u inserted records\n", entry.first, entry.second);
-  end_checks(bench);
+  final_checks(bench);
   std::set<unsigned> feeds_with_gaps;
   for (auto &record : bench.model_records)
     if (record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON) feeds_with_gaps.insert(record.feed());
@@ -899,7 +899,7 @@ void test_full_load_latency(Bench &bench) {
   std::set<unsigned> feeds;
   for (auto &entry : bench.case_formats) feeds.insert(entry.first);
   check_latency(bench, "full-load", feeds, bin64_messages(bench, feeds, settings));
-  end_checks(bench);
+  final_checks(bench);
 }
 
 // Feed 0 catches up after a recovery while the other feeds run at full rate
@@ -918,7 +918,7 @@ void test_catch_up(Bench &bench) {
          bench.log.recovered.size(), recovered);
   if (bench.log.recovered.empty()) bench.fail("feed 0 recovered nothing");
   check_latency(bench, "other feeds' catch-up", {1, 2, 3}, bin64_messages(bench, {1, 2, 3}, settings));
-  end_checks(bench);
+  final_checks(bench);
 }
 
 // Team microcode run through the model's engine

@@ -13,4 +13,7 @@ struct TestEntry {
 };
 
 const std::vector<TestEntry> &all_tests();
+
+// Counters, invariants, the model and tshark, at the end of a test
+void final_checks(Bench &bench);
 const std::vector<TestEntry> &timer_tests();

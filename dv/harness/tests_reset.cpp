@@ -63,20 +63,7 @@ void test_reset_first_beat(Bench &bench) {
   bench.run_until([&] { return bench.idle_inputs(); }, 400000, "the lines to finish");
   bench.drain(2000, 200000);
 
-  bench.note("reading counters");
-  for (unsigned source = 0; source < bench.shape.lines; ++source)
-    for (unsigned k = 0; k < PFH_CNT_KINDS; ++k) bench.read64(PFH_REG_SRC_CNT_LO(source, k));
-  for (unsigned k = 0; k < PFH_CNT_KINDS; ++k) bench.read64(PFH_REG_SRC_CNT_LO(PFH_SRC_RECOVERY, k));
-  for (unsigned feed = 0; feed < bench.shape.feeds; ++feed)
-    for (unsigned k = 0; k < PFH_CNT_KINDS; ++k) bench.read64(PFH_REG_FEED_CNT_LO(feed, k));
-  bench.note("checking invariants");
-  bench.check_invariants();
-  bench.check_next_seq_coverage();
-  bench.check_store_balance();
-  bench.note("comparing with the model");
-  bench.compare_with_model();
-  bench.note("checking matches against tshark");
-  bench.check_match_with_tshark();
+  final_checks(bench);
 }
 
 // The traffic that follows reset_traffic's reset, without a reset: the feed starts 21 units late
@@ -98,18 +85,5 @@ void test_start_gap(Bench &bench) {
   bench.run_until([&] { return bench.idle_inputs(); }, 400000, "the lines to finish");
   bench.drain(2000, 200000);
 
-  bench.note("reading counters");
-  for (unsigned source = 0; source < bench.shape.lines; ++source)
-    for (unsigned k = 0; k < PFH_CNT_KINDS; ++k) bench.read64(PFH_REG_SRC_CNT_LO(source, k));
-  for (unsigned k = 0; k < PFH_CNT_KINDS; ++k) bench.read64(PFH_REG_SRC_CNT_LO(PFH_SRC_RECOVERY, k));
-  for (unsigned feed = 0; feed < bench.shape.feeds; ++feed)
-    for (unsigned k = 0; k < PFH_CNT_KINDS; ++k) bench.read64(PFH_REG_FEED_CNT_LO(feed, k));
-  bench.note("checking invariants");
-  bench.check_invariants();
-  bench.check_next_seq_coverage();
-  bench.check_store_balance();
-  bench.note("comparing with the model");
-  bench.compare_with_model();
-  bench.note("checking matches against tshark");
-  bench.check_match_with_tshark();
+  final_checks(bench);
 }

@@ -93,25 +93,6 @@ void send_lines(Bench &bench, const std::map<unsigned, MacSettings> &settings, u
   bench.drain(2000, limit);
 }
 
-void finish_checks(Bench &bench) {
-  if (bench.records.empty()) bench.fail("the block emitted no record");
-
-  // Read every counter, so that the replay compares them with the model
-  bench.note("reading counters");
-  for (unsigned source = 0; source < bench.shape.lines; ++source)
-    for (unsigned k = 0; k < PFH_CNT_KINDS; ++k) bench.read64(PFH_REG_SRC_CNT_LO(source, k));
-  for (unsigned k = 0; k < PFH_CNT_KINDS; ++k) bench.read64(PFH_REG_SRC_CNT_LO(PFH_SRC_RECOVERY, k));
-  for (unsigned feed = 0; feed < bench.shape.feeds; ++feed)
-    for (unsigned k = 0; k < PFH_CNT_KINDS; ++k) bench.read64(PFH_REG_FEED_CNT_LO(feed, k));
-  bench.note("checking invariants");
-  bench.check_invariants();
-  bench.check_next_seq_coverage();
-  bench.check_store_balance();
-  bench.note("comparing with the model");
-  bench.compare_with_model();
-  bench.note("checking matches against tshark");
-  bench.check_match_with_tshark();
-}
 
 // Fail on any beat a line MAC had to hold back
 void check_overruns(Bench &bench) {
@@ -359,7 +340,7 @@ void test_full_rate(Bench &bench) {
   check_overruns(bench);
   check_no_drops(bench);
   report_throughput(bench);
-  finish_checks(bench);
+  final_checks(bench);
 }
 
 // Skew between the lines of every pair, 1% independent loss per line, publish-through
@@ -376,7 +357,7 @@ void test_skew_loss(Bench &bench, double skew_fraction) {
   check_overruns(bench);
   check_no_drops(bench);
   check_delivery(bench, delivery);
-  finish_checks(bench);
+  final_checks(bench);
 }
 
 void test_skew_loss_none(Bench &bench) { test_skew_loss(bench, 0.0); }
@@ -425,7 +406,7 @@ void test_store_envelope(Bench &bench) {
     if (gaps != gap_records[feed])
       bench.fail("feed " + std::to_string(feed) + " gaps counter differs from its gap records");
   }
-  finish_checks(bench);
+  final_checks(bench);
   bool reached = false;
   for (auto &record : bench.model_records)
     reached |= record.kind() == PFH_KIND_GAP && record.index() == PFH_CAUSE_QUOTA;
@@ -518,6 +499,6 @@ void test_output_stall_drop(Bench &bench) {
   printf("  %u frames found no FIFO room, %u of them on both lines of a pair\n", drops, both);
   bench.drain(abandon + 4000, 2000000);
   check_overruns(bench);
-  finish_checks(bench);
+  final_checks(bench);
   if (!drops) bench.fail("no line FIFO filled, so the case does not reach its scenario");
 }

@@ -239,7 +239,9 @@ checked again in the pipeline model.
      - Major
      - An in-order store extends the newest queued drain instead of
        queueing its own.
-     - Top-level tests ``skew_loss_edge`` and ``store_envelope`` (large).
+     - Top-level tests ``skew_loss_edge`` and ``store_envelope`` (large),
+       which no longer stop deciding but still fail on one dropped frame
+       and on one counter.
    * - A lagging line whose packet was deferred behind a long drain filled
        its 16-entry descriptor queue and dropped frames while its FIFO still
        had room.

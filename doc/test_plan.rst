@@ -722,15 +722,15 @@ the last byte of its message.
      - Passes
      - Passes
    * - ``skew_loss_edge``
-     - Passes
+     - Fails, listed. Line 6 drops one frame at a full FIFO, and every
+       delivered unit is emitted once with no gap record
      - Passes
    * - ``store_envelope``
      - Fails, listed. 22 quota gap records as in the model and no frame
        dropped, but one late copy on feeds 0 and 3 is counted as a duplicate
      - Passes, 6 quota gap records and 6 late copies
    * - ``output_stall_drop``
-     - Fails, listed. 353 frames without FIFO room, 4 on both lines, and
-       one packet of feed 2 is taken from the other line than in the model
+     - Passes, every record agrees with the model
      - Passes, 66 frames without FIFO room, 5 on both lines
 
 Requirements and review findings

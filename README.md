@@ -116,7 +116,7 @@ printed by the tests themselves in `make test`.
 | Records a cycle at full line rate, no frame dropped | 0.859 | 0.086 | four feeds at 25 GbE (large), one pair at 10 GbE (small) | `make test` (`full_rate`) |
 | Engines' busy fraction at full line rate, from the model's microword count | 0.349 | 0.171 | | `make test` (`full_rate`) |
 | Other feeds' worst latency while one catches up | 38 cycles | | 40 | `make test` (`catch_up`) |
-| Skew and 1% loss per line, no gap record on delivered units (skew 0, half and just under the hold window) | passes at half and just under the window, fails with no skew | passes at all three | all three | `make test` (`skew_loss_none`, `skew_loss_half`, `skew_loss_edge`) |
+| Skew and 1% loss per line, no gap record on delivered units (skew 0, half and just under the hold window) | passes at half the window, fails with no skew and just under the window | passes at all three | all three | `make test` (`skew_loss_none`, `skew_loss_half`, `skew_loss_edge`) |
 | Random formats agreeing with the model | 40 of 40 | 199 of 200 | 95% | `make test` (`random_formats`) |
 | Engine, three microwords a message | 3.0 cycles a message | | 4.6 | `make test-unit-fx` (`performance`) |
 | Engine latency, isolated message and at full load | 10 and 12 cycles | | 12 | `make test-unit-fx` (`performance`) |
@@ -139,10 +139,9 @@ reference):
 - `store_envelope` (large): no frame is dropped and every record agrees,
   but on two feeds one lagging copy is counted as a duplicate where the
   model counts it as late.
-- `output_stall_drop` (large): after line 4 drops frames for lack of FIFO
-  room under output backpressure, the next packet of feed 2 is taken from
-  line 5 where the model takes line 4's copy, so one record's source and
-  two duplicate counters differ.
+- `skew_loss_edge` (large): line 6 drops one frame for lack of FIFO room
+  although the record output is always ready, so two counters differ from
+  the model by one. Every delivered unit is emitted once with no gap record.
 
 Faults found by reasoning or by a test that still passes:
 

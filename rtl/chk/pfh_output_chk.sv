@@ -60,6 +60,7 @@ module pfh_output_chk #(
 
   logic [  AXIL_AW-1:0]             write_address;
   logic [         31:0]             write_data;
+  logic [NUM_FEEDS-1:0]             ctrl_write;
   logic [NUM_FEEDS-1:0]             enabled;
   logic [NUM_FEEDS-1:0]             restart;
 
@@ -93,27 +94,24 @@ module pfh_output_chk #(
     end
   end
 
-  // Find enables of a disabled feed, which restart its units at FIRST_SEQ
+  // Find accepted writes of each feed's control register
   always_comb begin
-    restart = '0;
+    ctrl_write = '0;
     for (int unsigned f = 0; f < NUM_FEEDS; f++) begin
-      if (s_axil_bvalid && s_axil_bready && s_axil_bresp == 2'b00 &&
-          32'(write_address) == FeedBase + FeedStride * f &&
-          write_data[CtrlEnable] && !enabled[f]) begin
-        restart[f] = 1'b1;
-      end
+      ctrl_write[f] = s_axil_bvalid && s_axil_bready && s_axil_bresp == 2'b00 &&
+          32'(write_address) == FeedBase + FeedStride * f;
     end
   end
+
+  // Restart a feed enabled again, because its units restart at FIRST_SEQ
+  assign restart = ctrl_write & ~enabled & {NUM_FEEDS{write_data[CtrlEnable]}};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enabled <= '0;
     end else begin
       for (int unsigned f = 0; f < NUM_FEEDS; f++) begin
-        if (s_axil_bvalid && s_axil_bready && s_axil_bresp == 2'b00 &&
-            32'(write_address) == FeedBase + FeedStride * f) begin
-          enabled[f] <= write_data[CtrlEnable];
-        end
+        if (ctrl_write[f]) enabled[f] <= write_data[CtrlEnable];
       end
     end
   end

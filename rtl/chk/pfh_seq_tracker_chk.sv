@@ -51,8 +51,15 @@ module pfh_seq_tracker_chk
     input logic gap_record,
     input logic window_empty,
     input logic flush_active,
-    input logic job_start
+    input logic job_start,
+
+    input logic queue_extend,
+    input logic link_other
 );
+
+  // A drain extension takes the store's one link port only in a cycle with no other link
+  a_extend_link_free :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_extend |-> !link_other);
 
   // Verdicts go only to a read queue with room
   a_verdict_room :
@@ -197,5 +204,7 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .window_empty(window_empty),
     .declare_due(declare_due),
     .flush_active(flush_active),
-    .job_start(start_packet || start_end || start_event)
+    .job_start(start_packet || start_end || start_event),
+    .queue_extend(queue_extend),
+    .link_other(link0_valid || link1_pending)
 );

@@ -67,7 +67,7 @@ module pfh_hdr_decoder
   end
 
   // Descriptor queue
-  // A packed array keeps the 16 entries in flops, where an unpacked one would be
+  // A packed array keeps the queue in flops, where an unpacked one would be
   // inferred as a memory over the flow's 4,096-bit limit.
   pkt_desc_t  [ QDEPTH-1:0] q_desc;
   logic       [ QDEPTH-1:0] q_hdr;

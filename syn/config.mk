@@ -46,3 +46,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export PLACE_DENSITY ?= 0.55
+
+# Keep large modules of the top apart, because ABC stalls on the whole top flattened
+ifeq ($(UNIT),pfh_top)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
+endif

@@ -17,7 +17,8 @@ FLOP_SHARE = 0.5
 FLOP_CELL = re.compile(r"^(DFF|SDF|ASYNC_DFF)\w*_ASAP7")
 MACRO_CELL = re.compile(r"^fake(ram|regfile)")
 RTL_FLOP = re.compile(r"^\$(dff|dffe|sdff|sdffe|sdffce|adff|adffe|aldff|aldffe|dffsr|dffsre)_(\d+)$")
-NETLIST_CELL = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
+NETLIST_MODULE = re.compile(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)")
+NETLIST_CELL = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
 
 
 def fail(message):
@@ -71,26 +72,71 @@ def rtl_reference(build, work):
     return flops, macros
 
 
+def read_modules(netlist):
+    """List the cells of every module in the netlist as (type, instance) pairs"""
+    modules = {}
+    cells = None
+    for line in netlist.read_text().splitlines():
+        match = NETLIST_MODULE.match(line)
+        if match:
+            cells = modules.setdefault(match.group(1).lstrip("\\"), [])
+            continue
+        if line.startswith("endmodule"):
+            cells = None
+            continue
+        match = NETLIST_CELL.match(line) if cells is not None else None
+        if not match or match.group(1) in ("input", "output", "inout", "wire", "reg", "assign"):
+            continue
+        cells.append((match.group(1).lstrip("\\"), match.group(2).lstrip("\\")))
+    return modules
+
+
+def module_totals(modules, name, totals, open_modules=()):
+    """Count the flops, macros and cells under one module, through every module it instantiates"""
+    if name in totals:
+        return totals[name]
+    if name in open_modules:
+        fail(f"module {name} instantiates itself")
+    count = collections.Counter()
+    for cell_type, _ in modules[name]:
+        if cell_type in modules:
+            count.update(module_totals(modules, cell_type, totals, (*open_modules, name)))
+            continue
+        count["cells"] += 1
+        if FLOP_CELL.match(cell_type):
+            count["flops"] += 1
+        elif MACRO_CELL.match(cell_type):
+            count["macros"] += 1
+    totals[name] = count
+    return count
+
+
 def netlist_counts(netlist, units):
-    """Count flops, macros and cells of each unit instance in the flattened netlist"""
+    """Count flops, macros and cells of each unit instance in the netlist"""
     flops = collections.Counter()
     macros = collections.Counter()
     cells = collections.Counter()
+    modules = read_modules(netlist)
+    if "pfh_top" not in modules:
+        fail(f"{netlist} has no module pfh_top")
+    print(f"netlist_check: {len(modules)} modules in the netlist")
 
-    # Find the unit anywhere in a cell name, since mapped arrays carry a prefix such as $memory
+    # Find the unit anywhere in a cell name, since flattened cells carry the unit's path
+    # and mapped arrays a prefix such as $memory
     names = "|".join(re.escape(unit) for unit in sorted(units, key=len, reverse=True))
     unit_name = re.compile(rf"(?:^|(?<=[\\$]))({names})(?=[.\[$]|$)")
-    in_top = False
-    for line in netlist.read_text().splitlines():
-        if line.startswith("module "):
-            in_top = line.split()[1].split("(")[0] == "pfh_top"
-            continue
-        match = NETLIST_CELL.match(line) if in_top else None
-        if not match or match.group(1) in ("input", "output", "wire", "assign", "module"):
-            continue
-        cell_type, instance = match.groups()
-        found = unit_name.search(instance.lstrip("\\"))
+
+    # Count a kept module's instance with everything below it
+    totals = {}
+    for cell_type, instance in modules["pfh_top"]:
+        found = unit_name.search(instance)
         unit = found.group(1) if found else None
+        if cell_type in modules:
+            count = module_totals(modules, cell_type, totals)
+            flops[unit] += count["flops"]
+            macros[unit] += count["macros"]
+            cells[unit] += count["cells"]
+            continue
         cells[unit] += 1
         if FLOP_CELL.match(cell_type):
             flops[unit] += 1

@@ -77,7 +77,7 @@ clean:
 FLOW_HOME ?= /opt/orfs/flow
 SYN_OUT ?= $(abspath $(OUT))/syn
 SYN_BUILD ?= large
-PNR_UNITS ?= pfh_ingress_filter pfh_msg_framer pfh_seq_tracker pfh_fx_engine \
+PNR_UNITS ?= pfh_ingress_filter pfh_hdr_decoder pfh_msg_framer pfh_seq_tracker pfh_fx_engine \
              pfh_record_seq pfh_reorder_store pfh_csr
 ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
        DESIGN_CONFIG=$(abspath syn/config.mk) BUILD=$(SYN_BUILD) NUM_CORES=$(shell nproc)

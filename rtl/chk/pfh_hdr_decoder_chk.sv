@@ -15,13 +15,16 @@ module pfh_hdr_decoder_chk
     input logic beat_last,
 
     // Descriptor queue
-    input logic           desc_room,
-    input logic [  Q_W:0] q_count,
-    input logic           head_valid,
-    input cyc_t           head_stamp,
-    input logic           pop,
-    input logic           y_valid,
-    input logic [Q_W-1:0] y_idx
+    input logic                desc_room,
+    input logic      [  Q_W:0] q_count,
+    input logic                head_valid,
+    input cyc_t                head_stamp,
+    input pkt_desc_t           head_desc,
+    input logic                pop,
+    input logic      [Q_W-1:0] q_rd,
+    input logic                y_valid,
+    input logic      [Q_W-1:0] y_idx,
+    input pkt_desc_t           y_desc
 );
 
   // Follow the stream and the order in which headers complete
@@ -78,6 +81,22 @@ module pfh_hdr_decoder_chk
   a_head_in_queue :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> q_count != '0);
 
+  // Keep every written descriptor in flops
+  pkt_desc_t written[QDEPTH];
+
+  always_ff @(posedge clk) begin
+    if (y_valid) written[y_idx] <= y_desc;
+  end
+
+  // The head shows the descriptor written for its entry
+  a_head_desc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid && !(y_valid && y_idx == q_rd) |-> head_desc == written[q_rd]);
+
+  a_head_desc_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      y_valid && y_idx == q_rd |-> head_desc == y_desc);
+
   // A head shown from the extraction stays the same head once it is in the queue
   a_head_stable :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid && !pop |=> head_valid && $stable(
@@ -99,7 +118,10 @@ bind pfh_hdr_decoder pfh_hdr_decoder_chk #(
     .q_count   (q_count),
     .head_valid(head.valid),
     .head_stamp(head.desc.stamp),
+    .head_desc (head.desc),
     .pop       (pop),
+    .q_rd      (q_rd),
     .y_valid   (y_valid),
-    .y_idx     (y_idx)
+    .y_idx     (y_idx),
+    .y_desc    (y_desc)
 );

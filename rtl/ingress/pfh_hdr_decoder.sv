@@ -67,9 +67,6 @@ module pfh_hdr_decoder
   end
 
   // Descriptor queue
-  // A packed array keeps the queue in flops, where an unpacked one would be
-  // inferred as a memory over the flow's 4,096-bit limit.
-  pkt_desc_t  [ QDEPTH-1:0] q_desc;
   logic       [ QDEPTH-1:0] q_hdr;
   logic       [ QDEPTH-1:0] q_tail;
   logic       [ QDEPTH-1:0] q_err;
@@ -296,20 +293,61 @@ module pfh_hdr_decoder
     end
   end
 
+  assign in.desc_room = (q_count < (Q_W + 1)'(QDEPTH));
+
+  // Store the descriptors
+  logic      [Q_W-1:0] read_addr;
+  pkt_desc_t           read_desc;
+
+  assign read_addr = q_rd + Q_W'(1);
+
+  pfh_ram_1r1w #(
+      .WIDTH($bits(pkt_desc_t)),
+      .DEPTH(QDEPTH)
+  ) u_desc_ram (
+      .clk    (clk),
+      .wr_en  (y_valid),
+      .wr_addr(y_idx),
+      .wr_data(y_desc),
+      .rd_en  (1'b1),
+      .rd_addr(read_addr),
+      .rd_data(read_desc)
+  );
+
+  // Hold the head descriptor
+  // The RAM always reads the entry behind the head, so the pop from the tracker never
+  // reaches the RAM address. After a pop the new head comes from the RAM, or from
+  // fresh_desc when it was written on the same edge, and is then held in head_desc.
+  logic      from_ram;
+  logic      fresh;
+  pkt_desc_t fresh_desc;
+  pkt_desc_t head_desc;
+  pkt_desc_t stored_desc;
+  logic      head_bypass;
+
+  assign head_bypass = y_valid && (y_idx == q_rd);
+  assign stored_desc = !from_ram ? head_desc : (fresh ? fresh_desc : read_desc);
+
   always_ff @(posedge clk) begin
-    if (y_valid) q_desc[y_idx] <= y_desc;
+    if (!rst_n) begin
+      from_ram <= 1'b0;
+      fresh    <= 1'b0;
+    end else begin
+      from_ram <= pop;
+      fresh    <= y_valid && (y_idx == read_addr);
+    end
   end
 
-  assign in.desc_room = (q_count < (Q_W + 1)'(QDEPTH));
+  always_ff @(posedge clk) begin
+    head_desc <= head_bypass ? y_desc : stored_desc;
+    if (y_valid) fresh_desc <= y_desc;
+  end
 
   // Show the oldest packet
   // A descriptor is shown from the extraction registers in the cycle it is written, so the
   // tracker sees a new head one cycle sooner.
-  logic head_bypass;
-
-  assign head_bypass = y_valid && (y_idx == q_rd);
   assign head.valid = (q_count != '0) && (q_hdr[q_rd] || head_bypass);
-  assign head.desc = head_bypass ? y_desc : q_desc[q_rd];
+  assign head.desc = head_bypass ? y_desc : stored_desc;
   assign head.tail_done = q_tail[q_rd];
   assign head.frame_error = q_err[q_rd];
 

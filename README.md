@@ -162,8 +162,6 @@ Faults found by reasoning or by a test that still passes:
 
 Open design work:
 
-- The header descriptor queues hold 32 descriptors of 273 bits in flops
-  for each source, where they belong in the RAM wrapper.
 - A verdict reaches the line FIFO 6 cycles after its header completes,
   against 4 in the latency budget, although the end-to-end latency meets
   its target. The tracker takes 5 of them.

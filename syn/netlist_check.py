@@ -43,8 +43,8 @@ def rtl_reference(build, work):
     """Count register bits, array bits and macros of each unit instance in the RTL"""
     stat_file = work / "rtl_stat.json"
     script = (
-        "read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions "
-        f"-f rtl/pfh_{build}.f --top pfh_top; hierarchy -check -top pfh_top; proc; opt_clean; "
+        "read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions --no-proc "
+        f"-f rtl/pfh_{build}.f --top pfh_top; hierarchy -check -top pfh_top; proc -norom; opt_clean; "
         f"tee -q -o {stat_file} stat -width -json"
     )
     print(f"netlist_check: reading the {build} RTL with the hierarchy kept")

@@ -1516,8 +1516,9 @@ struct Model::Impl {
       warn("recovered packet has too few beat cycles");
       return;
     }
+    // Host software must abandon a packet cut by reset, so its remaining beats are outside the contract
     if (beat_cycle.front() < reset_cycle && beat_cycle.back() >= reset_cycle) {
-      ++counts[PFH_CNT_MALFORMED];
+      warn("recovered packet cut by reset was continued after it instead of being abandoned");
       return;
     }
     if (feed >= build.feeds) {

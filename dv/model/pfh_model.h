@@ -261,8 +261,9 @@ class Model {
                            const std::vector<uint64_t>& beat_cycle, bool frame_error, uint64_t tod,
                            bool fifo_room = true);
 
-  // Recovered packet, beat_cycle[0] is the prefix beat. A packet with beats
-  // on both sides of the last reset call is counted as malformed.
+  // Recovered packet, beat_cycle[0] is the prefix beat. Host software must
+  // abandon a packet that a reset cuts, so one with beats on both sides of
+  // the last reset call is misuse. It gives a warning and changes nothing.
   void recovered_packet(unsigned feed, const std::vector<uint8_t>& payload,
                         const std::vector<uint64_t>& beat_cycle, bool error, uint64_t tod);
 

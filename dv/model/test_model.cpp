@@ -958,24 +958,37 @@ void test_reset() {
   check(!model.reg_predictable(PFH_REG_HOLD(0)), "HOLD not predictable until written");
   check(model.engine().jump(0, 1, 0x41) == PFH_JT_ENTRY(0), "jump table kept through reset");
 
-  // A recovered packet cut by a second reset, then a clean restart
+  // Hand over a recovered packet continued across a second reset
   model.reset();
-  std::vector<uint8_t> recovered = payload(300, messages(300, 1));
-  model.recovered_packet(0, recovered, beats(recovered.size() + 8, 1998), false, 0x1000 + 1998);
-  check_value(model.source_counters(PFH_SRC_RECOVERY)[PFH_CNT_MALFORMED], 1, "recovered packet cut by reset is malformed");
-  check_value(model.source_counters(PFH_SRC_RECOVERY)[PFH_CNT_PACKETS], 0, "recovered packet cut by reset is no packet");
+  uint64_t restart = model.now() + 1;
+  size_t warnings = model.warnings().size();
+  std::vector<uint8_t> continued = payload(300, messages(300, 1));
+  model.recovered_packet(0, continued, beats(continued.size() + 8, restart - 2), false, 0x1000 + restart - 2);
+  check_value(model.warnings().size(), warnings + 1, "recovered packet continued across reset warns");
+  check_value(model.source_counters(PFH_SRC_RECOVERY)[PFH_CNT_MALFORMED] +
+                  model.source_counters(PFH_SRC_RECOVERY)[PFH_CNT_PACKETS],
+              0, "recovered packet continued across reset is not counted");
+
+  // Restart recovery with a prefix beat in the first cycle after reset
   configure(model, 0, 100000, 200000);
-  send(model, 0, 400, 2, 2100);
+  recover(model, 400, 2, restart);
+  send(model, 0, 402, 1, 2100);
   model.advance_to(3000);
-  expect_records(model, {expected_message(0, 400, 0, 2100), expected_message(0, 401, 1, 2100)},
-                 "first packet after reset sets P");
-  check_value(model.next_sequence(0), 402, "P restarts from the first packet seen");
-  check_value(model.feed_counters(0)[PFH_CNT_PACKETS], 1, "feed counts restart at zero");
+  expect_records(model,
+                 {expected_message(PFH_SOURCE_RECOVERY, 400, 0, restart, PFH_FLAG_RECOVERED),
+                  expected_message(PFH_SOURCE_RECOVERY, 401, 1, restart, PFH_FLAG_RECOVERED),
+                  expected_message(0, 402, 0, 2100)},
+                 "recovered packet restarted after reset sets P");
+  check_value(model.source_counters(PFH_SRC_RECOVERY)[PFH_CNT_PACKETS], 1, "restarted recovered packet is a packet");
+  check_value(model.source_counters(PFH_SRC_RECOVERY)[PFH_CNT_MALFORMED], 0, "restarted recovered packet is well formed");
+  check_value(model.next_sequence(0), 403, "P restarts from the first packet seen");
+  check_value(model.feed_counters(0)[PFH_CNT_PACKETS], 2, "feed counts restart at zero");
+  check_value(model.feed_counters(0)[PFH_CNT_RECOVERED], 1, "restarted recovered packet counted as recovered");
 
   // A packet dropped by the disabled feed just before the enable is flagged
-  size_t warnings = model.warnings().size();
+  warnings = model.warnings().size();
   model.write_reg(PFH_REG_FEED_CTRL(0), 0);
-  send(model, 0, 402, 1, 3100);
+  send(model, 0, 403, 1, 3100);
   model.advance_to(3120);
   model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE | PFH_FEED_CTRL_FIRST_SEEN);
   check_value(model.warnings().size(), warnings + 1, "enable close to a dropped packet warns");

@@ -23,6 +23,8 @@ constexpr unsigned kReleaseGrain = 16;
 constexpr unsigned kFeedBlockBytes = 256;
 constexpr unsigned kMaxRecoveredPayload = 2048;
 constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
+constexpr uint64_t kFlushCyclesPerBlock = 8;
+constexpr uint64_t kFlushCycles = 1000;
 
 // Serial order of 64-bit units
 bool before(uint64_t a, uint64_t b) { return int64_t(a - b) < 0; }
@@ -260,6 +262,7 @@ struct Model::Impl {
 
   std::vector<FeedState> feeds;
   std::vector<uint64_t> last_disabled_drop;
+  std::vector<uint64_t> flush_until;
   std::vector<std::deque<Record>> records;
   std::vector<std::deque<Request>> requests;
   std::array<Counters, kSources> source_counts{};
@@ -278,6 +281,7 @@ struct Model::Impl {
         uc_stage_slot(PFH_PROTO_SLOTS),
         feeds(b.feeds),
         last_disabled_drop(b.feeds, kNever),
+        flush_until(b.feeds, 0),
         records(b.feeds),
         requests(b.feeds),
         feed_counts(b.feeds) {
@@ -315,6 +319,7 @@ struct Model::Impl {
       feeds[f] = FeedState{};
       feed_counts[f] = Counters{};
       last_disabled_drop[f] = kNever;
+      flush_until[f] = 0;
     }
     source_counts.fill(Counters{});
     counter_latch.clear();
@@ -636,6 +641,9 @@ struct Model::Impl {
         return !bank_settling(a.index, shadow_bank(a.index));
       case Reg::microcode:
         return !bank_settling(a.index, shadow_bank(a.index));
+      case Reg::feed:
+        return a.sub != kFeedCtrl || !(data & PFH_FEED_CTRL_ENABLE) || !flushing(a.index) ||
+               regs[a.index].enabled();
       default:
         return true;
     }
@@ -1545,6 +1553,37 @@ struct Model::Impl {
     submit(packet);
   }
 
+  // Throw away the feed's work at the disable point
+  void disable_feed(unsigned f) {
+    FeedState& fs = feeds[f];
+
+    // Records of packets still in flight may have left before the disable point
+    if (!fs.out.empty()) {
+      warn("feed " + std::to_string(f) +
+           " disabled with emitted packets or queued records in flight, so its records and counters depend on timing");
+      while (!fs.out.empty()) {
+        OutItem item = fs.out.front();
+        fs.out.pop_front();
+        if (item.is_packet) {
+          frame(f, item);
+          uint64_t& settle = bank_settle[item.slot][item.bank];
+          settle = std::max(settle, now() + kRaceGuard);
+        } else {
+          records[f].push_back(item.record);
+        }
+      }
+    }
+
+    // Held blocks return at the drain rate, so the flush ends within a bound. Messages of the feed
+    // still inside the engines keep their bank busy until then.
+    unsigned blocks = held(f);
+    flush_until[f] = now() + kFlushCyclesPerBlock * blocks + kFlushCycles;
+    for (uint64_t& settle : bank_settle[regs[f].slot()]) settle = std::max(settle, flush_until[f]);
+    fs = FeedState{};
+  }
+
+  bool flushing(unsigned f) const { return now() < flush_until[f]; }
+
   // Clear the tracker on enable
   void enable_feed(unsigned f) {
     FeedState& fs = feeds[f];
@@ -1685,7 +1724,7 @@ struct Model::Impl {
         return PFH_RESP_OKAY;
       }
       case Reg::feed:
-        return write_feed(a.index, a.sub, data);
+        return write_feed(a.index, a.sub, data, settled ? -1 : seen);
       case Reg::jump: {
         unsigned shadow = ((bank_active >> a.index) & 1u) ^ 1u;
         if (refused(bank_busy(a.index, shadow) || bank_settling(a.index, shadow))) return error;
@@ -1712,11 +1751,15 @@ struct Model::Impl {
     }
   }
 
-  uint32_t write_feed(unsigned f, unsigned offset, uint32_t data) {
+  uint32_t write_feed(unsigned f, unsigned offset, uint32_t data, int seen = -1) {
     FeedRegs& r = regs[f];
     if (offset == kFeedCtrl) {
       bool was_enabled = r.enabled();
+      bool enabling = !was_enabled && (data & PFH_FEED_CTRL_ENABLE);
+      bool refused = seen >= 0 ? seen != int(PFH_RESP_OKAY) : enabling && flushing(f);
+      if (enabling && refused) return PFH_RESP_SLVERR;
       r.ctrl = data & kMaskFeedCtrl;
+      if (was_enabled && !r.enabled()) disable_feed(f);
       // The block may decide a packet up to kDecisionSlack cycles late, so one
       // dropped just before the enable may be taken by the block
       uint64_t dropped = last_disabled_drop[f];
@@ -1816,7 +1859,8 @@ struct Model::Impl {
         return uint32_t(fs.session);
       case kSessionHi: return r.session_hi_latch;
       case kState:
-        return (direct_mode(f) ? PFH_STATE_DIRECT : 0u) | (unsigned(fs.gaps.size()) << 8);
+        return (direct_mode(f) ? PFH_STATE_DIRECT : 0u) | (flushing(f) ? PFH_STATE_FLUSHING : 0u) |
+               (unsigned(fs.gaps.size()) << 8);
       case kHeld: return held(f) & kMaskBlocks;
       default: return 0;
     }
@@ -1854,17 +1898,25 @@ struct Model::Impl {
     return false;
   }
 
+  bool any_flushing() const {
+    for (unsigned f = 0; f < build.feeds; ++f) {
+      if (flushing(f)) return true;
+    }
+    return false;
+  }
+
   bool predictable(uint32_t addr) const {
     Address a = decode_address(addr);
     switch (a.reg) {
       case Reg::bank_busy:
         return !in_flight() && settling_mask() == 0;
       case Reg::store_free:
+        return !in_flight() && !any_flushing();
       case Reg::source_counter:
       case Reg::feed_counter:
         return !in_flight();
       case Reg::feed:
-        if (a.sub >= kNextSeqLo) return !in_flight();
+        if (a.sub >= kNextSeqLo) return !in_flight() && !flushing(a.index);
         if (a.sub == kFeedCtrl || a.sub == kQuota || a.sub == kDrainThreshold ||
             a.sub == kHighWater)
           return true;
@@ -1942,6 +1994,12 @@ uint64_t Model::session(unsigned feed) const { return impl_->feeds.at(feed).sess
 unsigned Model::open_gaps(unsigned feed) const { return unsigned(impl_->feeds.at(feed).gaps.size()); }
 unsigned Model::held_blocks(unsigned feed) const { return impl_->held(feed); }
 bool Model::direct_mode(unsigned feed) const { return impl_->direct_mode(feed); }
+bool Model::flushing(unsigned feed) const { return impl_->flushing(feed); }
+
+void Model::flush_seen_done(unsigned feed) {
+  uint64_t& until = impl_->flush_until.at(feed);
+  until = std::min(until, now_);
+}
 unsigned Model::store_free() const { return impl_->store_free(); }
 
 }  // namespace pfh

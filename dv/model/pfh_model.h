@@ -287,6 +287,14 @@ class Model {
   unsigned open_gaps(unsigned feed) const;
   unsigned held_blocks(unsigned feed) const;
   bool direct_mode(unsigned feed) const;
+
+  // A disabled feed flushes for up to 8 cycles per held block plus 1,000
+  // cycles, with m_rec_tready high and no drain of another feed. The feed's
+  // status registers, STORE_FREE and an enable of the feed are not
+  // predictable meanwhile. A STATE read of the block with FLUSHING clear
+  // ends that window early through flush_seen_done.
+  bool flushing(unsigned feed) const;
+  void flush_seen_done(unsigned feed);
   unsigned store_free() const;
 
   // Situations inside the timing tolerance and misuse of the model

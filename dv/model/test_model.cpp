@@ -988,9 +988,11 @@ void test_reset() {
   // A packet dropped by the disabled feed just before the enable is flagged
   warnings = model.warnings().size();
   model.write_reg(PFH_REG_FEED_CTRL(0), 0);
-  send(model, 0, 403, 1, 3100);
-  model.advance_to(3120);
-  model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE | PFH_FEED_CTRL_FIRST_SEEN);
+  model.advance_to(4000);
+  send(model, 0, 403, 1, 4100);
+  model.advance_to(4120);
+  check_value(model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE | PFH_FEED_CTRL_FIRST_SEEN),
+              PFH_RESP_OKAY, "enable after the flush");
   check_value(model.warnings().size(), warnings + 1, "enable close to a dropped packet warns");
 }
 
@@ -1187,6 +1189,7 @@ void test_length_fields() {
     configure(model, 0, 100000, 200000);
     model.write_reg(PFH_REG_FEED_CTRL(0), 0);
     model.write_reg(PFH_REG_FRAMING(0), variant.framing);
+    model.advance_to(1000);
     model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE | PFH_FEED_CTRL_FIRST_SEEN);
     auto list = messages(60, 2);
     for (auto& m : list) m[0] = variant.first_byte;
@@ -1307,6 +1310,76 @@ void test_drain_copies() {
   check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 2, "feed duplicates");
   check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, "no gap record");
   check_value(model.next_sequence(0), 107, "P after the last unit");
+}
+
+// Feed disable with packets held and a gap open, then a fresh start
+
+void test_disable() {
+  std::printf("feed disable\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 100000, 200000);
+
+  // Line 0 emits 100, loses 101 and stores 102 to 105
+  send(model, 0, 100, 1, 1000);
+  send(model, 0, 102, 2, 1200);
+  send(model, 0, 104, 2, 1400);
+  model.advance_to(2000);
+  unsigned held = model.held_blocks(0);
+  check(held > 0 && model.open_gaps(0) == 1, "packets held behind one gap before the disable");
+  pfh::Counters before = model.feed_counters(0);
+  unsigned free_before = model.store_free();
+
+  // Disable and look at what is left
+  check_value(model.write_reg(PFH_REG_FEED_CTRL(0), 0), PFH_RESP_OKAY, "disable accepted");
+  check_value(model.held_blocks(0), 0, "held packets discarded");
+  check_value(model.open_gaps(0), 0, "gap removed");
+  check_value(model.store_free(), free_before + held, "held blocks return to the free list");
+  check(model.flushing(0), "feed flushing after the disable");
+  check(!model.reg_predictable(PFH_REG_STATE(0)), "STATE not predictable while flushing");
+  check(!model.reg_predictable(PFH_REG_HELD(0)), "HELD not predictable while flushing");
+  check(!model.reg_predictable(PFH_REG_STORE_FREE), "STORE_FREE not predictable while flushing");
+  check(!model.write_predictable(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE),
+        "enable not predictable while flushing");
+  check_value(model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_FIRST_SEEN), PFH_RESP_OKAY,
+              "write that leaves the feed disabled accepted");
+
+  // Line 1 delivers 101 while the feed is disabled
+  send(model, 1, 101, 1, 2100);
+  model.advance_to(2000 + 8 * held + 1000);
+  check(!model.flushing(0), "flush over after its bound");
+  check(model.records(0).size() == 1, "no record of the feed after the disable");
+  check(model.requests(0).empty(), "no recovery request after the disable");
+  pfh::Counters after = model.feed_counters(0);
+  check(after.value == before.value, "feed counters unchanged by the disable and the dropped packet");
+  check_value(model.source_counters(1)[PFH_CNT_PACKETS], 1, "packet of the disabled feed counted at its line");
+  check_value(model.source_counters(1)[PFH_CNT_DUPLICATES] + model.source_counters(1)[PFH_CNT_LATE], 0,
+              "dropped packet counted nowhere else");
+  check(model.reg_predictable(PFH_REG_STATE(0)), "STATE predictable after the flush");
+  check_value(model.read_reg(PFH_REG_STATE(0)), PFH_STATE_DIRECT, "STATE after the flush");
+  check_value(model.read_reg(PFH_REG_HELD(0)), 0, "HELD after the flush");
+  check_value(model.read_reg(PFH_REG_NEXT_SEQ_LO(0)), 0, "NEXT_SEQ after the flush");
+  check_value(model.read_reg(PFH_REG_SESSION_LO(0)), 0, "SESSION after the flush");
+
+  // Enable again, and a copy of an old unit starts the feed afresh
+  check_value(model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE | PFH_FEED_CTRL_FIRST_SEEN), PFH_RESP_OKAY,
+              "enable after the flush");
+  model.records(0).clear();
+  uint64_t start = model.now() + 200;
+  send(model, 1, 100, 2, start);
+  send(model, 0, 102, 1, start + 300);
+  model.advance_to(start + 1000);
+  expect_records(model,
+                 {expected_message(1, 100, 0, start), expected_message(1, 101, 1, start),
+                  expected_message(0, 102, 0, start + 300)},
+                 "old units decided as new traffic after the enable");
+  check_value(model.feed_counters(0)[PFH_CNT_PACKETS], before[PFH_CNT_PACKETS] + 2, "feed counters keep counting");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, "no gap record from the removed gap");
+
+  // An enable while flushing is refused
+  model.write_reg(PFH_REG_FEED_CTRL(0), 0);
+  check_value(model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE), PFH_RESP_SLVERR,
+              "enable inside the flush bound answered as refused");
+  check_value(model.read_reg(PFH_REG_FEED_CTRL(0)), 0, "refused enable changes nothing");
 }
 
 // Ingress filter checks, one failing field at a time
@@ -1635,6 +1708,7 @@ int main() {
   test_give_back();
   test_defer_order();
   test_drain_copies();
+  test_disable();
   test_filter();
   for (uint32_t seed = 1; seed <= 3; ++seed) {
     test_random(seed, 0);

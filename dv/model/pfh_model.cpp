@@ -95,6 +95,8 @@ struct Packet {
   uint64_t tod = 0;
   uint64_t header_cycle = 0;
   uint64_t last_cycle = 0;
+  std::vector<uint64_t> beat_cycle;
+  size_t payload_offset = 0;  // bytes ahead of the payload in the beats
 
   bool decoded = false;
   bool malformed = false;
@@ -143,6 +145,7 @@ struct OutItem {
   unsigned slot = 0;
   unsigned bank = 0;
   uint64_t ready = 0;
+  uint64_t engine_from = 0;  // last byte of the range's last message, before which the bank stays busy
   // Deadlines of the gap an in-order fill came from
   bool fills_gap = false;
   uint64_t hold_at = 0;
@@ -209,6 +212,13 @@ struct FeedState {
   std::deque<PacketPtr> waiting;
 };
 
+// Record released to the testbench, and the bank its engine run used
+struct Departure {
+  bool uses_bank = false;
+  unsigned slot = 0;
+  unsigned bank = 0;
+};
+
 struct MatchEntry {
   uint32_t group = 0;
   uint32_t port = 0;
@@ -265,6 +275,9 @@ struct Model::Impl {
   std::vector<uint64_t> flush_until;
   std::vector<std::deque<Record>> records;
   std::vector<std::deque<Request>> requests;
+  bool follow_output = false;
+  std::vector<std::deque<Departure>> departing;
+  std::vector<uint64_t> departed_ahead;
   std::array<Counters, kSources> source_counts{};
   std::vector<Counters> feed_counts;
   std::map<uint32_t, uint32_t> counter_latch;
@@ -284,6 +297,8 @@ struct Model::Impl {
         flush_until(b.feeds, 0),
         records(b.feeds),
         requests(b.feeds),
+        departing(b.feeds),
+        departed_ahead(b.feeds, 0),
         feed_counts(b.feeds) {
     reset();
     reset_cycle = 0;
@@ -320,6 +335,8 @@ struct Model::Impl {
       feed_counts[f] = Counters{};
       last_disabled_drop[f] = kNever;
       flush_until[f] = 0;
+      departing[f].clear();
+      departed_ahead[f] = 0;
     }
     source_counts.fill(Counters{});
     counter_latch.clear();
@@ -355,10 +372,28 @@ struct Model::Impl {
     insert(f, inserted_record(f, kind, cause, gap.start, gap.start, gap.end - gap.start));
   }
 
+  // Release a record, noting the bank it holds until it leaves the block
+  void release(unsigned f, const Record& record, const Departure& departure = Departure{}) {
+    records[f].push_back(record);
+    if (!follow_output) return;
+    if (departed_ahead[f] > 0) {
+      --departed_ahead[f];
+      return;
+    }
+    departing[f].push_back(departure);
+  }
+
+  void record_left(unsigned f) {
+    if (departing[f].empty())
+      ++departed_ahead[f];
+    else
+      departing[f].pop_front();
+  }
+
   void flush(unsigned f) {
     FeedState& fs = feeds[f];
     while (!fs.out.empty() && !fs.out.front().is_packet) {
-      records[f].push_back(fs.out.front().record);
+      release(f, fs.out.front().record);
       fs.out.pop_front();
     }
   }
@@ -592,23 +627,64 @@ struct Model::Impl {
     item.slot = regs[f].slot();
     item.bank = (bank_active >> item.slot) & 1u;
     item.ready = std::max(ready, now());
+    item.engine_from = range_done_cycle(f, *packet, first, end);
     feeds[f].out.push_back(item);
   }
 
+  // Cycle of the beat holding the last byte of the range's last message. A
+  // message's engine run can read any of its bytes, so it cannot complete
+  // earlier. A range that does not frame cleanly takes the packet's last beat.
+  uint64_t range_done_cycle(unsigned f, const Packet& packet, uint64_t first, uint64_t end) const {
+    const FeedRegs& r = regs[f];
+    const std::vector<uint8_t>& payload = packet.payload;
+    size_t position = r.hdr_len();
+    size_t done = 0;
+    for (uint64_t index = 0; index < packet.count && !r.per_packet(); ++index) {
+      uint64_t unit = packet.first + index;
+      if (!before(unit, end)) break;
+      int64_t length = r.len_adjust();
+      if (r.len_width() != PFH_LEN_FIXED) {
+        static const unsigned widths[] = {0, 1, 2, 4};
+        unsigned width = widths[r.len_width()];
+        if (position + r.len_offset() + width > payload.size()) return packet.last_cycle;
+        length = int64_t(read_field(payload, position + r.len_offset(), width, r.len_big_endian())) +
+                 int8_t(uint8_t(r.len_adjust()));
+      }
+      if (length <= 0 || position + size_t(length) > payload.size()) return packet.last_cycle;
+      position += size_t(length);
+      if (!before(unit, first)) done = position;
+    }
+    if (done == 0 || packet.frame_error) return packet.last_cycle;
+    size_t beat = (packet.payload_offset + done - 1) / 8;
+    return beat < packet.beat_cycle.size() ? std::min(packet.beat_cycle[beat], packet.last_cycle) : packet.last_cycle;
+  }
+
   // A bank stays busy until the last message of its packets completes. That
-  // follows the packet's last beat by an engine time the model does not
-  // follow, so the bank's state is unknown for kRaceGuard cycles after it.
+  // happens no earlier than the message's last byte and no later than its
+  // record leaving the block. Between the two the bank's state is unknown.
+  // Without the record departures the model takes kRaceGuard cycles after
+  // the packet's end instead.
   bool bank_busy(unsigned slot, unsigned bank) const {
     for (const FeedState& fs : feeds) {
       for (const OutItem& item : fs.out) {
-        if (item.is_packet && item.slot == slot && item.bank == bank) return true;
+        if (item.is_packet && item.slot == slot && item.bank == bank && now() < item.engine_from) return true;
       }
     }
     return false;
   }
 
   bool bank_settling(unsigned slot, unsigned bank) const {
-    return !bank_busy(slot, bank) && now() < bank_settle[slot][bank];
+    if (bank_busy(slot, bank)) return false;
+    if (now() < bank_settle[slot][bank]) return true;
+    for (unsigned f = 0; f < build.feeds; ++f) {
+      for (const OutItem& item : feeds[f].out) {
+        if (item.is_packet && item.slot == slot && item.bank == bank) return true;
+      }
+      for (const Departure& departure : departing[f]) {
+        if (departure.uses_bank && departure.slot == slot && departure.bank == bank) return true;
+      }
+    }
+    return false;
   }
 
   unsigned shadow_bank(unsigned slot) const { return ((bank_active >> slot) & 1u) ^ 1u; }
@@ -1171,7 +1247,7 @@ struct Model::Impl {
           if (outcome.field_error) record.set_flags(record.flags() | PFH_FLAG_FIELD_ERROR);
           for (unsigned i = 0; i < PFH_REC_BODY_BYTES; ++i) record.bytes[PFH_REC_BODY + i] = outcome.body[i];
         }
-        insert_direct(f, record);
+        insert_direct(f, record, Departure{true, item.slot, item.bank});
         if (!per_packet || released == 0) ++released;
       }
       position += size_t(length);
@@ -1194,8 +1270,8 @@ struct Model::Impl {
   }
 
   // Records of the item being resolved go straight out, it is at the head
-  void insert_direct(unsigned f, const Record& record) {
-    records[f].push_back(record);
+  void insert_direct(unsigned f, const Record& record, const Departure& departure = Departure{}) {
+    release(f, record, departure);
     if (record.kind() == PFH_KIND_ERROR) ++feed_counts[f][PFH_CNT_ERRORS];
   }
 
@@ -1205,8 +1281,10 @@ struct Model::Impl {
     OutItem item = fs.out.front();
     fs.out.pop_front();
     FrameResult result = frame(f, item);
-    uint64_t& settle = bank_settle[item.slot][item.bank];
-    settle = std::max(settle, now() + kRaceGuard);
+    if (!follow_output) {
+      uint64_t& settle = bank_settle[item.slot][item.bank];
+      settle = std::max(settle, now() + kRaceGuard);
+    }
 
     OutItem rejoined;
     if (result.give_back) {
@@ -1502,6 +1580,8 @@ struct Model::Impl {
     }
     packet->payload.assign(frame.begin() + long(payload_start), frame.begin() + long(payload_end));
     packet->last_cycle = beat_cycle[(length - 1) / 8];
+    packet->beat_cycle = beat_cycle;
+    packet->payload_offset = payload_start;
     packet->header_cycle = header_cycle(packet->feed, packet->payload.size(), payload_start, 0,
                                         beat_cycle, packet->last_cycle);
     submit(packet);
@@ -1549,6 +1629,8 @@ struct Model::Impl {
     packet->frame_error = error;
     packet->tod = tod;
     packet->last_cycle = beat_cycle.back();
+    packet->beat_cycle = beat_cycle;
+    packet->payload_offset = 8;
     packet->header_cycle = header_cycle(feed, payload.size(), 0, 1, beat_cycle, packet->last_cycle);
     submit(packet);
   }
@@ -1569,10 +1651,14 @@ struct Model::Impl {
           uint64_t& settle = bank_settle[item.slot][item.bank];
           settle = std::max(settle, now() + kRaceGuard);
         } else {
-          records[f].push_back(item.record);
+          release(f, item.record);
         }
       }
     }
+
+    // Records the block discards never leave, and the flush bound covers their banks
+    departing[f].clear();
+    departed_ahead[f] = 0;
 
     // Held blocks return at the drain rate, so the flush ends within a bound. Messages of the feed
     // still inside the engines keep their bank busy until then.
@@ -1883,17 +1969,30 @@ struct Model::Impl {
   }
 
   // Treat a deadline close to now like traffic, the block may not have acted yet
-  bool in_flight() const {
-    if (!events.empty()) return true;
+  bool feed_in_flight(unsigned f) const {
     auto near = [this](uint64_t cycle) {
       if (cycle == kNever) return false;
       uint64_t distance = cycle > now() ? cycle - now() : now() - cycle;
       return distance < kRaceGuard;
     };
+    const FeedState& fs = feeds[f];
+    return !fs.out.empty() || !fs.waiting.empty() || near(fs.last_deadline) || near(next_deadline(f).cycle);
+  }
+
+  bool in_flight() const {
+    if (!events.empty()) return true;
     for (unsigned f = 0; f < build.feeds; ++f) {
-      const FeedState& fs = feeds[f];
-      if (!fs.out.empty() || !fs.waiting.empty() || near(fs.last_deadline)) return true;
-      if (near(next_deadline(f).cycle)) return true;
+      if (feed_in_flight(f)) return true;
+    }
+    return false;
+  }
+
+  // A feed's status follows only its own packets, decisions and deadlines
+  bool feed_status_in_flight(unsigned f) const {
+    if (feed_in_flight(f)) return true;
+    auto queue = events;
+    for (; !queue.empty(); queue.pop()) {
+      if (queue.top().packet->feed == f) return true;
     }
     return false;
   }
@@ -1916,7 +2015,7 @@ struct Model::Impl {
       case Reg::feed_counter:
         return !in_flight();
       case Reg::feed:
-        if (a.sub >= kNextSeqLo) return !in_flight() && !flushing(a.index);
+        if (a.sub >= kNextSeqLo) return !feed_status_in_flight(a.index) && !flushing(a.index);
         if (a.sub == kFeedCtrl || a.sub == kQuota || a.sub == kDrainThreshold ||
             a.sub == kHighWater)
           return true;
@@ -1995,6 +2094,9 @@ unsigned Model::open_gaps(unsigned feed) const { return unsigned(impl_->feeds.at
 unsigned Model::held_blocks(unsigned feed) const { return impl_->held(feed); }
 bool Model::direct_mode(unsigned feed) const { return impl_->direct_mode(feed); }
 bool Model::flushing(unsigned feed) const { return impl_->flushing(feed); }
+
+void Model::follow_record_output() { impl_->follow_output = true; }
+void Model::record_left(unsigned feed) { impl_->record_left(feed); }
 
 void Model::flush_seen_done(unsigned feed) {
   uint64_t& until = impl_->flush_until.at(feed);

@@ -267,6 +267,14 @@ class Model {
   void recovered_packet(unsigned feed, const std::vector<uint8_t>& payload,
                         const std::vector<uint64_t>& beat_cycle, bool error, uint64_t tod);
 
+  // Record departures. After follow_record_output, the testbench calls
+  // record_left for every record of the feed accepted at m_rec_tdata, in the
+  // feed's order and at the cycle it was accepted. A bank is then known free
+  // once the records of its last messages have left, instead of kRaceGuard
+  // cycles after their packets ended.
+  void follow_record_output();
+  void record_left(unsigned feed);
+
   // Carry out every decision, end and deadline due up to and including cycle
   void advance_to(uint64_t cycle);
   uint64_t now() const { return now_; }

@@ -884,6 +884,46 @@ void test_bank_swap() {
   send(model, 0, 101, 1, 3000);
   model.advance_to(4000);
   expect_records(model, {expected_message(0, 101, 0, 3000)}, "next packet uses the new bank");
+
+  // With record departures, the old bank is unknown until the packet's record has left
+  pfh::Model followed(pfh::Build::small());
+  followed.follow_record_output();
+  configure(followed, 0, 100000, 200000);
+  for (unsigned w = 0; w < 4; ++w) followed.write_reg(PFH_REG_UC(0, 0, w), program.word().word[w]);
+  followed.write_reg(PFH_REG_JT(0, 0x41), PFH_JT_ENTRY(0));
+  followed.write_reg(PFH_REG_BANK_SWAP, 1);
+  send(followed, 0, 100, 1, 1000);
+  followed.advance_to(1006);
+  check_value(followed.write_reg(PFH_REG_BANK_SWAP, 1), PFH_RESP_OKAY, "followed: swap while the packet runs");
+  check_value(followed.read_reg(PFH_REG_BANK_BUSY), 1, "followed: old bank busy before the last byte");
+  followed.advance_to(1007 + 10 * pfh::kRaceGuard);
+  check(!followed.reg_predictable(PFH_REG_BANK_BUSY), "followed: old bank unknown until its record leaves");
+  check(!followed.write_predictable(PFH_REG_UC(0, 1, 3), 0), "followed: write to the old bank unknown");
+  followed.record_left(0);
+  check(followed.reg_predictable(PFH_REG_BANK_BUSY), "followed: BANK_BUSY known once the record has left");
+  check_value(followed.read_reg(PFH_REG_BANK_BUSY), 0, "followed: old bank free once the record has left");
+  check_value(followed.write_reg(PFH_REG_UC(0, 1, 3), 0), PFH_RESP_OKAY, "followed: write to the freed bank");
+
+  // A trimmed range frees its bank after the last byte of its own last message
+  pfh::Model trimmed(pfh::Build::small());
+  configure(trimmed, 0, 100000, 200000);
+  for (unsigned w = 0; w < 4; ++w) trimmed.write_reg(PFH_REG_UC(0, 0, w), program.word().word[w]);
+  trimmed.write_reg(PFH_REG_JT(0, 0x41), PFH_JT_ENTRY(0));
+  trimmed.write_reg(PFH_REG_BANK_SWAP, 1);
+  send(trimmed, 0, 100, 1, 1000);
+  send(trimmed, 0, 120, 10, 1100);
+  send(trimmed, 1, 101, 41, 1300);
+  trimmed.advance_to(1310);
+  check_value(trimmed.write_reg(PFH_REG_BANK_SWAP, 1), PFH_RESP_OKAY, "trimmed: swap after the fill is emitted");
+
+  // The fill's run ends at unit 119, message 18, whose last byte is in the beat of cycle 1320
+  trimmed.advance_to(1319);
+  check(trimmed.write_predictable(PFH_REG_UC(0, 1, 3), 0), "trimmed: old bank known before the range's last byte");
+  check_value(trimmed.write_reg(PFH_REG_UC(0, 1, 3), 0), PFH_RESP_SLVERR,
+              "trimmed: write to the old bank refused before the range's last byte");
+  trimmed.advance_to(1325);
+  check(!trimmed.write_predictable(PFH_REG_UC(0, 1, 3), 0),
+        "trimmed: old bank unknown after the range's last byte, before the packet's last beat");
 }
 
 // Two skewed lines with independent loss

@@ -220,6 +220,7 @@ struct Departure {
   bool uses_bank = false;
   unsigned slot = 0;
   unsigned bank = 0;
+  bool drained = false;
 };
 
 struct MatchEntry {
@@ -1274,7 +1275,7 @@ struct Model::Impl {
           if (outcome.field_error) record.set_flags(record.flags() | PFH_FLAG_FIELD_ERROR);
           for (unsigned i = 0; i < PFH_REC_BODY_BYTES; ++i) record.bytes[PFH_REC_BODY + i] = outcome.body[i];
         }
-        insert_direct(f, record, Departure{true, item.slot, item.bank});
+        insert_direct(f, record, Departure{true, item.slot, item.bank, item.drained});
         if (!per_packet || released == 0) ++released;
       }
       position += size_t(length);
@@ -2014,9 +2015,19 @@ struct Model::Impl {
     return false;
   }
 
-  // A feed's status follows only its own packets, decisions and deadlines
+  // The block reads a drained packet out of the store while its records are
+  // produced, which can take thousands of cycles. The model drains at once,
+  // so the store's state is known only once the drained records have left.
+  bool draining(unsigned f) const {
+    for (const Departure& departure : departing[f]) {
+      if (departure.drained) return true;
+    }
+    return false;
+  }
+
+  // A feed's status follows only its own packets, decisions, deadlines and drains
   bool feed_status_in_flight(unsigned f) const {
-    if (feed_in_flight(f)) return true;
+    if (feed_in_flight(f) || draining(f)) return true;
     auto queue = events;
     for (; !queue.empty(); queue.pop()) {
       if (queue.top().packet->feed == f) return true;
@@ -2036,8 +2047,12 @@ struct Model::Impl {
     switch (a.reg) {
       case Reg::bank_busy:
         return !in_flight() && settling_mask() == 0;
-      case Reg::store_free:
+      case Reg::store_free: {
+        for (unsigned f = 0; f < build.feeds; ++f) {
+          if (draining(f)) return false;
+        }
         return !in_flight() && !any_flushing();
+      }
       case Reg::source_counter:
       case Reg::feed_counter:
         return !in_flight();

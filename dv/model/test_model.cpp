@@ -1470,6 +1470,39 @@ void test_tail_wait_order() {
   check_value(model.open_gaps(0), 1, "one gap below the recovered packet");
 }
 
+// A packet ends when its last record leaves, once departures are reported
+
+void test_end_at_departure() {
+  std::printf("packet end at its last record\n");
+  for (bool follow : {false, true}) {
+    pfh::Model model(pfh::Build::small());
+    if (follow) model.follow_record_output();
+    configure(model, 0, 100000, 200000);
+
+    // Line 1's copy of 103 and 104 is deferred behind line 0's packet, and both lines then send 105 and 106
+    send(model, 0, 100, 5, 1000);
+    send(model, 1, 103, 2, 1004);
+    send(model, 1, 105, 2, 1013);
+    send(model, 0, 105, 2, 1014);
+    model.advance_to(1030);
+    if (follow) {
+      for (unsigned k = 0; k < 5; ++k) model.record_left(0);
+      model.advance_to(1100);
+      for (unsigned k = 0; k < 2; ++k) model.record_left(0);
+    }
+    model.advance_to(2000);
+    unsigned winner = follow ? 0 : 1;
+    std::string mode = follow ? "departures: " : "last beat: ";
+    expect_records(model,
+                   {expected_message(0, 100, 0, 1000), expected_message(0, 101, 1, 1000),
+                    expected_message(0, 102, 2, 1000), expected_message(0, 103, 3, 1000),
+                    expected_message(0, 104, 4, 1000), expected_message(winner, 105, 0, follow ? 1014 : 1013),
+                    expected_message(winner, 106, 1, follow ? 1014 : 1013)},
+                   mode + "next packet taken from the line whose copy was not deferred");
+    check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 2, mode + "two duplicates");
+  }
+}
+
 // Ingress filter checks, one failing field at a time
 
 struct FrameShape {
@@ -1799,6 +1832,7 @@ int main() {
   test_disable();
   test_remembered_ranges();
   test_tail_wait_order();
+  test_end_at_departure();
   test_filter();
   for (uint32_t seed = 1; seed <= 3; ++seed) {
     test_random(seed, 0);

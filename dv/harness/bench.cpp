@@ -223,6 +223,11 @@ void RecoveryServer::drive(uint64_t cycle, bool in_reset, bool &req_ready, bool 
   last = false;
   user = false;
 
+  // Abandon a packet that reset cut after its prefix beat, as host software must
+  if (in_reset && sending_ && beat_ > 0) {
+    printf("  recovered packet for feed %u cut by reset after %zu beats, abandoned\n", sending_->feed, beat_);
+    sending_.reset();
+  }
   if (!sending_ && !in_reset && !pending_.empty() && pending_.front().due <= cycle) {
     sending_.reset(new RcvPacket(std::move(pending_.front().packet)));
     pending_.pop_front();
@@ -413,6 +418,10 @@ void AxilDriver::observe(uint64_t cycle, bool awready, bool wready, bool bvalid,
       op.data_done = true;
       op.access.data_cycle = cycle;
     }
+    if (bvalid && !op.response_valid) {
+      op.response_valid = true;
+      op.access.response_valid_cycle = cycle;
+    }
     if (pins.bready && bvalid) {
       op.access.response = bresp;
       op.access.response_cycle = cycle;
@@ -426,6 +435,10 @@ void AxilDriver::observe(uint64_t cycle, bool awready, bool wready, bool bvalid,
     if (pins.arvalid && arready) {
       op.address_done = true;
       op.access.address_cycle = cycle;
+    }
+    if (rvalid && !op.response_valid) {
+      op.response_valid = true;
+      op.access.response_valid_cycle = cycle;
     }
     if (pins.rready && rvalid) {
       op.access.response = rresp;
@@ -723,6 +736,25 @@ bool Bench::enable_feed(unsigned feed, bool enable) {
   setup.enabled = enable && response == PFH_RESP_OKAY;
   if (response != PFH_RESP_OKAY) fail("FEED_CTRL write refused on feed " + std::to_string(feed));
   return response == PFH_RESP_OKAY;
+}
+
+unsigned Bench::feed_segment(unsigned feed, unsigned epoch, uint64_t cycle) const {
+  uint64_t begin = epoch == 0 ? 0 : log.reset_low_cycles.at(epoch - 1);
+  uint64_t end = epoch < log.reset_low_cycles.size() ? log.reset_low_cycles[epoch] : UINT64_MAX;
+  bool enabled = false, stopped = false;
+  unsigned segment = 0;
+
+  // Follow the accepted FEED_CTRL writes of the epoch in the order they took effect
+  for (auto &access : log.accesses) {
+    if (!access.write || access.address != PFH_REG_FEED_CTRL(feed) || access.response != PFH_RESP_OKAY) continue;
+    uint64_t when = access.response_valid_cycle;
+    if (when < begin || when >= end) continue;
+    bool enable = access.data & PFH_FEED_CTRL_ENABLE;
+    if (enable && !enabled && stopped && when <= cycle) ++segment;
+    if (!enable && enabled) stopped = true;
+    enabled = enable;
+  }
+  return segment;
 }
 
 bool Bench::program_match(const std::vector<MatchEntry> &entries) {

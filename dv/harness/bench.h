@@ -84,6 +84,7 @@ struct RegisterAccess {
   uint64_t address_cycle = 0;
   uint64_t data_cycle = 0;
   uint64_t response_cycle = 0;
+  uint64_t response_valid_cycle = 0;  // first cycle bvalid or rvalid was high
 };
 
 struct RecoveryRequest {
@@ -224,6 +225,7 @@ class AxilDriver {
     bool started = false, address_done = false, data_done = false;
     uint64_t response_seen = 0;
     bool response_pending = false;
+    bool response_valid = false;
   };
   void begin(Op &op, uint64_t cycle);
   bool in_reset_ = false;
@@ -301,6 +303,10 @@ class Bench {
   bool check_invariants();
   bool check_store_balance();
   bool check_next_seq_coverage();
+
+  // Enables of a feed that follow a disable within one reset epoch start a
+  // new segment of the feed's records, numbered from 0 in every epoch
+  unsigned feed_segment(unsigned feed, unsigned epoch, uint64_t cycle) const;
   bool check_match_with_tshark();
   bool compare_with_model();
   bool check_microcode(const std::string &format_name, const std::string &case_name, double most_words);

@@ -50,13 +50,17 @@ bool Bench::check_invariants() {
     UnitKey last{0, 0};
     std::set<UnitKey> seen;
     unsigned reports = 0;
-    unsigned epoch = 0;
+    unsigned epoch = 0, segment = 0;
     for (auto &record : records) {
       if (record.feed() != feed || reports > 5) continue;
-      if (record.kind() == PFH_KIND_SESSION || record.epoch != epoch) {
+
+      // A reset or a fresh enable starts the feed over
+      unsigned record_segment = feed_segment(feed, record.epoch, record.accept_cycle);
+      if (record.kind() == PFH_KIND_SESSION || record.epoch != epoch || record_segment != segment) {
         have = false;
         seen.clear();
         epoch = record.epoch;
+        segment = record_segment;
         if (record.kind() == PFH_KIND_SESSION) continue;
       }
 
@@ -124,10 +128,13 @@ bool Bench::check_next_seq_coverage() {
     if (!setup.enabled) continue;
     uint64_t next = read64(PFH_REG_NEXT_SEQ_LO(feed));
 
-    // Take the records of the current session since the last reset only
+    // Take the records of the current session since the last reset and enable only
     std::vector<const Record *> session;
+    unsigned epoch = unsigned(log.reset_low_cycles.size());
+    unsigned segment = feed_segment(feed, epoch, UINT64_MAX);
     for (auto &record : records) {
-      if (record.feed() != feed || record.epoch != log.reset_low_cycles.size()) continue;
+      if (record.feed() != feed || record.epoch != epoch) continue;
+      if (feed_segment(feed, epoch, record.accept_cycle) != segment) continue;
       if (record.kind() == PFH_KIND_SESSION) session.clear();
       else session.push_back(&record);
     }
@@ -210,13 +217,11 @@ bool Bench::check_match_with_tshark() {
     return false;
   }
 
-  // Expected feed of every frame, from tshark's decode
-  std::map<std::tuple<unsigned, unsigned>, int> frame_feed;  // (line, frame number) to feed or -1
-  for (auto &line_entry : case_lines) {
-    unsigned line = line_entry.first;
+  // Expected feed of every pcap frame, from tshark's decode
+  auto decode = [&](const std::string &file, size_t frames, std::map<unsigned, int> &feed_of) {
     std::ostringstream command;
-    command << "tshark -n -r '" << case_dir << "/line" << line
-            << ".pcap' -T fields -e frame.number -e ip.dst -e udp.dstport -E separator=, -E occurrence=f 2>/dev/null";
+    command << "tshark -n -r '" << case_dir << "/" << file
+            << "' -T fields -e frame.number -e ip.dst -e udp.dstport -E separator=, -E occurrence=f 2>/dev/null";
     FILE *pipe = popen(command.str().c_str(), "r");
     if (!pipe) {
       fail("cannot run tshark");
@@ -238,14 +243,43 @@ bool Bench::check_match_with_tshark() {
         const MatchEntry *entry = lookup(case_match, a << 24 | b << 16 | c << 8 | d, uint16_t(port));
         if (entry) feed = int(entry->feed);
       }
-      frame_feed[{line, number - 1}] = feed;
+      feed_of[number - 1] = feed;
     }
     int status = pclose(pipe);
-    if (status != 0) fail("tshark exited with status " + std::to_string(status) + " on line " + std::to_string(line));
-    if (decoded != line_entry.second.size())
-      fail("tshark decoded " + std::to_string(decoded) + " frames of line " + std::to_string(line) + ", the pcap holds " +
-           std::to_string(line_entry.second.size()));
-  }
+    if (status != 0) fail("tshark exited with status " + std::to_string(status) + " on " + file);
+    if (decoded != frames)
+      fail("tshark decoded " + std::to_string(decoded) + " frames of " + file + ", the pcap holds " +
+           std::to_string(frames));
+    return true;
+  };
+  std::map<unsigned, std::map<unsigned, int>> line_decode, copy_decode;
+  for (auto &line_entry : case_lines)
+    if (!decode("line" + std::to_string(line_entry.first) + ".pcap", line_entry.second.size(),
+                line_decode[line_entry.first]))
+      return false;
+  for (auto &feed_entry : case_feeds)
+    if (!decode("feed" + std::to_string(feed_entry.first) + ".pcap", feed_entry.second.size(),
+                copy_decode[feed_entry.first]))
+      return false;
+
+  // A frame the test appended to a line is looked up by its bytes among the pcap frames
+  auto decoded_feed = [&](const LineFrame &frame, int &feed) {
+    auto line = case_lines.find(frame.line);
+    if (line != case_lines.end() && frame.number < line->second.size()) {
+      auto found = line_decode[frame.line].find(frame.number);
+      if (found == line_decode[frame.line].end()) return false;
+      feed = found->second;
+      return true;
+    }
+    for (auto &pcap : {std::make_pair(&case_lines, &line_decode), std::make_pair(&case_feeds, &copy_decode)})
+      for (auto &entry : *pcap.first)
+        for (unsigned n = 0; n < entry.second.size(); ++n)
+          if (entry.second[n].bytes == frame.bytes && (*pcap.second)[entry.first].count(n)) {
+            feed = (*pcap.second)[entry.first][n];
+            return true;
+          }
+    return false;
+  };
 
   // The testbench's own parse must agree with tshark before the block is judged
   std::map<std::tuple<unsigned, unsigned, uint64_t, unsigned>, bool> expected;  // (feed, line, unit, index)
@@ -254,9 +288,9 @@ bool Bench::check_match_with_tshark() {
     ParsedFrame parsed = parse_frame(frame.bytes);
     const MatchEntry *entry = parsed.udp ? lookup(case_match, parsed.destination, parsed.port) : nullptr;
     int own = entry && parsed.checksum_ok ? int(entry->feed) : -1;
-    auto decoded = frame_feed.find({frame.line, frame.number});
-    if (decoded == frame_feed.end()) continue;
-    if (parsed.checksum_ok && decoded->second != (entry ? int(entry->feed) : -1)) {
+    int decoded = -1;
+    if (!decoded_feed(frame, decoded)) continue;
+    if (parsed.checksum_ok && decoded != (entry ? int(entry->feed) : -1)) {
       fail("line " + std::to_string(frame.line) + " frame " + std::to_string(frame.number) + " to " +
            ip_text(parsed.destination) + ":" + std::to_string(parsed.port) + " decodes differently in tshark");
       continue;

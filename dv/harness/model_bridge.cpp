@@ -33,7 +33,7 @@ bool Bench::check_microcode(const std::string &, const std::string &, double) {
 
 namespace {
 
-enum class EventKind { ResetLow, ResetHigh, Access, Frame, Recovered };
+enum class EventKind { ResetLow, ResetHigh, RecordLeft, Access, Frame, Recovered };
 
 struct Event {
   uint64_t cycle;
@@ -48,6 +48,21 @@ std::string hex64(uint64_t value) {
   return text;
 }
 
+// Records and requests are compared per reset epoch and per feed segment
+unsigned segment_key(unsigned epoch, unsigned segment) { return epoch << 12 | segment; }
+
+std::string key_text(unsigned key) {
+  std::string text = "after reset " + std::to_string(key >> 12);
+  if (key & 0xFFF) text += ", enable " + std::to_string(key & 0xFFF);
+  return text;
+}
+
+bool is_feed_ctrl(uint32_t address, unsigned feeds, unsigned &feed) {
+  for (feed = 0; feed < feeds; ++feed)
+    if (address == PFH_REG_FEED_CTRL(feed)) return true;
+  return false;
+}
+
 }  // namespace
 
 bool Bench::compare_with_model() {
@@ -58,6 +73,7 @@ bool Bench::compare_with_model() {
   build.engines = shape.engines;
   build.store_blocks = shape.store_blocks();
   pfh::Model model(build);
+  model.follow_record_output();
 
   // Order every input event by the cycle the block saw it
   std::vector<Event> events;
@@ -65,9 +81,12 @@ bool Bench::compare_with_model() {
     events.push_back({log.reset_low_cycles[i], 0, EventKind::ResetLow, i});
   for (size_t i = 0; i < log.reset_high_cycles.size(); ++i)
     events.push_back({log.reset_high_cycles[i], 1, EventKind::ResetHigh, i});
+  // A FEED_CTRL write takes effect when its response is valid
   for (size_t i = 0; i < log.accesses.size(); ++i) {
     const RegisterAccess &access = log.accesses[i];
+    unsigned feed = 0;
     uint64_t cycle = access.write ? std::max(access.address_cycle, access.data_cycle) : access.address_cycle;
+    if (access.write && is_feed_ctrl(access.address, shape.feeds, feed)) cycle = access.response_valid_cycle;
     events.push_back({cycle, 2, EventKind::Access, i});
   }
   // Hand a frame cut by a reset over at its first beat after the reset,
@@ -81,14 +100,11 @@ bool Bench::compare_with_model() {
         cycle = *std::lower_bound(beats.begin(), beats.end(), reset_cycle);
     events.push_back({cycle, 3, EventKind::Frame, i});
   }
-  for (size_t i = 0; i < log.recovered.size(); ++i) {
-    const std::vector<uint64_t> &beats = log.recovered[i].beat_cycles;
-    uint64_t cycle = log.recovered[i].prefix_cycle;
-    for (uint64_t reset_cycle : log.reset_low_cycles)
-      if (!beats.empty() && beats.front() < reset_cycle && beats.back() >= reset_cycle)
-        cycle = *std::lower_bound(beats.begin(), beats.end(), reset_cycle);
-    events.push_back({cycle, 4, EventKind::Recovered, i});
-  }
+  for (size_t i = 0; i < log.recovered.size(); ++i)
+    events.push_back({log.recovered[i].prefix_cycle, 4, EventKind::Recovered, i});
+
+  // Records leaving the block tell the model when their packets end and their banks are free
+  for (size_t i = 0; i < records.size(); ++i) events.push_back({records[i].accept_cycle, 1, EventKind::RecordLeft, i});
   std::stable_sort(events.begin(), events.end(), [](const Event &a, const Event &b) {
     return a.cycle != b.cycle ? a.cycle < b.cycle : a.order < b.order;
   });
@@ -98,39 +114,64 @@ bool Bench::compare_with_model() {
   unsigned read_reports = 0;
   unsigned settling_writes = 0;
   unsigned epoch = 0;
+  std::vector<unsigned> segment(shape.feeds, 0);
   std::vector<std::vector<std::pair<unsigned, pfh::Record>>> expected_records(shape.feeds);
   std::vector<std::vector<std::pair<unsigned, pfh::Request>>> expected_requests(shape.feeds);
+  auto hand_over = [&](unsigned feed) {
+    auto &records_now = model.records(feed);
+    for (auto &record : records_now) expected_records[feed].push_back({segment_key(epoch, segment[feed]), record});
+    records_now.clear();
+    auto &requests_now = model.requests(feed);
+    for (auto &request : requests_now)
+      expected_requests[feed].push_back({segment_key(epoch, segment[feed]), request});
+    requests_now.clear();
+  };
   for (const Event &event : events) {
     if (event.cycle > 0) model.advance_to(event.cycle - 1);
     switch (event.kind) {
       case EventKind::ResetLow:
         for (unsigned feed = 0; feed < shape.feeds; ++feed) {
-          auto &records_now = model.records(feed);
-          for (auto &record : records_now) expected_records[feed].push_back({epoch, record});
-          records_now.clear();
-          auto &requests_now = model.requests(feed);
-          for (auto &request : requests_now) expected_requests[feed].push_back({epoch, request});
-          requests_now.clear();
+          hand_over(feed);
+          segment[feed] = 0;
         }
         ++epoch;
         model.reset();
         break;
       case EventKind::ResetHigh:
         break;
+      case EventKind::RecordLeft: {
+        const Record &record = records[event.index];
+        unsigned feed = record.feed();
+        if (feed < shape.feeds && record.epoch == epoch &&
+            feed_segment(feed, epoch, record.accept_cycle) == segment[feed])
+          model.record_left(feed);
+        break;
+      }
       case EventKind::Access: {
         const RegisterAccess &access = log.accesses[event.index];
+        unsigned feed = 0;
+        bool feed_ctrl = is_feed_ctrl(access.address, shape.feeds, feed);
         if (access.write) {
-          // A write to a bank that is freeing takes the block's answer, as both are allowed
+          bool was_enabled = feed_ctrl && (model.read_reg(access.address) & PFH_FEED_CTRL_ENABLE);
+
+          // A write to a bank that is freeing, or an enable while the feed flushes, takes the
+          // block's answer, as both are allowed
           if (!model.write_predictable(access.address, access.data)) {
             model.write_reg_seen(access.address, access.data, access.response);
             ++settling_writes;
-            break;
+          } else {
+            uint32_t response = model.write_reg(access.address, access.data);
+            if (response != access.response && read_reports++ < 10)
+              fail("write of " + hex64(access.data) + " to " + hex64(access.address) + " at cycle " +
+                   std::to_string(event.cycle) + " answered " + std::to_string(access.response) + ", model " +
+                   std::to_string(response));
           }
-          uint32_t response = model.write_reg(access.address, access.data);
-          if (response != access.response && read_reports++ < 10)
-            fail("write of " + hex64(access.data) + " to " + hex64(access.address) + " at cycle " +
-                 std::to_string(event.cycle) + " answered " + std::to_string(access.response) + ", model " +
-                 std::to_string(response));
+
+          // Close the feed's segment at a disable, as the block keeps only a prefix of its records
+          if (was_enabled && !(model.read_reg(access.address) & PFH_FEED_CTRL_ENABLE)) {
+            hand_over(feed);
+            ++segment[feed];
+          }
         } else {
           bool predictable = model.reg_predictable(access.address);
           uint32_t response = 0;
@@ -140,6 +181,12 @@ bool Bench::compare_with_model() {
             fail("read of " + hex64(access.address) + " at cycle " + std::to_string(event.cycle) + " gave " +
                  hex64(access.data) + " resp " + std::to_string(access.response) + ", model " + hex64(data) +
                  " resp " + std::to_string(response));
+
+          // The block's own STATE tells when a flush has ended
+          for (unsigned f = 0; f < shape.feeds; ++f)
+            if (access.address == PFH_REG_STATE(f) && access.response == PFH_RESP_OKAY &&
+                !(access.data & PFH_STATE_FLUSHING) && model.flushing(f))
+              model.flush_seen_done(f);
         }
         break;
       }
@@ -172,20 +219,18 @@ bool Bench::compare_with_model() {
     }
   }
   model.advance_to(cycle_);
-  for (unsigned feed = 0; feed < shape.feeds; ++feed) {
-    for (auto &record : model.records(feed)) expected_records[feed].push_back({epoch, record});
-    for (auto &request : model.requests(feed)) expected_requests[feed].push_back({epoch, request});
-  }
+  for (unsigned feed = 0; feed < shape.feeds; ++feed) hand_over(feed);
   if (settling_writes)
-    note(std::to_string(settling_writes) + " bank writes fell while the old bank was freeing, taken as answered");
+    note(std::to_string(settling_writes) +
+         " bank writes or feed enables fell while the bank was freeing or the feed flushing, taken as answered");
   unsigned warnings = 0;
   for (auto &warning : model.warnings())
     if (warnings++ < 10) note("model warning: " + warning);
   if (warnings > 10) note(std::to_string(warnings) + " model warnings in all");
 
-  // Compare records per feed and epoch, in order. Before a reset the block
-  // may lose the records still in flight, so there its records need only be
-  // a prefix of the model's.
+  // Compare records per feed, epoch and segment, in order. Before a reset
+  // or a disable the block may lose the records still in flight, so there its
+  // records need only be a prefix of the model's.
   size_t compared = 0;
   model_records.clear();
   model_ran = true;
@@ -193,57 +238,83 @@ bool Bench::compare_with_model() {
     for (auto &entry : expected_records[feed]) {
       Record copy;
       std::copy(entry.second.bytes.begin(), entry.second.bytes.end(), copy.bytes.begin());
-      copy.epoch = entry.first;
+      copy.epoch = entry.first >> 12;
       model_records.push_back(copy);
     }
-    for (unsigned e = 0; e <= epoch; ++e) {
-      std::vector<const Record *> actual;
-      for (auto &record : records)
-        if (record.feed() == feed && record.epoch == e) actual.push_back(&record);
+    std::map<unsigned, std::vector<const Record *>> actual_by_key;
+    std::set<unsigned> keys;
+    for (auto &record : records)
+      if (record.feed() == feed) {
+        unsigned key = segment_key(record.epoch, feed_segment(feed, record.epoch, record.accept_cycle));
+        actual_by_key[key].push_back(&record);
+        keys.insert(key);
+      }
+    for (auto &entry : expected_records[feed]) keys.insert(entry.first);
+    const unsigned final_key = segment_key(epoch, segment[feed]);
+    keys.insert(final_key);
+    for (unsigned key : keys) {
+      std::vector<const Record *> &actual = actual_by_key[key];
       std::vector<const pfh::Record *> expected;
       for (auto &entry : expected_records[feed])
-        if (entry.first == e) expected.push_back(&entry.second);
+        if (entry.first == key) expected.push_back(&entry.second);
       size_t count = std::min(actual.size(), expected.size());
       size_t position = 0;
       for (; position < count; ++position) {
         pfh::Record seen = pfh::Record::from_bytes(actual[position]->bytes.data());
         std::string difference = expected[position]->diff(seen);
         if (difference.empty()) continue;
-        fail("feed " + std::to_string(feed) + " record " + std::to_string(position) + " after reset " +
-             std::to_string(e) + " differs: " + difference);
+        fail("feed " + std::to_string(feed) + " record " + std::to_string(position) + " " + key_text(key) +
+             " differs: " + difference);
         printf("    expected %s\n    seen     %s\n", expected[position]->str().c_str(),
                actual[position]->describe().c_str());
 
-        // Name the frame the record came from
-        for (auto &frame : log.frames)
-          if (frame.tod == actual[position]->time() && !frame.beat_cycles.empty())
-            printf("    stimulus: line %u frame %u, first beat at cycle %" PRIu64 ", %zu bytes%s\n", frame.line,
-                   frame.number, frame.beat_cycles[0], frame.bytes.size(), frame.frame_error ? ", frame error" : "");
+        // Name the frame the record came from, with the cycle its header completed at the port
+        const FeedFormat *format = feeds.count(feed) ? feeds.at(feed).format : nullptr;
+        for (auto &frame : log.frames) {
+          if (frame.tod != actual[position]->time() || frame.beat_cycles.empty()) continue;
+          ParsedFrame parsed = parse_frame(frame.bytes);
+          uint64_t header_cycle = 0;
+          if (format && parsed.udp && parsed.payload_length > 0) {
+            size_t byte = parsed.payload_offset + std::min<size_t>(std::max<uint32_t>(format->hdr_len, 1),
+                                                                   parsed.payload_length) - 1;
+            if (byte / 8 < frame.beat_cycles.size()) header_cycle = frame.beat_cycles[byte / 8];
+          }
+          printf("    stimulus: line %u frame %u, first beat at cycle %" PRIu64 ", header at cycle %" PRIu64
+                 ", %zu bytes%s\n", frame.line, frame.number, frame.beat_cycles[0], header_cycle, frame.bytes.size(),
+                 frame.frame_error ? ", frame error" : "");
+        }
         if (position > 0) printf("    previous %s\n", actual[position - 1]->describe().c_str());
         break;
       }
       compared += position;
       if (position < count) continue;
-      bool last_epoch = e == epoch;
-      if (actual.size() > expected.size() || (last_epoch && actual.size() != expected.size())) {
-        fail("feed " + std::to_string(feed) + ": block emitted " + std::to_string(actual.size()) +
-             " records after reset " + std::to_string(e) + ", model " + std::to_string(expected.size()));
+      bool last = key == final_key;
+      if (actual.size() > expected.size() || (last && actual.size() != expected.size())) {
+        fail("feed " + std::to_string(feed) + ": block emitted " + std::to_string(actual.size()) + " records " +
+             key_text(key) + ", model " + std::to_string(expected.size()));
         if (actual.size() > count) printf("    first extra %s\n", actual[count]->describe().c_str());
         else printf("    first missing %s\n", expected[count]->str().c_str());
       } else if (actual.size() != expected.size()) {
-        printf("  feed %u: %zu records in flight were lost at reset %u\n", feed, expected.size() - actual.size(),
-               e + 1);
+        printf("  feed %u: %zu records %s were in flight at the following reset or disable and did not leave\n",
+               feed, expected.size() - actual.size(), key_text(key).c_str());
       }
     }
 
-    // Recovery requests of the feed, per epoch and in order
-    for (unsigned e = 0; e <= epoch; ++e) {
-      std::vector<const RecoveryRequest *> sent;
-      for (auto &request : log.requests)
-        if (request.feed == feed && request.epoch == e) sent.push_back(&request);
+    // Recovery requests of the feed, per epoch and segment, in order
+    std::map<unsigned, std::vector<const RecoveryRequest *>> sent_by_key;
+    std::set<unsigned> request_keys = {final_key};
+    for (auto &request : log.requests)
+      if (request.feed == feed) {
+        unsigned key = segment_key(request.epoch, feed_segment(feed, request.epoch, request.cycle));
+        sent_by_key[key].push_back(&request);
+        request_keys.insert(key);
+      }
+    for (auto &entry : expected_requests[feed]) request_keys.insert(entry.first);
+    for (unsigned key : request_keys) {
+      std::vector<const RecoveryRequest *> &sent = sent_by_key[key];
       std::vector<const pfh::Request *> wanted;
       for (auto &entry : expected_requests[feed])
-        if (entry.first == e) wanted.push_back(&entry.second);
+        if (entry.first == key) wanted.push_back(&entry.second);
       size_t request_count = std::min(sent.size(), wanted.size());
       for (size_t i = 0; i < request_count; ++i) {
         pfh::Request seen = pfh::Request::from_beats(sent[i]->beats.data());
@@ -253,9 +324,9 @@ bool Bench::compare_with_model() {
           break;
         }
       }
-      if (sent.size() > wanted.size() || (e == epoch && sent.size() != wanted.size()))
-        fail("feed " + std::to_string(feed) + ": block sent " + std::to_string(sent.size()) +
-             " recovery requests after reset " + std::to_string(e) + ", model " + std::to_string(wanted.size()));
+      if (sent.size() > wanted.size() || (key == final_key && sent.size() != wanted.size()))
+        fail("feed " + std::to_string(feed) + ": block sent " + std::to_string(sent.size()) + " recovery requests " +
+             key_text(key) + ", model " + std::to_string(wanted.size()));
     }
   }
   printf("  model: %zu records compared in order\n", compared);

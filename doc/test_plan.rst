@@ -34,7 +34,9 @@ random state with its assertions on.
      - Takes requests on ``m_req`` under random ``tready``, checks their four-beat
        layout, and answers from its own pcap copy of the feed after a set delay
        and with a set loss. It sends the prefix beat and the payload on ``s_rcv``
-       with random gaps in ``tvalid`` and obeys ``s_rcv_tready``.
+       with random gaps in ``tvalid`` and obeys ``s_rcv_tready``. A packet that
+       a reset cuts after its prefix beat is abandoned, and the next one starts
+       with its own prefix beat.
    * - AXI4-Lite master
      - Uses the constants and macros of the register header only. Write address
        and write data start after independent random delays, and ``bready`` and
@@ -49,17 +51,22 @@ random state with its assertions on.
      - See below.
    * - Model replay
      - Feeds the model every reset, register access, accepted frame (with the
-       acceptance cycle of each beat) and recovered packet in cycle order. It then
-       compares records per feed in order, recovery requests per feed in order,
-       and every register read and write response the model can predict. Records
-       that were in flight when a reset came may be missing, so before a reset the
-       block's records need only be the start of the model's list. A frame or
-       recovered packet cut by a reset is handed to the model at its first beat
-       after the reset. Only the beats of such a frame that follow the reset are
-       handed over, as a new frame with ``ptp_tod`` of the first of them. A microcode or jump table write, or a swap, made within
-       128 cycles after the last beat of a packet that used the bank may find
-       the bank busy or free, so the replay takes the block's response for it
-       and prints how many writes it took that way.
+       acceptance cycle of each beat), recovered packet and record departure
+       in cycle order. It then compares records per feed in order, recovery
+       requests per feed in order, and every register read and write response
+       the model can predict. Records that were in flight when a reset came may
+       be missing, so before a reset the block's records need only be the start
+       of the model's list. A feed's records and requests up to a disable are
+       compared the same way, and those after the next enable as a new list. A
+       ``FEED_CTRL`` write is handed to the model in the cycle its response
+       became valid. A frame cut by a reset is handed to the model at its first
+       beat after the reset. Only the beats of such a frame that follow the
+       reset are handed over, as a new frame with ``ptp_tod`` of the first of
+       them. A microcode or jump table write, or a swap, made between the last
+       byte of the last message that used the bank and the departure of that
+       message's record may find the bank busy or free, and so may an enable
+       while the feed may still be flushing. The replay takes the block's
+       response for these and prints how many it took that way.
    * - Decode check
      - Runs tshark on every line pcap and checks that each message record of the
        block and of the model comes from a frame whose decoded destination
@@ -521,6 +528,29 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        that would arrive within 250 cycles of the abandon deadline. The gap
        record must still come at the first abandon deadline, within the same
        bound
+   * - ``drain_copies``
+     - Stall policy with the le32 format and no recovery answers. A loses
+       unit 101 and stores twelve packets of 20 messages behind it. B fills
+       101, then sends 36 one-message copies of units in the stored run, then
+       one packet that reaches five units past it, which A sends 400 cycles
+       later. The copies must be duplicates on B and the new units must come
+       from B, as the Defer rule gives once only drained packets are in
+       flight. Prints how many copies were decided while the run drained
+   * - ``drain_copies_stall``
+     - ``drain_copies`` with ``m_rec_tready`` high in 10% of cycles. Fails
+       unless every copy and the reaching packet complete their headers
+       before the last record of the stored run leaves
+   * - ``feed_disable``
+     - Stall policy with the le32 format, holds of 100,000 cycles and no
+       recovery answers. A loses packets 1 and 10 of feed 0 and stores 2 to 9
+       and 11 to 13, and B fills packet 1. Once the first drained record
+       leaves, ``m_rec_tready`` goes low, feed 0 is disabled and the output
+       runs again. Two packets of feed 0 arrive while it is disabled, and
+       ``STATE`` is polled until ``FLUSHING`` clears. At most two records of
+       feed 0 may leave after the disable point. The feed is then enabled
+       with ``FIRST_SEEN`` and B sends packet 5 again, which must start the
+       feed afresh. In the large build feeds 1 to 3 run clean traffic on
+       both lines throughout, and their records must match the model
 
 Random formats
 --------------
@@ -791,6 +821,10 @@ Requirements and review findings
      - ``gap_table_stall``, ``gap_table_publish``
    * - Random formats from a generator, 95% agreement
      - ``random_formats``
+   * - Copies of a held run that drains for a long time
+     - ``drain_copies``, ``drain_copies_stall``
+   * - Feed disable with packets held, gaps open and a drain under way
+     - ``feed_disable`` in both builds
 
 .. list-table:: Coverage of design review findings
    :header-rows: 1

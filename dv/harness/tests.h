@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -16,4 +17,8 @@ const std::vector<TestEntry> &all_tests();
 
 // Counters, invariants, the model and tshark, at the end of a test
 void final_checks(Bench &bench);
+
+// Fail when the model's own records never reach the case's scenario
+void expect_model_reaches(Bench &bench, const std::function<bool(const Record &)> &match, const std::string &what);
 const std::vector<TestEntry> &timer_tests();
+const std::vector<TestEntry> &feed_tests();

@@ -447,6 +447,97 @@ def defer_case(out, build, seed):
     case.write()
 
 
+def drain_copies_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "drain_copies")
+    case.params["first_seq"] = 100
+    case.feed(0, "le32")
+    line_a, line_b = lines_of(build, 0)
+    packets = []
+    unit = 100
+    for count in [1, 1] + [20] * 12:
+        messages = [le32_message(rng.choice("adae"), rng) for _ in range(count)]
+        packets.append((unit, le32_packet(7, unit, messages), messages))
+        unit += count
+    extension = [le32_message("a", rng) for _ in range(5)]
+    cycles_per_byte = 8.0 / (25.0 if build == "large" else 10.0) * 0.425
+
+    # Line A loses the fill packet and stores the twelve behind it
+    a_frames = [frame(0, "A", packets[0][1])] + [frame(0, "A", p) for _, p, _ in packets[2:]]
+    a_times = [0] + [300 + 300 * k for k in range(12)]
+
+    # Line B fills, then copies single units of the stored run while it drains
+    fill = frame(0, "B", packets[1][1])
+    start = a_times[-1] + 800
+    b_frames, b_times = [fill], [start]
+    clock = start + int(len(fill) * cycles_per_byte) + 40
+    for first, _, messages in packets[2:]:
+        for index in (0, 10, 19):
+            copy = frame(0, "B", le32_packet(7, first + index, [messages[index]]))
+            b_frames.append(copy)
+            b_times.append(clock)
+            clock += int((len(copy) + 24) * cycles_per_byte) + 4
+
+    # B's last copy reaches past the run, and A sends those new units later
+    last_first, _, last_messages = packets[-1]
+    b_frames.append(frame(0, "B", le32_packet(7, last_first + 19, last_messages[19:] + extension)))
+    b_times.append(clock)
+    a_frames.append(frame(0, "A", le32_packet(7, unit, extension)))
+    a_times.append(clock + 400)
+
+    # Tail on both lines
+    for index, (_, payload) in enumerate(stream("le32", rng, 6, unit + len(extension))):
+        a_frames.append(frame(0, "A", payload))
+        a_times.append(clock + 1200 + 300 * index)
+        b_frames.append(frame(0, "B", payload))
+        b_times.append(clock + 1350 + 300 * index)
+    timed_line(case, line_a, a_frames, a_times)
+    timed_line(case, line_b, b_frames, [time - start for time in b_times])
+    case.params["b_skew_cycles"] = start
+    case.params["stored_first"] = packets[2][0]
+    case.params["stored_end"] = unit
+    case.params["copies"] = 36
+    case.copies[0] = [frame(0, "A", p[1]) for p in packets]
+    case.write()
+
+
+def feed_disable_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "feed_disable")
+    case.params["first_seq"] = 100
+    case.feed(0, "le32")
+    line_a, line_b = lines_of(build, 0)
+    payloads = []
+    unit = 100
+    for _ in range(26):
+        messages = [le32_message(rng.choice("adae"), rng) for _ in range(12)]
+        payloads.append((unit, le32_packet(7, unit, messages)))
+        unit += 12
+
+    # A loses packets 1 and 10 and stores the rest up to 13, B fills packet 1 only
+    kept = [0] + list(range(2, 10)) + list(range(11, 14))
+    timed_line(case, line_a, [frame(0, "A", payloads[n][1]) for n in kept], [300 * n for n in kept])
+    timed_line(case, line_b, [frame(0, "B", payloads[1][1])], [0])
+    case.params["b_skew_cycles"] = 300 * 13 + 800
+    case.params["drained_first"] = payloads[2][0]
+    case.params["drained_end"] = payloads[10][0]
+
+    # Later packets go to the lines from the test, from the copies
+    case.copies[0] = [frame(0, "A", p) for _, p in payloads]
+
+    # The other feeds of the large build run clean alongside
+    if build == "large":
+        for feed in (1, 2, 3):
+            case.feed(feed, "le32")
+            stream_payloads = stream("le32", rng, 160, 1)
+            other_a, other_b = lines_of(build, feed)
+            times = [150 * n for n in range(len(stream_payloads))]
+            timed_line(case, other_a, [frame(feed, "A", p) for _, p in stream_payloads], times)
+            timed_line(case, other_b, [frame(feed, "B", p) for _, p in stream_payloads], times)
+            case.copies[feed] = [frame(feed, "A", p) for _, p in stream_payloads]
+    case.write()
+
+
 def session_high_water_case(out, build, seed):
     rng = random.Random(seed)
     case = Case(out, build, "session_high_water")
@@ -536,6 +627,8 @@ def main():
                   b_copy=False)
         defer_case(args.out, build, seed + 19)
         session_high_water_case(args.out, build, seed + 20)
+        drain_copies_case(args.out, build, seed + 24)
+        feed_disable_case(args.out, build, seed + 25)
         full_load_case(args.out, build, seed + 21, 60 if build == "large" else 30)
         if build == "large":
             engine_order_case(args.out, build, seed + 22)

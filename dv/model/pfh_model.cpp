@@ -822,7 +822,8 @@ struct Model::Impl {
     return false;
   }
 
-  // Overlapped units of drained packets count as emitted while no cut-through packet is in flight
+  // Overlapped units of drained packets and out-of-order emits count as emitted while no in-order
+  // cut-through packet is in flight
   bool overlaps_unresolved(const FeedState& fs, const Packet& packet) const {
     uint64_t end = packet.first + packet.units;
     bool overlaps = false;
@@ -831,7 +832,7 @@ struct Model::Impl {
       for (const OutItem& item : *list) {
         if (!item.is_packet || item.packet.get() == &packet) continue;
         if (before(item.first, end) && before(packet.first, item.end)) overlaps = true;
-        if (!item.drained) cut_through = true;
+        if (!item.drained && !item.out_of_order) cut_through = true;
       }
     }
     return overlaps && cut_through;
@@ -1087,8 +1088,13 @@ struct Model::Impl {
         return;
       }
 
-      // Fill a published gap out of order
+      // Fill a published gap out of order once the last byte is in
       if (run.gap_index >= 0 && fs.gaps[size_t(run.gap_index)].published) {
+        if (!last_byte && before(now(), packet.last_cycle)) {
+          schedule(pointer, packet.last_cycle, true);
+          return;
+        }
+        if (packet.frame_error) return;
         split_gap(f, run.gap_index, run.start, run.end);
         emit_item(f, pointer, run.start, run.end, true, packet.last_cycle);
         accept(f, packet);

@@ -1503,6 +1503,40 @@ void test_end_at_departure() {
   }
 }
 
+// An out-of-order emit waits for its last byte and never defers a copy
+
+void test_out_of_order_wait() {
+  std::printf("out-of-order emit\n");
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  configure(model, PFH_FEED_CTRL_PUBLISH, 425, 100000);
+
+  // Line 0 loses 101, and its hold deadline publishes the gap
+  send(model, 0, 100, 1, 1000);
+  send(model, 0, 102, 1, 1100);
+  model.advance_to(2000);
+  check_value(model.records(0).size(), 3, "100, the gap record and 102");
+  for (unsigned k = 0; k < 3; ++k) model.record_left(0);
+
+  // A fill of the published gap with a frame error is lost
+  send(model, 1, 101, 1, 2100, true);
+  model.advance_to(2300);
+  check_value(model.records(0).size(), 3, "frame-errored out-of-order fill leaves no record");
+  check_value(model.feed_counters(0)[PFH_CNT_ERRORS], 0, "and no error record");
+  check_value(model.open_gaps(0), 1, "published gap still open");
+
+  // A clean fill is emitted at its last byte, and a copy overlapping it is a duplicate
+  send(model, 1, 96, 6, 2400);
+  model.advance_to(2408);
+  check_value(model.records(0).size(), 3, "out-of-order fill not emitted before its last byte");
+  model.advance_to(2420);
+  check_value(model.records(0).size(), 4, "out-of-order fill emitted at its last byte");
+  send(model, 0, 101, 1, 2430);
+  model.advance_to(2500);
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "copy behind an out-of-order emit in flight is a duplicate");
+  check_value(model.open_gaps(0), 0, "gap filled");
+}
+
 // Ingress filter checks, one failing field at a time
 
 struct FrameShape {
@@ -1833,6 +1867,7 @@ int main() {
   test_remembered_ranges();
   test_tail_wait_order();
   test_end_at_departure();
+  test_out_of_order_wait();
   test_filter();
   for (uint32_t seed = 1; seed <= 3; ++seed) {
     test_random(seed, 0);

@@ -143,7 +143,6 @@ struct OutItem {
   uint64_t end = 0;
   bool out_of_order = false;
   bool drained = false;
-  uint64_t serial = 0;
   unsigned slot = 0;
   unsigned bank = 0;
   uint64_t ready = 0;
@@ -206,7 +205,6 @@ struct FeedState {
   uint64_t gap_order = 0;
 
   std::deque<OutItem> out;
-  std::deque<OutItem> ending;  // framed, waiting for their last record to leave
   std::vector<PacketPtr> deferred;
   uint64_t last_deadline = kNever;
 
@@ -223,7 +221,6 @@ struct Departure {
   unsigned slot = 0;
   unsigned bank = 0;
   bool drained = false;
-  uint64_t ends = 0;  // serial of the item whose last record this is
 };
 
 struct MatchEntry {
@@ -291,7 +288,6 @@ struct Model::Impl {
   std::priority_queue<DecisionEvent, std::vector<DecisionEvent>, std::greater<DecisionEvent>>
       events;
   uint64_t next_packet_id = 0;
-  uint64_t next_item_serial = 0;
   uint64_t reset_cycle = 0;
 
   Impl(Model& owner, const Build& b)
@@ -390,25 +386,11 @@ struct Model::Impl {
     departing[f].push_back(departure);
   }
 
-  // A packet has ended once its last record has been accepted
   void record_left(unsigned f) {
-    if (departing[f].empty()) {
+    if (departing[f].empty())
       ++departed_ahead[f];
-      return;
-    }
-    uint64_t ends = departing[f].front().ends;
-    departing[f].pop_front();
-    if (!ends) return;
-    FeedState& fs = feeds[f];
-    for (auto it = fs.ending.begin(); it != fs.ending.end(); ++it) {
-      if (it->serial != ends) continue;
-      OutItem item = *it;
-      fs.ending.erase(it);
-      end_item(f, item);
-      check_session(f);
-      flush(f);
-      return;
-    }
+    else
+      departing[f].pop_front();
   }
 
   void flush(unsigned f) {
@@ -586,9 +568,6 @@ struct Model::Impl {
     for (const OutItem& item : fs.out) {
       if (item.is_packet && item.fills_gap) return true;
     }
-    for (const OutItem& item : fs.ending) {
-      if (item.fills_gap) return true;
-    }
     return false;
   }
 
@@ -653,7 +632,6 @@ struct Model::Impl {
     item.bank = (bank_active >> item.slot) & 1u;
     item.ready = std::max(ready, now());
     item.engine_from = range_done_cycle(f, *packet, first, end);
-    item.serial = ++next_item_serial;
     feeds[f].out.push_back(item);
   }
 
@@ -828,12 +806,10 @@ struct Model::Impl {
     uint64_t end = packet.first + packet.units;
     bool overlaps = false;
     bool cut_through = false;
-    for (const std::deque<OutItem>* list : {&fs.out, &fs.ending}) {
-      for (const OutItem& item : *list) {
-        if (!item.is_packet || item.packet.get() == &packet) continue;
-        if (before(item.first, end) && before(packet.first, item.end)) overlaps = true;
-        if (!item.drained && !item.out_of_order) cut_through = true;
-      }
+    for (const OutItem& item : fs.out) {
+      if (!item.is_packet || item.packet.get() == &packet) continue;
+      if (before(item.first, end) && before(packet.first, item.end)) overlaps = true;
+      if (!item.drained && !item.out_of_order) cut_through = true;
     }
     return overlaps && cut_through;
   }
@@ -1338,27 +1314,10 @@ struct Model::Impl {
     FeedState& fs = feeds[f];
     OutItem item = fs.out.front();
     fs.out.pop_front();
-    size_t waiting_before = departing[f].size();
-    uint64_t ahead_before = departed_ahead[f];
     FrameResult result = frame(f, item);
     if (!follow_output) {
       uint64_t& settle = bank_settle[item.slot][item.bank];
       settle = std::max(settle, now() + kRaceGuard);
-    }
-
-    // With record departures a complete packet ends when its last record leaves, unless it already has
-    if (follow_output && !result.give_back) {
-      bool released = departing[f].size() > waiting_before || departed_ahead[f] < ahead_before;
-      if (released && departing[f].size() > waiting_before) {
-        departing[f].back().ends = item.serial;
-        fs.ending.push_back(item);
-        flush(f);
-        return;
-      }
-      flush(f);
-      end_item(f, item);
-      flush(f);
-      return;
     }
 
     OutItem rejoined;
@@ -1385,12 +1344,9 @@ struct Model::Impl {
     }
 
     flush(f);
-    if (result.give_back) {
-      redecide_deferred(f);
-      pump(f);
-    } else {
-      end_item(f, item);
-    }
+    if (item.fills_gap && !result.give_back) this->settle(f);
+    redecide_deferred(f);
+    pump(f);
 
     // Units given back and not refilled form a fresh gap below held data, or rejoin the gap that
     // their given-back fill was closing and keep its deadlines
@@ -1403,14 +1359,6 @@ struct Model::Impl {
       open_missing_gaps(f, fs.next, frontier, rejoined.fills_gap ? &rejoined : nullptr);
     }
     flush(f);
-  }
-
-  // Carry out what waited for the packet's end
-  void end_item(unsigned f, const OutItem& item) {
-    flush(f);
-    if (item.fills_gap) settle(f);
-    redecide_deferred(f);
-    pump(f);
   }
 
   // Find and run deadlines
@@ -2062,8 +2010,7 @@ struct Model::Impl {
       return distance < kRaceGuard;
     };
     const FeedState& fs = feeds[f];
-    return !fs.out.empty() || !fs.ending.empty() || !fs.waiting.empty() || near(fs.last_deadline) ||
-           near(next_deadline(f).cycle);
+    return !fs.out.empty() || !fs.waiting.empty() || near(fs.last_deadline) || near(next_deadline(f).cycle);
   }
 
   bool in_flight() const {

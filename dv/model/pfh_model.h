@@ -269,10 +269,9 @@ class Model {
 
   // Record departures. After follow_record_output, the testbench calls
   // record_left for every record of the feed accepted at m_rec_tdata, in the
-  // feed's order and at the cycle it was accepted. A packet then ends when
-  // its last record leaves, and a bank is known free once the records of its
-  // last messages have left, instead of kRaceGuard cycles after their
-  // packets' last beats.
+  // feed's order and at the cycle it was accepted. A bank is then known free
+  // once the records of its last messages have left, instead of kRaceGuard
+  // cycles after their packets ended.
   void follow_record_output();
   void record_left(unsigned feed);
 

@@ -1470,40 +1470,7 @@ void test_tail_wait_order() {
   check_value(model.open_gaps(0), 1, "one gap below the recovered packet");
 }
 
-// A packet ends when its last record leaves, once departures are reported
-
-void test_end_at_departure() {
-  std::printf("packet end at its last record\n");
-  for (bool follow : {false, true}) {
-    pfh::Model model(pfh::Build::small());
-    if (follow) model.follow_record_output();
-    configure(model, 0, 100000, 200000);
-
-    // Line 1's copy of 103 and 104 is deferred behind line 0's packet, and both lines then send 105 and 106
-    send(model, 0, 100, 5, 1000);
-    send(model, 1, 103, 2, 1004);
-    send(model, 1, 105, 2, 1013);
-    send(model, 0, 105, 2, 1014);
-    model.advance_to(1030);
-    if (follow) {
-      for (unsigned k = 0; k < 5; ++k) model.record_left(0);
-      model.advance_to(1100);
-      for (unsigned k = 0; k < 2; ++k) model.record_left(0);
-    }
-    model.advance_to(2000);
-    unsigned winner = follow ? 0 : 1;
-    std::string mode = follow ? "departures: " : "last beat: ";
-    expect_records(model,
-                   {expected_message(0, 100, 0, 1000), expected_message(0, 101, 1, 1000),
-                    expected_message(0, 102, 2, 1000), expected_message(0, 103, 3, 1000),
-                    expected_message(0, 104, 4, 1000), expected_message(winner, 105, 0, follow ? 1014 : 1013),
-                    expected_message(winner, 106, 1, follow ? 1014 : 1013)},
-                   mode + "next packet taken from the line whose copy was not deferred");
-    check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 2, mode + "two duplicates");
-  }
-}
-
-// An out-of-order emit waits for its last byte and never defers a copy
+// An out-of-order emit waits for its last byte
 
 void test_out_of_order_wait() {
   std::printf("out-of-order emit\n");
@@ -1525,7 +1492,7 @@ void test_out_of_order_wait() {
   check_value(model.feed_counters(0)[PFH_CNT_ERRORS], 0, "and no error record");
   check_value(model.open_gaps(0), 1, "published gap still open");
 
-  // A clean fill is emitted at its last byte, and a copy overlapping it is a duplicate
+  // A clean fill is emitted at its last byte
   send(model, 1, 96, 6, 2400);
   model.advance_to(2408);
   check_value(model.records(0).size(), 3, "out-of-order fill not emitted before its last byte");
@@ -1533,7 +1500,7 @@ void test_out_of_order_wait() {
   check_value(model.records(0).size(), 4, "out-of-order fill emitted at its last byte");
   send(model, 0, 101, 1, 2430);
   model.advance_to(2500);
-  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "copy behind an out-of-order emit in flight is a duplicate");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "later copy of the out-of-order unit is a duplicate");
   check_value(model.open_gaps(0), 0, "gap filled");
 }
 
@@ -1866,7 +1833,6 @@ int main() {
   test_disable();
   test_remembered_ranges();
   test_tail_wait_order();
-  test_end_at_departure();
   test_out_of_order_wait();
   test_filter();
   for (uint32_t seed = 1; seed <= 3; ++seed) {

@@ -40,7 +40,8 @@ random state with its assertions on.
    * - AXI4-Lite master
      - Uses the constants and macros of the register header only. Write address
        and write data start after independent random delays, and ``bready`` and
-       ``rready`` are delayed at random.
+       ``rready`` are delayed at random. A feed is enabled only after ``STATE``
+       reads ``FLUSHING`` clear.
    * - Record sink
      - Drives ``m_rec_tready`` high or at random, and checks that a stalled record
        holds its data.

@@ -729,8 +729,22 @@ bool Bench::configure_feed(unsigned feed, const FeedFormat &format, uint32_t ctr
   return bad == 0;
 }
 
+// A feed may be enabled again only once FLUSHING reads 0
+bool Bench::wait_flushed(unsigned feed) {
+  uint64_t limit = cycle_ + 20000;
+  while (read(PFH_REG_STATE(feed)) & PFH_STATE_FLUSHING) {
+    if (cycle_ >= limit) {
+      fail("FLUSHING of feed " + std::to_string(feed) + " did not clear within 20,000 cycles");
+      return false;
+    }
+    run(20);
+  }
+  return true;
+}
+
 bool Bench::enable_feed(unsigned feed, bool enable) {
   FeedSetup &setup = feeds[feed];
+  if (enable && !wait_flushed(feed)) return false;
   uint32_t value = setup.ctrl | (enable ? PFH_FEED_CTRL_ENABLE : 0);
   unsigned response = write(PFH_REG_FEED_CTRL(feed), value);
   setup.enabled = enable && response == PFH_RESP_OKAY;

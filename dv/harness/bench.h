@@ -279,6 +279,7 @@ class Bench {
   bool configure_feed(unsigned feed, const FeedFormat &format, uint32_t ctrl, uint64_t first_seq,
                       uint32_t hold, uint32_t abandon);
   bool enable_feed(unsigned feed, bool enable);
+  bool wait_flushed(unsigned feed);
   bool program_match(const std::vector<MatchEntry> &entries);
 
   // Stimulus files

@@ -161,9 +161,12 @@ class Replay {
       events.push_back({log.reset_low_cycles[resets_low_], ResetLow, resets_low_});
     for (; resets_high_ < log.reset_high_cycles.size(); ++resets_high_)
       events.push_back({log.reset_high_cycles[resets_high_], ResetHigh, resets_high_});
+    // A FEED_CTRL write takes effect when its response is valid
     for (; accesses_ < log.accesses.size(); ++accesses_) {
       const RegisterAccess &access = log.accesses[accesses_];
       uint64_t cycle = access.write ? std::max(access.address_cycle, access.data_cycle) : access.address_cycle;
+      for (unsigned feed = 0; feed < bench_.shape.feeds; ++feed)
+        if (access.write && access.address == PFH_REG_FEED_CTRL(feed)) cycle = access.response_valid_cycle;
       events.push_back({cycle, Access, accesses_});
     }
     for (; frames_ < log.frames.size(); ++frames_)
@@ -184,7 +187,10 @@ class Replay {
           break;
         case Access: {
           const RegisterAccess &access = log.accesses[event.index];
-          if (access.write) {
+          // A bank write or an enable that the block may answer either way takes its answer
+          if (access.write && !model.write_predictable(access.address, access.data)) {
+            model.write_reg_seen(access.address, access.data, access.response);
+          } else if (access.write) {
             uint32_t response = model.write_reg(access.address, access.data);
             if (response != access.response)
               differences.push_back({access.address, "write of " + hex(access.data) + " to " + hex(access.address) +
@@ -198,6 +204,10 @@ class Replay {
               differences.push_back({access.address, "read of " + hex(access.address) + " gave " +
                                                          hex(access.data) + " resp " + std::to_string(access.response) +
                                                          ", model " + hex(data) + " resp " + std::to_string(response)});
+            for (unsigned feed = 0; feed < bench_.shape.feeds; ++feed)
+              if (access.address == PFH_REG_STATE(feed) && access.response == PFH_RESP_OKAY &&
+                  !(access.data & PFH_STATE_FLUSHING) && model.flushing(feed))
+                model.flush_seen_done(feed);
           }
           break;
         }
@@ -356,6 +366,7 @@ class RandomRun {
     refused += bench_.write(PFH_REG_ABANDON(item.feed), kAbandon) != PFH_RESP_OKAY;
     refused += bench_.write(PFH_REG_FIRST_SEQ_LO(item.feed), uint32_t(item.first_seq)) != PFH_RESP_OKAY;
     refused += bench_.write(PFH_REG_FIRST_SEQ_HI(item.feed), uint32_t(item.first_seq >> 32)) != PFH_RESP_OKAY;
+    if (!bench_.wait_flushed(item.feed)) faults.push_back("feed did not finish flushing");
     refused += bench_.write(PFH_REG_FEED_CTRL(item.feed), item.ctrl | PFH_FEED_CTRL_ENABLE) != PFH_RESP_OKAY;
     enabled_.insert(item.feed);
     if (refused) faults.push_back(std::to_string(refused) + " feed register writes refused");

@@ -366,7 +366,7 @@ several ranges. Messages outside every accepted range are dropped.
      - No useful unit, and the packet's session is current
      - Dropped, duplicates counted
    * - Late
-     - No useful unit because its units lie in an abandoned range, or the packet belongs to a closed session
+     - No useful unit, and at least one of its units lies in a remembered abandoned range, or the packet belongs to a closed session
      - Dropped, late counted
    * - Emit
      - In direct mode the run starts at ``P``, or in any mode it starts at the start of the oldest gap that is not published
@@ -376,17 +376,38 @@ several ranges. Messages outside every accepted range are dropped.
      - Held until its run can be emitted in order
    * - Out-of-order emit
      - The run fills part of a published gap
-     - Emitted at once with the out-of-order flag
+     - Emitted with the out-of-order flag once its last byte has arrived
    * - Defer
-     - The run overlaps units of an emitted packet that has not yet ended
+     - The run overlaps units of an emitted or drained packet that has not yet ended, and an in-order packet of the feed emitted in cut-through has not yet ended
      - Decided again when that packet ends
 
-A packet to be stored is decided when its last byte has arrived. If it
-carries the frame-error flag, it is treated as lost: it is dropped and
-nothing about it changes. A run that starts beyond ``P`` opens a gap for
-the units between ``P`` and the run. The recovered flag is set on every
-record of a packet taken from the recovery input, and the out-of-order flag
-on every record emitted out of order.
+An in-order packet emitted in cut-through (an Emit verdict) is the only
+kind that is decided before its last byte has arrived, so it is the only
+one that can still end short on a frame error. A drained packet, taken from
+the reorder store, and an out-of-order emit were complete and free of the
+frame-error flag when they were decided. While no in-order cut-through
+packet of the feed is in flight, a run is not deferred for overlapping the
+others. Their units count as emitted, so a copy that holds nothing else is
+a duplicate. This is needed because a held run can take thousands of cycles
+to drain at full rate, far longer than a line FIFO can wait. The condition
+covers every in-order cut-through packet of the feed in flight, so a copy
+is also deferred when the only one in flight was emitted behind the drain.
+
+A packet to be stored or emitted out of order is decided when its last byte
+has arrived. If it carries the frame-error flag, it is treated as lost: it
+is dropped and nothing about it changes. While it waits for its last byte it
+keeps its place in header order, so no packet of the feed whose header
+completed after its own is decided, from any source. A deferred packet, in
+contrast, holds back only the later packets of its own source. A run that
+starts beyond ``P`` opens a gap for the units between ``P`` and the run. The
+recovered flag is set on every record of a packet taken from the recovery
+input, and the out-of-order flag on every record emitted out of order.
+
+Units are abandoned by every abandoned-gap record and by every gap record
+that does not publish its gap. The tracker remembers the ranges named by the
+last eight such records of the current session, and a session change clears
+them. A copy whose units lie only in older abandoned ranges is therefore
+counted as a duplicate.
 
 Held mode and the reorder store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -438,11 +459,12 @@ last record is accepted at ``m_rec_tdata``. From the cycle the deadline
 falls due until it acts, no packet of the feed is emitted and no packet
 whose units lie in one of the feed's gaps is decided, so the feed's records
 are the same as if the deadline had acted at once. Outside that wait, and
-unless it is deferred, a decision follows the header completion of its
-packet by at most 64 cycles, so a test must keep every packet at least 128
-cycles away from a deadline it wants to race. Under publish-through a hold
-deadline also sends its recovery request, so it falls due only once the
-request queue of four entries has room.
+unless it is deferred or waits for the last byte of a packet to be stored
+(its own or one whose header completed earlier), a decision follows the
+header completion of its packet by at most 64 cycles, so a test must keep
+every packet at least 128 cycles away from a deadline it wants to race.
+Under publish-through a hold deadline also sends its recovery request, so it
+falls due only once the request queue of four entries has room.
 
 On the hold deadline a recovery request for the gap's units is queued.
 What follows depends on the feed's policy.
@@ -458,7 +480,7 @@ What follows depends on the feed's policy.
      - Request sent, gap record (cause hold expiry) emitted, the held run behind the gap drains
    * - Fill before the abandon deadline
      - Emitted in order, the held run drains when the oldest gap closes
-     - Emitted at once with the out-of-order flag
+     - Emitted with the out-of-order flag once its last byte has arrived
    * - Abandon deadline
      - Gap record (cause abandon) for the units still missing, the held run drains
      - Abandoned-gap record (cause abandon) for each part still missing
@@ -498,6 +520,18 @@ under `Gaps, timers and policies`_ includes this wait.
 So a frame error on the leading line never publishes a gap when the other
 line delivers the units within the hold time.
 
+A drained packet or an out-of-order emit can still end short through a
+framing error. It then gives the rest back like any other packet, and the
+packets queued behind it are discarded. A copy of those units that was
+decided while only drained packets and out-of-order emits were in flight
+has been dropped as a duplicate and is not taken back. The units are filled
+only by a copy or a recovered packet that arrives after the give-back, and
+otherwise form a gap with the usual request and records. A held packet that ends short at its drain already
+has this outcome, because copies of held units are duplicates from the
+moment the packet is stored. Both lines normally carry the same payload,
+so the other line's copy of a packet with a framing error fails in the
+same way.
+
 Under per-packet numbering a packet is one unit, so a packet that ends short
 after releasing at least one of its messages is not given back, because a
 copy would release those messages again. Its remaining messages are lost,
@@ -534,6 +568,66 @@ leading line is not yet visible, so the lagging line's copy of that unit is
 later dropped as late with no gap record.
 Only one session change can be pending. A packet of a third session
 during it is dropped as late.
+
+Feed disable and enable
+~~~~~~~~~~~~~~~~~~~~~~~
+
+You stop a feed by writing ``FEED_CTRL`` with ``enable`` clear. The stop
+takes effect in the cycle in which the write response is valid on
+``s_axil_bvalid``, called the disable point below. From that cycle on, the
+feed's work is thrown away rather than finished:
+
+* No further record of the feed is taken into the record output. The records
+  of the feed that leave after the disable point are the ones already in the
+  output register and its skid entry, at most two, and they are the next
+  records in the feed's order.
+* Every packet the feed holds in the reorder store is discarded without a
+  record, whether it waits behind a gap, belongs to a pending session or is
+  part of a drain under way. Its blocks return to the free list through the
+  store's drain reader at the rate of a normal drain, so ``HELD`` falls to
+  zero and ``STORE_FREE`` rises by the same number of blocks.
+* Packets committed for emission but not yet framed, and gap, session and
+  error records that the tracker has queued, are discarded.
+* Every gap is removed with its timers, and no gap or abandoned-gap record
+  is issued for it. Recovery requests of the feed that are still queued are
+  discarded. A request whose beat 0 is valid on ``m_req_tvalid`` at or before
+  the disable point is sent in full, and no other request of the feed starts
+  after the disable point.
+* A packet of the feed that reaches the tracker while the feed is disabled,
+  from a line or from the recovery input, is dropped. It is counted in its
+  source's packets counter when it is admitted, as every packet is, and in
+  no other counter.
+
+Nothing discarded by a disable is counted. The held packets, the discarded
+records and the removed gaps add nothing to the duplicates, gaps, late,
+dropped or errors counters of the feed or of any source. The counters keep
+their values across the disable and a later enable.
+
+Bit 1 of ``STATE`` (``FLUSHING``) reads 1 from the disable point until the
+flush is complete, that is until every held block is back on the free list
+and no packet, record or request of the feed is left inside the block. From
+then on ``HELD``, ``NEXT_SEQ``, ``SESSION`` and the open gap count of
+``STATE`` read zero, and bit 0 of ``STATE`` reads 1. With ``m_rec_tready``
+held high and no drain of another feed under way, ``FLUSHING`` clears within
+8 cycles per block held at the disable point plus 1,000 cycles. The drain
+reader is shared by all feeds, so a drain of another feed delays the flush.
+A stalled record output can delay it too, because records of the feed that
+are already inside the engines must be taken out behind records of other
+feeds.
+
+You must wait until ``FLUSHING`` reads 0 before you enable the feed again.
+A ``FEED_CTRL`` write that sets ``enable`` while ``FLUSHING`` reads 1 is
+refused with SLVERR. A write that leaves a disabled feed disabled starts no
+new flush.
+
+When the feed is enabled again it starts fresh, as after reset, except that
+its counters keep their values. The first packet that reaches the tracker sets the session and ``P`` as
+described under `Session change`_, with its sequence extended against
+``FIRST_SEQ``. Nothing of the earlier enable is remembered, so a copy of an
+old unit is decided as new traffic. This holds as well for packets of the
+feed that were still waiting in a line FIFO and for recovered packets that
+host software returns after the enable. To start from a clean state, stop
+the feed's traffic and its recovery before you enable it again.
 
 Message framing
 ---------------
@@ -1001,7 +1095,7 @@ progress on the other channel.
    * - ``+0x50``
      - ``STATE``
      - RO
-     - 0 direct mode, 12:8 open gaps
+     - 0 direct mode, 1 ``FLUSHING``, 12:8 open gaps
    * - ``+0x54``
      - ``HELD``
      - RO
@@ -1039,7 +1133,8 @@ of the same pair, and the live value otherwise.
 Registers of a feed, source or slot that does not exist in the build are
 unmapped. The feed registers from ``HDR_SESSION`` to ``FIRST_SEQ`` can be
 written only while the feed is disabled, and a write while it is enabled is
-refused. Reset values not listed are zero.
+refused. A ``FEED_CTRL`` write that sets ``enable`` while ``FLUSHING`` reads
+1 is refused. Reset values not listed are zero.
 
 Counters
 ~~~~~~~~
@@ -1109,7 +1204,7 @@ Concurrent requests
    * - Feed register write and traffic
      - Refused while the feed is enabled
    * - Feed disable and traffic
-     - The feed's packets still queued are dropped as they reach the tracker, and records already framed still leave
+     - The feed stops at the write response. At most two records of the feed leave after it, as described under `Feed disable and enable`_
    * - Reset and traffic
      - Everything in flight is lost, as described under Reset
    * - Both lines present one unit in the same cycle

@@ -16,6 +16,7 @@ namespace pfh {
 namespace {
 
 constexpr unsigned kMaxGaps = 16;
+constexpr unsigned kRememberedRanges = 8;
 constexpr unsigned kStoreHeaderBytes = 32;
 constexpr unsigned kBlockBytes = 64;
 constexpr unsigned kMaxMessageBytes = 128;
@@ -23,6 +24,8 @@ constexpr unsigned kReleaseGrain = 16;
 constexpr unsigned kFeedBlockBytes = 256;
 constexpr unsigned kMaxRecoveredPayload = 2048;
 constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
+constexpr uint64_t kFlushCyclesPerBlock = 8;
+constexpr uint64_t kFlushCycles = 1000;
 
 // Serial order of 64-bit units
 bool before(uint64_t a, uint64_t b) { return int64_t(a - b) < 0; }
@@ -93,6 +96,8 @@ struct Packet {
   uint64_t tod = 0;
   uint64_t header_cycle = 0;
   uint64_t last_cycle = 0;
+  std::vector<uint64_t> beat_cycle;
+  size_t payload_offset = 0;  // bytes ahead of the payload in the beats
 
   bool decoded = false;
   bool malformed = false;
@@ -137,9 +142,11 @@ struct OutItem {
   uint64_t first = 0;
   uint64_t end = 0;
   bool out_of_order = false;
+  bool drained = false;
   unsigned slot = 0;
   unsigned bank = 0;
   uint64_t ready = 0;
+  uint64_t engine_from = 0;  // last byte of the range's last message, before which the bank stays busy
   // Deadlines of the gap an in-order fill came from
   bool fills_gap = false;
   uint64_t hold_at = 0;
@@ -193,6 +200,7 @@ struct FeedState {
   std::vector<Gap> gaps;
   std::map<uint64_t, HeldRun, SerialLess> held;
   std::map<uint64_t, uint64_t, SerialLess> abandoned;
+  std::deque<std::pair<uint64_t, uint64_t>> remembered;
   unsigned held_blocks = 0;
   uint64_t gap_order = 0;
 
@@ -200,10 +208,19 @@ struct FeedState {
   std::vector<PacketPtr> deferred;
   uint64_t last_deadline = kNever;
 
-  // Packets waiting for their last byte hold up the packets behind them, and
-  // a deferred packet holds up the later packets of its own source
-  std::set<uint64_t> blockers;
+  // Packets waiting for their last byte hold up the packets whose headers
+  // completed after their own, and a deferred packet holds up the later
+  // packets of its own source
+  std::map<uint64_t, PacketPtr> blockers;
   std::deque<PacketPtr> waiting;
+};
+
+// Record released to the testbench, and the bank its engine run used
+struct Departure {
+  bool uses_bank = false;
+  unsigned slot = 0;
+  unsigned bank = 0;
+  bool drained = false;
 };
 
 struct MatchEntry {
@@ -241,7 +258,6 @@ struct Run {
   uint64_t start = 0;
   uint64_t end = 0;
   int gap_index = -1;
-  bool saw_abandoned = false;
 };
 
 struct Model::Impl {
@@ -259,8 +275,12 @@ struct Model::Impl {
 
   std::vector<FeedState> feeds;
   std::vector<uint64_t> last_disabled_drop;
+  std::vector<uint64_t> flush_until;
   std::vector<std::deque<Record>> records;
   std::vector<std::deque<Request>> requests;
+  bool follow_output = false;
+  std::vector<std::deque<Departure>> departing;
+  std::vector<uint64_t> departed_ahead;
   std::array<Counters, kSources> source_counts{};
   std::vector<Counters> feed_counts;
   std::map<uint32_t, uint32_t> counter_latch;
@@ -277,8 +297,11 @@ struct Model::Impl {
         uc_stage_slot(PFH_PROTO_SLOTS),
         feeds(b.feeds),
         last_disabled_drop(b.feeds, kNever),
+        flush_until(b.feeds, 0),
         records(b.feeds),
         requests(b.feeds),
+        departing(b.feeds),
+        departed_ahead(b.feeds, 0),
         feed_counts(b.feeds) {
     reset();
     reset_cycle = 0;
@@ -314,6 +337,9 @@ struct Model::Impl {
       feeds[f] = FeedState{};
       feed_counts[f] = Counters{};
       last_disabled_drop[f] = kNever;
+      flush_until[f] = 0;
+      departing[f].clear();
+      departed_ahead[f] = 0;
     }
     source_counts.fill(Counters{});
     counter_latch.clear();
@@ -349,10 +375,28 @@ struct Model::Impl {
     insert(f, inserted_record(f, kind, cause, gap.start, gap.start, gap.end - gap.start));
   }
 
+  // Release a record, noting the bank it holds until it leaves the block
+  void release(unsigned f, const Record& record, const Departure& departure = Departure{}) {
+    records[f].push_back(record);
+    if (!follow_output) return;
+    if (departed_ahead[f] > 0) {
+      --departed_ahead[f];
+      return;
+    }
+    departing[f].push_back(departure);
+  }
+
+  void record_left(unsigned f) {
+    if (departing[f].empty())
+      ++departed_ahead[f];
+    else
+      departing[f].pop_front();
+  }
+
   void flush(unsigned f) {
     FeedState& fs = feeds[f];
     while (!fs.out.empty() && !fs.out.front().is_packet) {
-      records[f].push_back(fs.out.front().record);
+      release(f, fs.out.front().record);
       fs.out.pop_front();
     }
   }
@@ -410,7 +454,6 @@ struct Model::Impl {
     uint64_t unit = from;
     while (before(unit, limit)) {
       Segment seg = segment(fs, unit);
-      if (seg.kind == Segment::abandoned) run.saw_abandoned = true;
       if (useful(fs, unit, seg)) {
         run.found = true;
         run.start = unit;
@@ -423,9 +466,11 @@ struct Model::Impl {
     return run;
   }
 
-  // Merge abandoned ranges
+  // Merge abandoned ranges, and remember the range of each of the last records that abandoned units
   void abandon_units(FeedState& fs, uint64_t start, uint64_t end) {
     if (!before(start, end)) return;
+    fs.remembered.push_back({start, end});
+    if (fs.remembered.size() > kRememberedRanges) fs.remembered.pop_front();
     fs.abandoned[start] = end;
     auto it = fs.abandoned.find(start);
     if (it != fs.abandoned.begin()) {
@@ -538,6 +583,7 @@ struct Model::Impl {
         fs.held.erase(held);
         release_run(fs, packet);
         emit_item(f, packet, fs.next, end, false, now());
+        fs.out.back().drained = true;
         fs.next = end;
         continue;
       }
@@ -585,23 +631,64 @@ struct Model::Impl {
     item.slot = regs[f].slot();
     item.bank = (bank_active >> item.slot) & 1u;
     item.ready = std::max(ready, now());
+    item.engine_from = range_done_cycle(f, *packet, first, end);
     feeds[f].out.push_back(item);
   }
 
+  // Cycle of the beat holding the last byte of the range's last message. A
+  // message's engine run can read any of its bytes, so it cannot complete
+  // earlier. A range that does not frame cleanly takes the packet's last beat.
+  uint64_t range_done_cycle(unsigned f, const Packet& packet, uint64_t first, uint64_t end) const {
+    const FeedRegs& r = regs[f];
+    const std::vector<uint8_t>& payload = packet.payload;
+    size_t position = r.hdr_len();
+    size_t done = 0;
+    for (uint64_t index = 0; index < packet.count && !r.per_packet(); ++index) {
+      uint64_t unit = packet.first + index;
+      if (!before(unit, end)) break;
+      int64_t length = r.len_adjust();
+      if (r.len_width() != PFH_LEN_FIXED) {
+        static const unsigned widths[] = {0, 1, 2, 4};
+        unsigned width = widths[r.len_width()];
+        if (position + r.len_offset() + width > payload.size()) return packet.last_cycle;
+        length = int64_t(read_field(payload, position + r.len_offset(), width, r.len_big_endian())) +
+                 int8_t(uint8_t(r.len_adjust()));
+      }
+      if (length <= 0 || position + size_t(length) > payload.size()) return packet.last_cycle;
+      position += size_t(length);
+      if (!before(unit, first)) done = position;
+    }
+    if (done == 0 || packet.frame_error) return packet.last_cycle;
+    size_t beat = (packet.payload_offset + done - 1) / 8;
+    return beat < packet.beat_cycle.size() ? std::min(packet.beat_cycle[beat], packet.last_cycle) : packet.last_cycle;
+  }
+
   // A bank stays busy until the last message of its packets completes. That
-  // follows the packet's last beat by an engine time the model does not
-  // follow, so the bank's state is unknown for kRaceGuard cycles after it.
+  // happens no earlier than the message's last byte and no later than its
+  // record leaving the block. Between the two the bank's state is unknown.
+  // Without the record departures the model takes kRaceGuard cycles after
+  // the packet's end instead.
   bool bank_busy(unsigned slot, unsigned bank) const {
     for (const FeedState& fs : feeds) {
       for (const OutItem& item : fs.out) {
-        if (item.is_packet && item.slot == slot && item.bank == bank) return true;
+        if (item.is_packet && item.slot == slot && item.bank == bank && now() < item.engine_from) return true;
       }
     }
     return false;
   }
 
   bool bank_settling(unsigned slot, unsigned bank) const {
-    return !bank_busy(slot, bank) && now() < bank_settle[slot][bank];
+    if (bank_busy(slot, bank)) return false;
+    if (now() < bank_settle[slot][bank]) return true;
+    for (unsigned f = 0; f < build.feeds; ++f) {
+      for (const OutItem& item : feeds[f].out) {
+        if (item.is_packet && item.slot == slot && item.bank == bank) return true;
+      }
+      for (const Departure& departure : departing[f]) {
+        if (departure.uses_bank && departure.slot == slot && departure.bank == bank) return true;
+      }
+    }
+    return false;
   }
 
   unsigned shadow_bank(unsigned slot) const { return ((bank_active >> slot) & 1u) ^ 1u; }
@@ -634,6 +721,9 @@ struct Model::Impl {
         return !bank_settling(a.index, shadow_bank(a.index));
       case Reg::microcode:
         return !bank_settling(a.index, shadow_bank(a.index));
+      case Reg::feed:
+        return a.sub != kFeedCtrl || !(data & PFH_FEED_CTRL_ENABLE) || !flushing(a.index) ||
+               regs[a.index].enabled();
       default:
         return true;
     }
@@ -702,13 +792,26 @@ struct Model::Impl {
     if (packet.source == kSourceRecovery) ++feed_counts[f][PFH_CNT_RECOVERED];
   }
 
-  bool overlaps_unresolved(const FeedState& fs, const Packet& packet) const {
+  bool in_remembered_range(const FeedState& fs, const Packet& packet) const {
     uint64_t end = packet.first + packet.units;
-    for (const OutItem& item : fs.out) {
-      if (!item.is_packet || item.packet.get() == &packet) continue;
-      if (before(item.first, end) && before(packet.first, item.end)) return true;
+    for (const auto& range : fs.remembered) {
+      if (before(range.first, end) && before(packet.first, range.second)) return true;
     }
     return false;
+  }
+
+  // Overlapped units of drained packets and out-of-order emits count as emitted while no in-order
+  // cut-through packet is in flight
+  bool overlaps_unresolved(const FeedState& fs, const Packet& packet) const {
+    uint64_t end = packet.first + packet.units;
+    bool overlaps = false;
+    bool cut_through = false;
+    for (const OutItem& item : fs.out) {
+      if (!item.is_packet || item.packet.get() == &packet) continue;
+      if (before(item.first, end) && before(packet.first, item.end)) overlaps = true;
+      if (!item.drained && !item.out_of_order) cut_through = true;
+    }
+    return overlaps && cut_through;
   }
 
   bool within_high_water(unsigned f, unsigned held) const {
@@ -719,7 +822,7 @@ struct Model::Impl {
 
   void schedule(const PacketPtr& packet, uint64_t cycle, bool last_byte) {
     events.push(DecisionEvent{cycle, packet->source, packet->id, last_byte, packet});
-    if (last_byte && packet->feed < build.feeds) feeds[packet->feed].blockers.insert(packet->id);
+    if (last_byte && packet->feed < build.feeds) feeds[packet->feed].blockers[packet->id] = packet;
   }
 
   // Decide in header order, one packet at a time
@@ -744,12 +847,27 @@ struct Model::Impl {
     return false;
   }
 
-  // Decide waiting packets whose source has nothing earlier undecided
+  // Header order, lower source first within a cycle
+  static bool header_before(const Packet& a, const Packet& b) {
+    if (a.header_cycle != b.header_cycle) return a.header_cycle < b.header_cycle;
+    if (a.source != b.source) return a.source < b.source;
+    return a.id < b.id;
+  }
+
+  bool held_by_tail_wait(const FeedState& fs, const Packet& packet) const {
+    for (const auto& blocker : fs.blockers) {
+      if (header_before(*blocker.second, packet)) return true;
+    }
+    return false;
+  }
+
+  // Decide waiting packets whose source has nothing earlier undecided, in header order
   void pump(unsigned f) {
     FeedState& fs = feeds[f];
     std::set<unsigned> held_sources;
-    for (auto it = fs.waiting.begin(); it != fs.waiting.end() && fs.blockers.empty();) {
+    for (auto it = fs.waiting.begin(); it != fs.waiting.end();) {
       PacketPtr packet = *it;
+      if (held_by_tail_wait(fs, *packet)) break;
       if (held_sources.count(packet->source) || source_deferred(fs, packet->source)) {
         held_sources.insert(packet->source);
         ++it;
@@ -812,6 +930,7 @@ struct Model::Impl {
     fs.session = new_session;
     fs.next = new_start;
     fs.abandoned.clear();
+    fs.remembered.clear();
     fs.changing = false;
     std::vector<PacketPtr> pending;
     pending.swap(fs.pending_new);
@@ -939,14 +1058,19 @@ struct Model::Impl {
       Run run = find_run(fs, packet.resume, limit);
       if (!run.found) {
         if (!packet.accepted) {
-          bool late = choice::kLateIfAnyAbandoned && run.saw_abandoned;
+          bool late = in_remembered_range(fs, packet);
           count(f, packet, late ? PFH_CNT_LATE : PFH_CNT_DUPLICATES);
         }
         return;
       }
 
-      // Fill a published gap out of order
+      // Fill a published gap out of order once the last byte is in
       if (run.gap_index >= 0 && fs.gaps[size_t(run.gap_index)].published) {
+        if (!last_byte && before(now(), packet.last_cycle)) {
+          schedule(pointer, packet.last_cycle, true);
+          return;
+        }
+        if (packet.frame_error) return;
         split_gap(f, run.gap_index, run.start, run.end);
         emit_item(f, pointer, run.start, run.end, true, packet.last_cycle);
         accept(f, packet);
@@ -1157,7 +1281,7 @@ struct Model::Impl {
           if (outcome.field_error) record.set_flags(record.flags() | PFH_FLAG_FIELD_ERROR);
           for (unsigned i = 0; i < PFH_REC_BODY_BYTES; ++i) record.bytes[PFH_REC_BODY + i] = outcome.body[i];
         }
-        insert_direct(f, record);
+        insert_direct(f, record, Departure{true, item.slot, item.bank, item.drained});
         if (!per_packet || released == 0) ++released;
       }
       position += size_t(length);
@@ -1180,8 +1304,8 @@ struct Model::Impl {
   }
 
   // Records of the item being resolved go straight out, it is at the head
-  void insert_direct(unsigned f, const Record& record) {
-    records[f].push_back(record);
+  void insert_direct(unsigned f, const Record& record, const Departure& departure = Departure{}) {
+    release(f, record, departure);
     if (record.kind() == PFH_KIND_ERROR) ++feed_counts[f][PFH_CNT_ERRORS];
   }
 
@@ -1191,8 +1315,10 @@ struct Model::Impl {
     OutItem item = fs.out.front();
     fs.out.pop_front();
     FrameResult result = frame(f, item);
-    uint64_t& settle = bank_settle[item.slot][item.bank];
-    settle = std::max(settle, now() + kRaceGuard);
+    if (!follow_output) {
+      uint64_t& settle = bank_settle[item.slot][item.bank];
+      settle = std::max(settle, now() + kRaceGuard);
+    }
 
     OutItem rejoined;
     if (result.give_back) {
@@ -1488,6 +1614,8 @@ struct Model::Impl {
     }
     packet->payload.assign(frame.begin() + long(payload_start), frame.begin() + long(payload_end));
     packet->last_cycle = beat_cycle[(length - 1) / 8];
+    packet->beat_cycle = beat_cycle;
+    packet->payload_offset = payload_start;
     packet->header_cycle = header_cycle(packet->feed, packet->payload.size(), payload_start, 0,
                                         beat_cycle, packet->last_cycle);
     submit(packet);
@@ -1516,8 +1644,9 @@ struct Model::Impl {
       warn("recovered packet has too few beat cycles");
       return;
     }
+    // Host software must abandon a packet cut by reset, so its remaining beats are outside the contract
     if (beat_cycle.front() < reset_cycle && beat_cycle.back() >= reset_cycle) {
-      ++counts[PFH_CNT_MALFORMED];
+      warn("recovered packet cut by reset was continued after it instead of being abandoned");
       return;
     }
     if (feed >= build.feeds) {
@@ -1534,9 +1663,46 @@ struct Model::Impl {
     packet->frame_error = error;
     packet->tod = tod;
     packet->last_cycle = beat_cycle.back();
+    packet->beat_cycle = beat_cycle;
+    packet->payload_offset = 8;
     packet->header_cycle = header_cycle(feed, payload.size(), 0, 1, beat_cycle, packet->last_cycle);
     submit(packet);
   }
+
+  // Throw away the feed's work at the disable point
+  void disable_feed(unsigned f) {
+    FeedState& fs = feeds[f];
+
+    // Records of packets still in flight may have left before the disable point
+    if (!fs.out.empty()) {
+      warn("feed " + std::to_string(f) +
+           " disabled with emitted packets or queued records in flight, so its records and counters depend on timing");
+      while (!fs.out.empty()) {
+        OutItem item = fs.out.front();
+        fs.out.pop_front();
+        if (item.is_packet) {
+          frame(f, item);
+          uint64_t& settle = bank_settle[item.slot][item.bank];
+          settle = std::max(settle, now() + kRaceGuard);
+        } else {
+          release(f, item.record);
+        }
+      }
+    }
+
+    // Records the block discards never leave, and the flush bound covers their banks
+    departing[f].clear();
+    departed_ahead[f] = 0;
+
+    // Held blocks return at the drain rate, so the flush ends within a bound. Messages of the feed
+    // still inside the engines keep their bank busy until then.
+    unsigned blocks = held(f);
+    flush_until[f] = now() + kFlushCyclesPerBlock * blocks + kFlushCycles;
+    for (uint64_t& settle : bank_settle[regs[f].slot()]) settle = std::max(settle, flush_until[f]);
+    fs = FeedState{};
+  }
+
+  bool flushing(unsigned f) const { return now() < flush_until[f]; }
 
   // Clear the tracker on enable
   void enable_feed(unsigned f) {
@@ -1678,7 +1844,7 @@ struct Model::Impl {
         return PFH_RESP_OKAY;
       }
       case Reg::feed:
-        return write_feed(a.index, a.sub, data);
+        return write_feed(a.index, a.sub, data, settled ? -1 : seen);
       case Reg::jump: {
         unsigned shadow = ((bank_active >> a.index) & 1u) ^ 1u;
         if (refused(bank_busy(a.index, shadow) || bank_settling(a.index, shadow))) return error;
@@ -1705,11 +1871,15 @@ struct Model::Impl {
     }
   }
 
-  uint32_t write_feed(unsigned f, unsigned offset, uint32_t data) {
+  uint32_t write_feed(unsigned f, unsigned offset, uint32_t data, int seen = -1) {
     FeedRegs& r = regs[f];
     if (offset == kFeedCtrl) {
       bool was_enabled = r.enabled();
+      bool enabling = !was_enabled && (data & PFH_FEED_CTRL_ENABLE);
+      bool refused = seen >= 0 ? seen != int(PFH_RESP_OKAY) : enabling && flushing(f);
+      if (enabling && refused) return PFH_RESP_SLVERR;
       r.ctrl = data & kMaskFeedCtrl;
+      if (was_enabled && !r.enabled()) disable_feed(f);
       // The block may decide a packet up to kDecisionSlack cycles late, so one
       // dropped just before the enable may be taken by the block
       uint64_t dropped = last_disabled_drop[f];
@@ -1809,7 +1979,8 @@ struct Model::Impl {
         return uint32_t(fs.session);
       case kSessionHi: return r.session_hi_latch;
       case kState:
-        return (direct_mode(f) ? PFH_STATE_DIRECT : 0u) | (unsigned(fs.gaps.size()) << 8);
+        return (direct_mode(f) ? PFH_STATE_DIRECT : 0u) | (flushing(f) ? PFH_STATE_FLUSHING : 0u) |
+               (unsigned(fs.gaps.size()) << 8);
       case kHeld: return held(f) & kMaskBlocks;
       default: return 0;
     }
@@ -1832,17 +2003,47 @@ struct Model::Impl {
   }
 
   // Treat a deadline close to now like traffic, the block may not have acted yet
-  bool in_flight() const {
-    if (!events.empty()) return true;
+  bool feed_in_flight(unsigned f) const {
     auto near = [this](uint64_t cycle) {
       if (cycle == kNever) return false;
       uint64_t distance = cycle > now() ? cycle - now() : now() - cycle;
       return distance < kRaceGuard;
     };
+    const FeedState& fs = feeds[f];
+    return !fs.out.empty() || !fs.waiting.empty() || near(fs.last_deadline) || near(next_deadline(f).cycle);
+  }
+
+  bool in_flight() const {
+    if (!events.empty()) return true;
     for (unsigned f = 0; f < build.feeds; ++f) {
-      const FeedState& fs = feeds[f];
-      if (!fs.out.empty() || !fs.waiting.empty() || near(fs.last_deadline)) return true;
-      if (near(next_deadline(f).cycle)) return true;
+      if (feed_in_flight(f)) return true;
+    }
+    return false;
+  }
+
+  // The block reads a drained packet out of the store while its records are
+  // produced, which can take thousands of cycles. The model drains at once,
+  // so the store's state is known only once the drained records have left.
+  bool draining(unsigned f) const {
+    for (const Departure& departure : departing[f]) {
+      if (departure.drained) return true;
+    }
+    return false;
+  }
+
+  // A feed's status follows only its own packets, decisions, deadlines and drains
+  bool feed_status_in_flight(unsigned f) const {
+    if (feed_in_flight(f) || draining(f)) return true;
+    auto queue = events;
+    for (; !queue.empty(); queue.pop()) {
+      if (queue.top().packet->feed == f) return true;
+    }
+    return false;
+  }
+
+  bool any_flushing() const {
+    for (unsigned f = 0; f < build.feeds; ++f) {
+      if (flushing(f)) return true;
     }
     return false;
   }
@@ -1852,12 +2053,17 @@ struct Model::Impl {
     switch (a.reg) {
       case Reg::bank_busy:
         return !in_flight() && settling_mask() == 0;
-      case Reg::store_free:
+      case Reg::store_free: {
+        for (unsigned f = 0; f < build.feeds; ++f) {
+          if (draining(f)) return false;
+        }
+        return !in_flight() && !any_flushing();
+      }
       case Reg::source_counter:
       case Reg::feed_counter:
         return !in_flight();
       case Reg::feed:
-        if (a.sub >= kNextSeqLo) return !in_flight();
+        if (a.sub >= kNextSeqLo) return !feed_status_in_flight(a.index) && !flushing(a.index);
         if (a.sub == kFeedCtrl || a.sub == kQuota || a.sub == kDrainThreshold ||
             a.sub == kHighWater)
           return true;
@@ -1935,6 +2141,15 @@ uint64_t Model::session(unsigned feed) const { return impl_->feeds.at(feed).sess
 unsigned Model::open_gaps(unsigned feed) const { return unsigned(impl_->feeds.at(feed).gaps.size()); }
 unsigned Model::held_blocks(unsigned feed) const { return impl_->held(feed); }
 bool Model::direct_mode(unsigned feed) const { return impl_->direct_mode(feed); }
+bool Model::flushing(unsigned feed) const { return impl_->flushing(feed); }
+
+void Model::follow_record_output() { impl_->follow_output = true; }
+void Model::record_left(unsigned feed) { impl_->record_left(feed); }
+
+void Model::flush_seen_done(unsigned feed) {
+  uint64_t& until = impl_->flush_until.at(feed);
+  until = std::min(until, now_);
+}
 unsigned Model::store_free() const { return impl_->store_free(); }
 
 }  // namespace pfh

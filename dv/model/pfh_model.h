@@ -261,10 +261,19 @@ class Model {
                            const std::vector<uint64_t>& beat_cycle, bool frame_error, uint64_t tod,
                            bool fifo_room = true);
 
-  // Recovered packet, beat_cycle[0] is the prefix beat. A packet with beats
-  // on both sides of the last reset call is counted as malformed.
+  // Recovered packet, beat_cycle[0] is the prefix beat. Host software must
+  // abandon a packet that a reset cuts, so one with beats on both sides of
+  // the last reset call is misuse. It gives a warning and changes nothing.
   void recovered_packet(unsigned feed, const std::vector<uint8_t>& payload,
                         const std::vector<uint64_t>& beat_cycle, bool error, uint64_t tod);
+
+  // Record departures. After follow_record_output, the testbench calls
+  // record_left for every record of the feed accepted at m_rec_tdata, in the
+  // feed's order and at the cycle it was accepted. A bank is then known free
+  // once the records of its last messages have left, instead of kRaceGuard
+  // cycles after their packets ended.
+  void follow_record_output();
+  void record_left(unsigned feed);
 
   // Carry out every decision, end and deadline due up to and including cycle
   void advance_to(uint64_t cycle);
@@ -286,6 +295,14 @@ class Model {
   unsigned open_gaps(unsigned feed) const;
   unsigned held_blocks(unsigned feed) const;
   bool direct_mode(unsigned feed) const;
+
+  // A disabled feed flushes for up to 8 cycles per held block plus 1,000
+  // cycles, with m_rec_tready high and no drain of another feed. The feed's
+  // status registers, STORE_FREE and an enable of the feed are not
+  // predictable meanwhile. A STATE read of the block with FLUSHING clear
+  // ends that window early through flush_seen_done.
+  bool flushing(unsigned feed) const;
+  void flush_seen_done(unsigned feed);
   unsigned store_free() const;
 
   // Situations inside the timing tolerance and misuse of the model

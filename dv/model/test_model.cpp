@@ -884,6 +884,46 @@ void test_bank_swap() {
   send(model, 0, 101, 1, 3000);
   model.advance_to(4000);
   expect_records(model, {expected_message(0, 101, 0, 3000)}, "next packet uses the new bank");
+
+  // With record departures, the old bank is unknown until the packet's record has left
+  pfh::Model followed(pfh::Build::small());
+  followed.follow_record_output();
+  configure(followed, 0, 100000, 200000);
+  for (unsigned w = 0; w < 4; ++w) followed.write_reg(PFH_REG_UC(0, 0, w), program.word().word[w]);
+  followed.write_reg(PFH_REG_JT(0, 0x41), PFH_JT_ENTRY(0));
+  followed.write_reg(PFH_REG_BANK_SWAP, 1);
+  send(followed, 0, 100, 1, 1000);
+  followed.advance_to(1006);
+  check_value(followed.write_reg(PFH_REG_BANK_SWAP, 1), PFH_RESP_OKAY, "followed: swap while the packet runs");
+  check_value(followed.read_reg(PFH_REG_BANK_BUSY), 1, "followed: old bank busy before the last byte");
+  followed.advance_to(1007 + 10 * pfh::kRaceGuard);
+  check(!followed.reg_predictable(PFH_REG_BANK_BUSY), "followed: old bank unknown until its record leaves");
+  check(!followed.write_predictable(PFH_REG_UC(0, 1, 3), 0), "followed: write to the old bank unknown");
+  followed.record_left(0);
+  check(followed.reg_predictable(PFH_REG_BANK_BUSY), "followed: BANK_BUSY known once the record has left");
+  check_value(followed.read_reg(PFH_REG_BANK_BUSY), 0, "followed: old bank free once the record has left");
+  check_value(followed.write_reg(PFH_REG_UC(0, 1, 3), 0), PFH_RESP_OKAY, "followed: write to the freed bank");
+
+  // A trimmed range frees its bank after the last byte of its own last message
+  pfh::Model trimmed(pfh::Build::small());
+  configure(trimmed, 0, 100000, 200000);
+  for (unsigned w = 0; w < 4; ++w) trimmed.write_reg(PFH_REG_UC(0, 0, w), program.word().word[w]);
+  trimmed.write_reg(PFH_REG_JT(0, 0x41), PFH_JT_ENTRY(0));
+  trimmed.write_reg(PFH_REG_BANK_SWAP, 1);
+  send(trimmed, 0, 100, 1, 1000);
+  send(trimmed, 0, 120, 10, 1100);
+  send(trimmed, 1, 101, 41, 1300);
+  trimmed.advance_to(1310);
+  check_value(trimmed.write_reg(PFH_REG_BANK_SWAP, 1), PFH_RESP_OKAY, "trimmed: swap after the fill is emitted");
+
+  // The fill's run ends at unit 119, message 18, whose last byte is in the beat of cycle 1320
+  trimmed.advance_to(1319);
+  check(trimmed.write_predictable(PFH_REG_UC(0, 1, 3), 0), "trimmed: old bank known before the range's last byte");
+  check_value(trimmed.write_reg(PFH_REG_UC(0, 1, 3), 0), PFH_RESP_SLVERR,
+              "trimmed: write to the old bank refused before the range's last byte");
+  trimmed.advance_to(1325);
+  check(!trimmed.write_predictable(PFH_REG_UC(0, 1, 3), 0),
+        "trimmed: old bank unknown after the range's last byte, before the packet's last beat");
 }
 
 // Two skewed lines with independent loss
@@ -958,26 +998,41 @@ void test_reset() {
   check(!model.reg_predictable(PFH_REG_HOLD(0)), "HOLD not predictable until written");
   check(model.engine().jump(0, 1, 0x41) == PFH_JT_ENTRY(0), "jump table kept through reset");
 
-  // A recovered packet cut by a second reset, then a clean restart
+  // Hand over a recovered packet continued across a second reset
   model.reset();
-  std::vector<uint8_t> recovered = payload(300, messages(300, 1));
-  model.recovered_packet(0, recovered, beats(recovered.size() + 8, 1998), false, 0x1000 + 1998);
-  check_value(model.source_counters(PFH_SRC_RECOVERY)[PFH_CNT_MALFORMED], 1, "recovered packet cut by reset is malformed");
-  check_value(model.source_counters(PFH_SRC_RECOVERY)[PFH_CNT_PACKETS], 0, "recovered packet cut by reset is no packet");
+  uint64_t restart = model.now() + 1;
+  size_t warnings = model.warnings().size();
+  std::vector<uint8_t> continued = payload(300, messages(300, 1));
+  model.recovered_packet(0, continued, beats(continued.size() + 8, restart - 2), false, 0x1000 + restart - 2);
+  check_value(model.warnings().size(), warnings + 1, "recovered packet continued across reset warns");
+  check_value(model.source_counters(PFH_SRC_RECOVERY)[PFH_CNT_MALFORMED] +
+                  model.source_counters(PFH_SRC_RECOVERY)[PFH_CNT_PACKETS],
+              0, "recovered packet continued across reset is not counted");
+
+  // Restart recovery with a prefix beat in the first cycle after reset
   configure(model, 0, 100000, 200000);
-  send(model, 0, 400, 2, 2100);
+  recover(model, 400, 2, restart);
+  send(model, 0, 402, 1, 2100);
   model.advance_to(3000);
-  expect_records(model, {expected_message(0, 400, 0, 2100), expected_message(0, 401, 1, 2100)},
-                 "first packet after reset sets P");
-  check_value(model.next_sequence(0), 402, "P restarts from the first packet seen");
-  check_value(model.feed_counters(0)[PFH_CNT_PACKETS], 1, "feed counts restart at zero");
+  expect_records(model,
+                 {expected_message(PFH_SOURCE_RECOVERY, 400, 0, restart, PFH_FLAG_RECOVERED),
+                  expected_message(PFH_SOURCE_RECOVERY, 401, 1, restart, PFH_FLAG_RECOVERED),
+                  expected_message(0, 402, 0, 2100)},
+                 "recovered packet restarted after reset sets P");
+  check_value(model.source_counters(PFH_SRC_RECOVERY)[PFH_CNT_PACKETS], 1, "restarted recovered packet is a packet");
+  check_value(model.source_counters(PFH_SRC_RECOVERY)[PFH_CNT_MALFORMED], 0, "restarted recovered packet is well formed");
+  check_value(model.next_sequence(0), 403, "P restarts from the first packet seen");
+  check_value(model.feed_counters(0)[PFH_CNT_PACKETS], 2, "feed counts restart at zero");
+  check_value(model.feed_counters(0)[PFH_CNT_RECOVERED], 1, "restarted recovered packet counted as recovered");
 
   // A packet dropped by the disabled feed just before the enable is flagged
-  size_t warnings = model.warnings().size();
+  warnings = model.warnings().size();
   model.write_reg(PFH_REG_FEED_CTRL(0), 0);
-  send(model, 0, 402, 1, 3100);
-  model.advance_to(3120);
-  model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE | PFH_FEED_CTRL_FIRST_SEEN);
+  model.advance_to(4000);
+  send(model, 0, 403, 1, 4100);
+  model.advance_to(4120);
+  check_value(model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE | PFH_FEED_CTRL_FIRST_SEEN),
+              PFH_RESP_OKAY, "enable after the flush");
   check_value(model.warnings().size(), warnings + 1, "enable close to a dropped packet warns");
 }
 
@@ -1174,6 +1229,7 @@ void test_length_fields() {
     configure(model, 0, 100000, 200000);
     model.write_reg(PFH_REG_FEED_CTRL(0), 0);
     model.write_reg(PFH_REG_FRAMING(0), variant.framing);
+    model.advance_to(1000);
     model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE | PFH_FEED_CTRL_FIRST_SEEN);
     auto list = messages(60, 2);
     for (auto& m : list) m[0] = variant.first_byte;
@@ -1264,6 +1320,188 @@ void test_defer_order() {
   check_value(other.records(0).size(), 32, "32 records");
   check_value(other.feed_counters(0)[PFH_CNT_RECOVERED], 1, "recovered packet emitted");
   check_value(other.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "deferred copy ends as a duplicate");
+}
+
+// Copies of a drained run
+
+void test_drain_copies() {
+  std::printf("copies of a drained run\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 100000, 200000);
+
+  // Line 0 loses 101 and stores 102 to 105, line 1 fills 101 and then copies the drained units
+  send(model, 0, 100, 1, 1000);
+  send(model, 0, 102, 2, 1200);
+  send(model, 0, 104, 2, 1400);
+  send(model, 1, 101, 1, 2000);
+  send(model, 1, 102, 2, 2300);
+  send(model, 1, 104, 3, 2600);
+  send(model, 0, 106, 1, 3000);
+  model.advance_to(4000);
+
+  expect_records(model,
+                 {expected_message(0, 100, 0, 1000), expected_message(1, 101, 0, 2000),
+                  expected_message(0, 102, 0, 1200), expected_message(0, 103, 1, 1200),
+                  expected_message(0, 104, 0, 1400), expected_message(0, 105, 1, 1400),
+                  expected_message(1, 106, 2, 2600)},
+                 "copy beyond the drained units emits only its new unit");
+  check_value(model.source_counters(1)[PFH_CNT_DUPLICATES], 1, "copy of drained units is a duplicate");
+  check_value(model.source_counters(0)[PFH_CNT_DUPLICATES], 1, "line 0's late copy of the new unit is a duplicate");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 2, "feed duplicates");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, "no gap record");
+  check_value(model.next_sequence(0), 107, "P after the last unit");
+}
+
+// Feed disable with packets held and a gap open, then a fresh start
+
+void test_disable() {
+  std::printf("feed disable\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 100000, 200000);
+
+  // Line 0 emits 100, loses 101 and stores 102 to 105
+  send(model, 0, 100, 1, 1000);
+  send(model, 0, 102, 2, 1200);
+  send(model, 0, 104, 2, 1400);
+  model.advance_to(2000);
+  unsigned held = model.held_blocks(0);
+  check(held > 0 && model.open_gaps(0) == 1, "packets held behind one gap before the disable");
+  pfh::Counters before = model.feed_counters(0);
+  unsigned free_before = model.store_free();
+
+  // Disable and look at what is left
+  check_value(model.write_reg(PFH_REG_FEED_CTRL(0), 0), PFH_RESP_OKAY, "disable accepted");
+  check_value(model.held_blocks(0), 0, "held packets discarded");
+  check_value(model.open_gaps(0), 0, "gap removed");
+  check_value(model.store_free(), free_before + held, "held blocks return to the free list");
+  check(model.flushing(0), "feed flushing after the disable");
+  check(!model.reg_predictable(PFH_REG_STATE(0)), "STATE not predictable while flushing");
+  check(!model.reg_predictable(PFH_REG_HELD(0)), "HELD not predictable while flushing");
+  check(!model.reg_predictable(PFH_REG_STORE_FREE), "STORE_FREE not predictable while flushing");
+  check(!model.write_predictable(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE),
+        "enable not predictable while flushing");
+  check_value(model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_FIRST_SEEN), PFH_RESP_OKAY,
+              "write that leaves the feed disabled accepted");
+
+  // Line 1 delivers 101 while the feed is disabled
+  send(model, 1, 101, 1, 2100);
+  model.advance_to(2000 + 8 * held + 1000);
+  check(!model.flushing(0), "flush over after its bound");
+  check(model.records(0).size() == 1, "no record of the feed after the disable");
+  check(model.requests(0).empty(), "no recovery request after the disable");
+  pfh::Counters after = model.feed_counters(0);
+  check(after.value == before.value, "feed counters unchanged by the disable and the dropped packet");
+  check_value(model.source_counters(1)[PFH_CNT_PACKETS], 1, "packet of the disabled feed counted at its line");
+  check_value(model.source_counters(1)[PFH_CNT_DUPLICATES] + model.source_counters(1)[PFH_CNT_LATE], 0,
+              "dropped packet counted nowhere else");
+  check(model.reg_predictable(PFH_REG_STATE(0)), "STATE predictable after the flush");
+  check_value(model.read_reg(PFH_REG_STATE(0)), PFH_STATE_DIRECT, "STATE after the flush");
+  check_value(model.read_reg(PFH_REG_HELD(0)), 0, "HELD after the flush");
+  check_value(model.read_reg(PFH_REG_NEXT_SEQ_LO(0)), 0, "NEXT_SEQ after the flush");
+  check_value(model.read_reg(PFH_REG_SESSION_LO(0)), 0, "SESSION after the flush");
+
+  // Enable again, and a copy of an old unit starts the feed afresh
+  check_value(model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE | PFH_FEED_CTRL_FIRST_SEEN), PFH_RESP_OKAY,
+              "enable after the flush");
+  model.records(0).clear();
+  uint64_t start = model.now() + 200;
+  send(model, 1, 100, 2, start);
+  send(model, 0, 102, 1, start + 300);
+  model.advance_to(start + 1000);
+  expect_records(model,
+                 {expected_message(1, 100, 0, start), expected_message(1, 101, 1, start),
+                  expected_message(0, 102, 0, start + 300)},
+                 "old units decided as new traffic after the enable");
+  check_value(model.feed_counters(0)[PFH_CNT_PACKETS], before[PFH_CNT_PACKETS] + 2, "feed counters keep counting");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, "no gap record from the removed gap");
+
+  // An enable while flushing is refused
+  model.write_reg(PFH_REG_FEED_CTRL(0), 0);
+  check_value(model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE), PFH_RESP_SLVERR,
+              "enable inside the flush bound answered as refused");
+  check_value(model.read_reg(PFH_REG_FEED_CTRL(0)), 0, "refused enable changes nothing");
+}
+
+// Late copies need a unit in one of the last eight abandoned ranges
+
+void test_remembered_ranges() {
+  std::printf("remembered abandoned ranges\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 425, 850);
+
+  // Line 0 loses 110, 120 and so on up to 190, and every gap reaches its abandon deadline
+  uint64_t cycle = 1000;
+  for (uint64_t unit = 100; unit < 200; ++unit) {
+    if (unit % 10 == 0 && unit != 100) continue;
+    send(model, 0, unit, 1, cycle);
+    cycle += 20;
+  }
+  model.advance_to(cycle + 2000);
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 9, "nine gap records at the abandon deadlines");
+
+  // The ninth newest range is forgotten, the eighth is not
+  send(model, 1, 110, 1, cycle + 2000);
+  send(model, 1, 120, 1, cycle + 2300);
+  model.advance_to(cycle + 3000);
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "copy in a forgotten range is a duplicate");
+  check_value(model.feed_counters(0)[PFH_CNT_LATE], 1, "copy in a remembered range is late");
+}
+
+// A packet whose header completed before a tail wait is not held by it
+
+void test_tail_wait_order() {
+  std::printf("tail wait and header order\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 100000, 200000);
+
+  // Line 0 emits 100 to 129, line 1 copies 125 to 129 (deferred) and then sends 130 to 139
+  send(model, 0, 100, 30, 1000);
+  send(model, 1, 125, 5, 1005);
+  send(model, 1, 130, 10, 1016);
+
+  // A recovered packet ahead of P completes its header one cycle after line 1's and waits for its last byte
+  recover(model, 150, 40, 1021);
+  model.advance_to(1040);
+  check_value(model.records(0).size(), 40, "line 1's packet decided once its deferred copy is, before the tail wait ends");
+  model.advance_to(3000);
+  check_value(model.records(0).size(), 40, "recovered packet held behind the gap at 140");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "deferred copy ends as a duplicate");
+  check_value(model.next_sequence(0), 140, "P after line 1's packet");
+  check_value(model.open_gaps(0), 1, "one gap below the recovered packet");
+}
+
+// An out-of-order emit waits for its last byte
+
+void test_out_of_order_wait() {
+  std::printf("out-of-order emit\n");
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  configure(model, PFH_FEED_CTRL_PUBLISH, 425, 100000);
+
+  // Line 0 loses 101, and its hold deadline publishes the gap
+  send(model, 0, 100, 1, 1000);
+  send(model, 0, 102, 1, 1100);
+  model.advance_to(2000);
+  check_value(model.records(0).size(), 3, "100, the gap record and 102");
+  for (unsigned k = 0; k < 3; ++k) model.record_left(0);
+
+  // A fill of the published gap with a frame error is lost
+  send(model, 1, 101, 1, 2100, true);
+  model.advance_to(2300);
+  check_value(model.records(0).size(), 3, "frame-errored out-of-order fill leaves no record");
+  check_value(model.feed_counters(0)[PFH_CNT_ERRORS], 0, "and no error record");
+  check_value(model.open_gaps(0), 1, "published gap still open");
+
+  // A clean fill is emitted at its last byte
+  send(model, 1, 96, 6, 2400);
+  model.advance_to(2408);
+  check_value(model.records(0).size(), 3, "out-of-order fill not emitted before its last byte");
+  model.advance_to(2420);
+  check_value(model.records(0).size(), 4, "out-of-order fill emitted at its last byte");
+  send(model, 0, 101, 1, 2430);
+  model.advance_to(2500);
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "later copy of the out-of-order unit is a duplicate");
+  check_value(model.open_gaps(0), 0, "gap filled");
 }
 
 // Ingress filter checks, one failing field at a time
@@ -1591,6 +1829,11 @@ int main() {
   test_length_fields();
   test_give_back();
   test_defer_order();
+  test_drain_copies();
+  test_disable();
+  test_remembered_ranges();
+  test_tail_wait_order();
+  test_out_of_order_wait();
   test_filter();
   for (uint32_t seed = 1; seed <= 3; ++seed) {
     test_random(seed, 0);

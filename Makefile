@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-.PHONY: all lint elab test model mutants test-model test-unit-fx test-unit-store test-top clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test formal model mutants test-model test-unit-fx test-unit-store test-top clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -49,6 +49,10 @@ $(addprefix model-,$(MODELS)): model-%: model/pfh_%.m
 # Model self-check, unit testbenches and top-level tests, side by side
 test:
 	dv/test_all.sh $(OUT)/test
+
+# SymbiYosys proofs at small sizes, each file under dv/formal
+formal:
+	dv/formal/run.sh $(OUT)/formal
 
 # One suite at a time
 test-model:

@@ -1,0 +1,223 @@
+// Record sequencer proof wrapper
+
+module pfh_record_seq_formal
+  import pfh_pkg::*;
+#(
+    parameter  int unsigned NUM_FEEDS   = 2,
+    parameter  int unsigned NUM_ENGINES = 2,
+    parameter  bit          CHECK_ORDER = 1'b1,
+    localparam int unsigned NUM_SRC     = NUM_ENGINES + NUM_FEEDS,
+    localparam int unsigned SRC_W       = $clog2(NUM_SRC)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ticket issue and hand-over to an engine or an inserted-record queue
+    input logic                issue_valid,
+    input logic  [  SRC_W-1:0] issue_target,
+    input feed_t               issue_feed,
+    input logic  [NUM_SRC-1:0] offer,
+    input logic                m_tready
+);
+
+  localparam int unsigned FEED_IDX_W = (NUM_FEEDS > 1) ? $clog2(NUM_FEEDS) : 1;
+  localparam int unsigned WAIT_W = 8;
+
+  pfh_res_if res_bus[NUM_ENGINES] ();
+  pfh_ins_if ins_bus[NUM_FEEDS] ();
+  pfh_cnt_if #(
+      .NUM_SRC  (1),
+      .NUM_FEEDS(NUM_FEEDS)
+  ) cnt_bus ();
+
+  logic [REC_W-1:0] m_tdata;
+  logic             m_tvalid;
+
+  pfh_record_seq #(
+      .NUM_FEEDS  (NUM_FEEDS),
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .res     (res_bus),
+      .ins     (ins_bus),
+      .m_tdata (m_tdata),
+      .m_tvalid(m_tvalid),
+      .m_tready(m_tready),
+      .cnt     (cnt_bus)
+  );
+
+  // Start in reset
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
+
+  // Issue tickets in order per feed, as the framers do
+  ticket_t issued[NUM_FEEDS];
+  feed_t target_feed;
+  logic [NUM_SRC-1:0] src_room;
+  logic [NUM_SRC-1:0] src_load;
+
+  always_comb begin
+    target_feed = issue_feed;
+    if (32'(issue_target) >= NUM_ENGINES) target_feed = feed_t'(32'(issue_target) - NUM_ENGINES);
+    src_load = '0;
+    if (issue_valid && 32'(issue_target) < NUM_SRC && 32'(target_feed) < NUM_FEEDS &&
+        src_room[issue_target])
+      src_load[issue_target] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int f = 0; f < NUM_FEEDS; f++) issued[f] <= '0;
+    end else if (src_load != '0) begin
+      issued[FEED_IDX_W'(target_feed)] <= issued[FEED_IDX_W'(target_feed)] + 1'b1;
+    end
+  end
+
+  // Hold each source's records two deep, in order, to stand for an engine's own latency
+  logic [NUM_SRC-1:0] src_valid;
+  logic [NUM_SRC-1:0] src_pop;
+  feed_t src_feed[NUM_SRC];
+  ticket_t src_ticket[NUM_SRC];
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+    logic [1:0] count;
+    feed_t feed_0;
+    feed_t feed_1;
+    ticket_t ticket_0;
+    ticket_t ticket_1;
+
+    assign src_room[s]   = count != 2'd2;
+    assign src_valid[s]  = count != 2'd0;
+    assign src_feed[s]   = feed_0;
+    assign src_ticket[s] = ticket_0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        count <= '0;
+      end else begin
+        count <= count + 2'(src_load[s]) - 2'(src_pop[s]);
+        if (src_pop[s]) begin
+          feed_0   <= feed_1;
+          ticket_0 <= ticket_1;
+        end
+        if (src_load[s]) begin
+          if (count == 2'd0 || (count == 2'd1 && src_pop[s])) begin
+            feed_0   <= target_feed;
+            ticket_0 <= issued[FEED_IDX_W'(target_feed)];
+          end else begin
+            feed_1   <= target_feed;
+            ticket_1 <= issued[FEED_IDX_W'(target_feed)];
+          end
+        end
+      end
+    end
+  end
+
+  // Drive engine results and inserted records, the ticket also in the sequence field
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
+    always_comb begin
+      res_bus[e].valid = src_valid[e] && offer[e];
+      res_bus[e].result = '0;
+      res_bus[e].result.kind = REC_MESSAGE;
+      res_bus[e].result.meta.feed = src_feed[e];
+      res_bus[e].result.meta.ticket = src_ticket[e];
+      res_bus[e].result.meta.seq = seq_t'(src_ticket[e]);
+      src_pop[e] = res_bus[e].valid && res_bus[e].ready;
+    end
+  end
+
+  for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_inserted
+    always_comb begin
+      ins_bus[f].valid = src_valid[NUM_ENGINES+f] && offer[NUM_ENGINES+f];
+      ins_bus[f].meta = '0;
+      ins_bus[f].meta.rec.kind = REC_GAP;
+      ins_bus[f].meta.feed = src_feed[NUM_ENGINES+f];
+      ins_bus[f].meta.ticket = src_ticket[NUM_ENGINES+f];
+      ins_bus[f].meta.seq = seq_t'(src_ticket[NUM_ENGINES+f]);
+      src_pop[NUM_ENGINES+f] = ins_bus[f].valid && ins_bus[f].ready;
+    end
+  end
+
+  // Count what each feed has emitted
+  record_t out_record;
+  logic out_fire;
+  logic [FEED_IDX_W-1:0] out_feed;
+  ticket_t emitted[NUM_FEEDS];
+
+  assign out_record = m_tdata;
+  assign out_fire   = m_tvalid && m_tready;
+  assign out_feed   = FEED_IDX_W'(out_record.feed);
+
+  ticket_t expected;
+
+  assign expected = emitted[out_feed];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int f = 0; f < NUM_FEEDS; f++) emitted[f] <= '0;
+    end else if (out_fire) begin
+      emitted[out_feed] <= emitted[out_feed] + 1'b1;
+    end
+  end
+
+  // Take an eligible head before NUM_SRC takes of others
+  logic [NUM_SRC-1:0] eligible;
+  logic [NUM_SRC-1:0] grant;
+  logic take;
+
+  assign eligible = u_dut.eligible;
+  assign grant = u_dut.grant;
+  assign take = u_dut.take;
+
+  for (genvar c = 0; c < NUM_SRC; c++) begin : g_progress
+    logic [WAIT_W-1:0] passed_over;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !eligible[c] || (take && grant[c])) begin
+        passed_over <= '0;
+      end else if (take && passed_over != '1) begin
+        passed_over <= passed_over + 1'b1;
+      end
+    end
+
+    a_eligible_taken :
+    assert property (@(posedge clk) !rst_n || 32'(passed_over) < NUM_SRC);
+  end
+
+  // Take a record in the second of two accepting cycles at the latest
+  logic idle_ready;
+
+  always_ff @(posedge clk) begin
+    idle_ready <= rst_n && m_tready && (eligible != '0) && !take;
+  end
+
+  a_take_when_ready :
+  assert property (@(posedge clk) !rst_n || !idle_ready || !m_tready || eligible == '0 || take);
+
+  // Leave order out of the unbounded task, where no engine has closed it
+  if (CHECK_ORDER) begin : g_order
+    // Emit each feed's records in ticket order, none twice and none skipped
+    a_out_feed :
+    assert property (@(posedge clk) !rst_n || !out_fire || 32'(out_record.feed) < NUM_FEEDS);
+
+    a_out_order :
+    assert property (@(posedge clk) !rst_n || !out_fire || out_record.seq == seq_t'(expected));
+
+    // Keep each feed's tickets in flight within half the ticket space
+    for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_window
+      ticket_t spread;
+
+      assign spread = issued[f] - emitted[f];
+
+      a_window :
+      assert property (@(posedge clk) !rst_n || 32'(spread) < (1 << (TICKET_W - 1)));
+    end
+  end
+
+endmodule

@@ -1,0 +1,21 @@
+[tasks]
+n4
+n9
+n13
+
+[options]
+mode prove
+timeout 300
+
+[engines]
+abc pdr
+
+[script]
+n4: read_slang -G N=4 --top pfh_rr_arb_formal pfh_rr_arb.sv pfh_rr_arb_formal.sv
+n9: read_slang -G N=9 --top pfh_rr_arb_formal pfh_rr_arb.sv pfh_rr_arb_formal.sv
+n13: read_slang -G N=13 --top pfh_rr_arb_formal pfh_rr_arb.sv pfh_rr_arb_formal.sv
+prep -top pfh_rr_arb_formal
+
+[files]
+rtl/common/pfh_rr_arb.sv
+dv/formal/pfh_rr_arb_formal.sv

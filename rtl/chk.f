@@ -13,3 +13,4 @@ rtl/chk/pfh_seq_tracker_chk.sv
 rtl/chk/pfh_req_out_chk.sv
 rtl/chk/pfh_top_chk.sv
 rtl/chk/pfh_output_chk.sv
+rtl/chk/pfh_rr_arb_chk.sv

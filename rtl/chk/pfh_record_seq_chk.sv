@@ -28,10 +28,12 @@ module pfh_record_seq_chk
     input feed_t                       cand_feed     [   NUM_CAND],
     input ticket_t                     cand_ticket   [   NUM_CAND],
     input ticket_t                     next_ticket   [  NUM_FEEDS],
+    input logic      [   NUM_CAND-1:0] eligible,
     input logic      [   NUM_CAND-1:0] grant,
     input logic                        take,
     input logic      [ FEED_IDX_W-1:0] take_feed,
-    input ticket_t                     take_ticket
+    input ticket_t                     take_ticket,
+    input logic      [      REC_W-1:0] take_record
 );
 
   localparam int unsigned HELD_W = 16;
@@ -64,6 +66,73 @@ module pfh_record_seq_chk
 
   a_ticket_order :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> take_ticket == sent_ticket[take_feed]);
+
+  // Follow taken records through the output register and skid, in order
+  logic [REC_W-1:0] taken_record[2];
+  ticket_t taken_ticket[2];
+  logic [FEED_IDX_W-1:0] taken_feed[2];
+  logic [1:0] taken_count;
+  ticket_t emitted_ticket[NUM_FEEDS];
+  logic out_fire;
+
+  assign out_fire = m_tvalid && m_tready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_count <= '0;
+      for (int feed = 0; feed < NUM_FEEDS; feed++) emitted_ticket[feed] <= '0;
+    end else begin
+      taken_count <= taken_count + 2'(take) - 2'(out_fire);
+      if (out_fire) begin
+        taken_record[0] <= taken_record[1];
+        taken_ticket[0] <= taken_ticket[1];
+        taken_feed[0] <= taken_feed[1];
+        emitted_ticket[taken_feed[0]] <= emitted_ticket[taken_feed[0]] + 1'b1;
+      end
+      if (take) begin
+        if (taken_count == 2'd0 || (taken_count == 2'd1 && out_fire)) begin
+          taken_record[0] <= take_record;
+          taken_ticket[0] <= take_ticket;
+          taken_feed[0]   <= take_feed;
+        end else begin
+          taken_record[1] <= take_record;
+          taken_ticket[1] <= take_ticket;
+          taken_feed[1]   <= take_feed;
+        end
+      end
+    end
+  end
+
+  a_out_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken_count <= 2'd2 && m_tvalid == (taken_count != 2'd0));
+
+  // Emit each feed's records in ticket order, none twice and none skipped
+  a_out_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire |-> m_tdata == taken_record[0] &&
+      taken_ticket[0] == emitted_ticket[taken_feed[0]]);
+
+  // Take an eligible head before NUM_CAND takes of others
+  for (genvar cand = 0; cand < NUM_CAND; cand++) begin : g_progress
+    logic [7:0] passed_over;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !eligible[cand] || (take && grant[cand])) begin
+        passed_over <= '0;
+      end else if (take && passed_over != '1) begin
+        passed_over <= passed_over + 1'b1;
+      end
+    end
+
+    a_eligible_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(passed_over) < NUM_CAND);
+  end
+
+  // Take a record in the second of two accepting cycles at the latest
+  a_take_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tready && eligible != '0 && !take |=> !m_tready || eligible == '0 || take);
 
   // Queues never overflow, and tickets at the heads stay within half the ticket space
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_res
@@ -141,8 +210,10 @@ bind pfh_record_seq pfh_record_seq_chk #(
     .cand_feed     (cand_feed),
     .cand_ticket   (cand_ticket),
     .next_ticket   (next_ticket),
+    .eligible      (eligible),
     .grant         (grant),
     .take          (take),
     .take_feed     (take_feed),
-    .take_ticket   (take_ticket)
+    .take_ticket   (take_ticket),
+    .take_record   (take_record)
 );

@@ -35,6 +35,7 @@ module pfh_reorder_store_chk
     input logic prefetch_valid,
     input logic [QUOTA_W:0] prefetch_count,
     input logic ring_resp,
+    input logic handout,
     input logic [QUOTA_W-1:0] free_blocks
 );
 
@@ -124,6 +125,35 @@ module pfh_reorder_store_chk
       32'(used) + 32'(offered_count) + 32'(ring_count) + 32'(ring_resp) + 32'(prefetch_count) +
       STORE_BLOCKS - 32'(fresh_next) == STORE_BLOCKS);
 
+  // Track the blocks on the free list from the port events
+  logic [STORE_BLOCKS-1:0] listed;
+  logic [QUOTA_W:0] listed_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      listed <= '0;
+      for (int b = NUM_FEEDS; b < STORE_BLOCKS; b++) listed[b] <= 1'b1;
+      listed_count <= (QUOTA_W + 1)'(STORE_BLOCKS - NUM_FEEDS);
+    end else begin
+      if (handout) listed[alloc_blk[ADDR_W-1:0]] <= 1'b0;
+      if (release_valid) listed[release_blk[ADDR_W-1:0]] <= 1'b1;
+      listed_count <= listed_count - (QUOTA_W + 1)'(handout) + (QUOTA_W + 1)'(release_valid);
+    end
+  end
+
+  // Hand out only listed blocks and list a returned block once
+  a_handout_listed :
+  assert property (@(posedge clk) disable iff (!rst_n) handout |-> listed[alloc_blk[ADDR_W-1:0]]);
+
+  a_release_unlisted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> !listed[release_blk[ADDR_W-1:0]]);
+
+  // Every block is listed, offered or in use
+  a_list_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(listed_count) + 32'(offered_count) + 32'(used) == STORE_BLOCKS);
+
   // A block is handed out only while free and returned only while held
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -145,6 +175,20 @@ module pfh_reorder_store_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       |alloc_req |-> (32'(fresh_next) != STORE_BLOCKS) || ring_count != '0 || prefetch_valid ||
       ring_resp);
+
+  // Blocks released but not yet handed back, per feed
+  logic [QUOTA_W:0] pending[NUM_FEEDS];
+  logic [31:0] pending_count;
+
+  always_comb begin
+    pending_count = '0;
+    for (int f = 0; f < NUM_FEEDS; f++) pending_count = pending_count + 32'(pending[f]);
+  end
+
+  // The free count follows the list, less what waits for its handback
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(free_blocks) + pending_count == 32'(listed_count) + 32'(offered_count));
 
   for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_feed
     blk_t offered;
@@ -198,6 +242,8 @@ module pfh_reorder_store_chk
     a_handback_released :
     assert property (@(posedge clk) disable iff (!rst_n)
         ctl[f].handback_valid |-> handed_back[f] <= released);
+
+    assign pending[f] = released;
 
     // Hold requests and beats until taken
     logic start_held;
@@ -329,5 +375,6 @@ bind pfh_reorder_store pfh_reorder_store_chk #(
     .prefetch_valid(u_free_list.prefetch_valid),
     .prefetch_count((QUOTA_W + 1)'(u_free_list.prefetch_count)),
     .ring_resp     (u_free_list.ring_resp),
+    .handout       (u_free_list.prefetch_pop),
     .free_blocks   (status.free_blocks)
 );

@@ -33,7 +33,7 @@ build() {
     -GNUM_SRC="$sources" -GNUM_FEEDS="$feeds" -GSTORE_BLOCKS="$blocks" -GSTORE_BANKS="$banks" \
     rtl/pkg/pfh_pkg.sv rtl/if/*.sv rtl/common/*.sv \
     rtl/store/pfh_reorder_store.sv rtl/store/pfh_store_*.sv -f dv/models/pfh_models.f \
-    rtl/chk/pfh_reorder_store_chk.sv dv/unit/store/pfh_store_tb.sv \
+    rtl/chk/pfh_reorder_store_chk.sv rtl/chk/pfh_rr_arb_chk.sv dv/unit/store/pfh_store_tb.sv \
     -CFLAGS "-O2 -std=c++17 -I$root/dv/unit/store" \
     -CFLAGS "-DPFH_SOURCES=$sources -DPFH_FEEDS=$feeds -DPFH_BLOCKS=$blocks -DPFH_BANKS=$banks" \
     -Mdir "$out/obj_$name" -o tb_store \

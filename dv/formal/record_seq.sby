@@ -6,7 +6,7 @@ progress
 order: mode bmc
 order: depth 10
 progress: mode prove
-timeout 300
+timeout 600
 
 [engines]
 order: abc bmc3

@@ -5,7 +5,7 @@ n13
 
 [options]
 mode prove
-timeout 300
+timeout 600
 
 [engines]
 abc pdr

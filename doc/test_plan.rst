@@ -877,3 +877,131 @@ model, but they are not summed as cover points.
      - ``malformed``, ``match``. The other filter checks are not reached yet
    * - Reset with a frame in progress, with an AXI4-Lite access in progress
      - ``reset_traffic``, ``reset_axil``
+
+Formal proofs
+-------------
+
+Three units are proved at small sizes with SymbiYosys, where simulation is
+least likely to reach the failing case: the free list of the reorder store,
+the record sequencer and the round-robin arbiter. Each proof instantiates
+one unit in a wrapper under ``dv/formal`` that sets small parameters and
+drives the ports within the rules of the neighbouring units, stated as
+assumptions. The RAM wrappers fall to their flop form at these sizes.
+
+Yosys reads only immediate assertions and a clocked ``assert property`` of
+one expression, so the wrappers write every property as one expression over
+registered history. The same properties are written as concurrent SVA in the
+unit's bound checker (``pfh_reorder_store_chk``, ``pfh_record_seq_chk`` and
+``pfh_rr_arb_chk``), so they also run in the top-level tests, and the store
+and arbiter checkers in the store unit tests as well.
+
+You run the proofs with ``make formal``, which calls ``dv/formal/run.sh``.
+It runs every ``.sby`` file under ``dv/formal`` and every task in it, prints
+each task's result with its mode, depth and engine, and ends with a line such
+as ``6 passed, 0 failed``. A failed or undecided proof, a time-out (600 s a
+file) or a missing tool fails the target. Work folders go to
+``build/formal``.
+
+.. list-table:: Proofs (``make formal``)
+   :header-rows: 1
+
+   * - Proof
+     - Unit and size
+     - Properties
+     - Mode and engine
+     - Result
+   * - ``free_list``
+     - ``pfh_store_free_list``, 8 blocks, 2 feeds, 2 writers
+     - Only a listed block is handed out (``a_handout_listed``), never a
+       held one to a writer or as a first block (``a_alloc_free``,
+       ``a_handle_taken_free``), one grant a cycle (``a_one_alloc``), a
+       freed block is listed once (``a_release_unlisted``), every block is
+       listed, offered or held (``a_blocks_conserved``), the free count
+       follows the list less the blocks waiting for their handback
+       (``a_free_count``), and held plus free blocks equal the store
+       (``a_held_plus_free``)
+     - k-induction, depth 3, smtbmc with bitwuzla
+     - Proved, 38 s
+   * - ``record_seq/order``
+     - ``pfh_record_seq``, 2 feeds, 2 engines
+     - Each feed's records leave in ticket order, none twice and none
+       skipped (``a_out_order``, ``a_out_feed``)
+     - Bounded, 10 cycles from reset, abc bmc3
+     - Passes, 13 s
+   * - ``record_seq/progress``
+     - ``pfh_record_seq``, 2 feeds, 2 engines
+     - An eligible queue head is taken before as many takes of other heads
+       as there are queues, 4 at this size (``a_eligible_taken``), and an eligible record is taken by the second
+       of two cycles in which ``m_tready`` is high (``a_take_when_ready``)
+     - Unbounded, abc pdr
+     - Proved, 13 s
+   * - ``rr_arb/n4``, ``n9``, ``n13``
+     - ``pfh_rr_arb`` with 4, 9 and 13 requesters
+     - The grant is one-hot, goes only to a requester and matches
+       ``grant_index``, ``grant_valid`` is exact, and a steady requester is
+       granted within N - 1 advancing grants to others (``a_fair``)
+     - Unbounded, abc pdr
+     - Proved, 5 s
+
+The times are wall-clock times of one ``make formal`` run, which took 57 s
+in all. On a machine busy with other builds the same run took 4 min 36 s.
+
+The free-list wrapper assumes that the drain readers free only held blocks,
+two readers never the same block in one cycle, that a tracker takes only an
+offered first block and hands back no more blocks than its reader freed, and
+that writers and trackers ask for no more blocks in a cycle than the free
+count shows, which the feed quotas ensure. It also asserts that every block
+sits in exactly one place (never used, in the ring, in the prefetch queue,
+offered or held) and that the ring and prefetch pointers agree with their
+counts. These invariants read internal state and let induction close at
+depth 3. They stay out of the bound checker, because at 4,096 blocks they
+scan the whole store every cycle, and the checker keeps the equivalent
+counts instead.
+
+The sequencer wrapper issues each feed's tickets in order, one ticket a
+cycle, to an engine or to the feed's inserted-record queue through a
+two-deep queue per source, so results reach the sequencer out of ticket
+order across engines but in order from each engine. It writes the ticket
+into the sequence field, which makes the order visible at ``m_tdata``, and
+asserts that each feed's tickets in flight stay within half the ticket
+space, which the ticket match relies on (``a_window``).
+Records are otherwise constant, and the proof script drops the record fields
+that no property reads. No engine has closed the order properties. Past
+about 10 cycles bmc3 and smtbmc slow down sharply, abc pdr had not finished
+after a few minutes, and k-induction needs invariants over the queue
+contents that are not written. The order proof is therefore bounded at 10
+cycles, and the bound checker carries the same property in every top-level
+test.
+
+Every proof was shown to fail on a fault planted in a copy of its unit, run
+once outside the product.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+
+   * - Fault in the copy
+     - Proof
+     - Failed assertion
+   * - The ring read pointer of ``pfh_store_free_list`` never advances
+     - ``free_list``, run bounded to 24 cycles with the port properties only
+     - ``a_handout_listed`` at cycle 11, a block handed out twice
+   * - The free count takes only writer 0's grants
+     - ``free_list``, run bounded to 12 cycles
+     - ``a_free_count`` and ``a_held_plus_free`` at cycle 4
+   * - The arbiter mask keeps the granted requester (``>=`` for ``>``)
+     - ``rr_arb/n4``
+     - ``a_fair`` at cycle 7
+   * - The grant also sets every masked requester
+     - ``rr_arb/n4``
+     - ``a_grant_onehot`` at cycle 2
+   * - The next ticket steps by 2
+     - ``record_seq/order``
+     - ``a_out_order`` at cycle 7
+   * - The sequencer's arbiter never advances
+     - ``record_seq/progress``, run bounded to 16 cycles
+     - ``a_eligible_taken`` at cycle 9
+
+The two free-list faults end undecided in the k-induction run at depth 3,
+which fails the target as well, and the bounded runs give their
+counterexamples. The arbiter fault in the sequencer was run bounded because
+pdr had not found its counterexample after a few minutes.

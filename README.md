@@ -44,6 +44,7 @@ Both builds are the same RTL (`pfh_top`) with different parameters.
 | `dv/unit/` | Unit testbenches of the engine and the reorder store |
 | `dv/models/` | Simulation models of the ASAP7 memory macros |
 | `dv/mutants/` | Mutant table and its scripts |
+| `dv/formal/` | SymbiYosys proof files and the wrappers that set each unit's small size and environment |
 | `model/` | Murphi models of the ordering protocol |
 | `doc/` | Specification, test plan, design review, protocol models |
 | `syn/` | Synthesis and layout configuration |
@@ -51,10 +52,11 @@ Both builds are the same RTL (`pfh_top`) with different parameters.
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, g++,
-Python 3 with scapy, and tshark. The test command is:
+Python 3 with scapy, tshark, and SymbiYosys 0.68 with bitwuzla and
+`yosys-abc`. The test command is:
 
 ```
-make lint test elab mutants
+make lint test elab formal mutants
 ```
 
 | Target | What it runs |
@@ -62,6 +64,7 @@ make lint test elab mutants
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make test` | The model's self-check, both unit testbenches and the top-level tests of both builds |
 | `make elab` | Yosys structural checks of each build, with the hierarchy kept as synthesis keeps it and then flattened (no latch, loop, undriven net, or net driven by two instances) |
+| `make formal` | SymbiYosys proofs of the store free list, the record sequencer and the round-robin arbiter at small sizes (see the test plan) |
 | `make mutants` | The mutants of the table whose unit's own tests pass (today the engine's), each against its test |
 | `make model` | The Murphi protocol models (Debian package `rumur`), outside CI |
 | `make synth`, `make pnr` | ASAP7 synthesis of the top and layout unit by unit (see `syn/README.rst`), outside CI |
@@ -71,7 +74,8 @@ up their results. A test on a suite's known-issue list still runs and is
 counted, but its failure does not fail the run. The lists are
 `dv/tests/known_issues.txt`, `dv/unit/fx/known_issues.txt` and
 `dv/unit/store/known_issues.txt`. The CI script `.ci/run` installs tshark
-and scapy, then runs the test command above.
+and scapy, checks that the proof tools are present, then runs the test
+command above.
 
 ## Features
 
@@ -124,6 +128,7 @@ printed by the tests themselves in `make test`.
 | Microwords a message (formats 1, 2, 3) | 1.35, 1.27, 2.00 | | 3 | `make test` (`microcode`) |
 | Ingress filter after routing, WC setup / BC hold slack, before its split | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
 | Protocol model states (messages, pipeline) | 20,035, 41,479 | | no error | `make model` |
+| Formal proofs, six tasks (the sequencer's order bounded at 10 cycles) | 6 passed | | no failure or undecided result | `make formal` |
 
 The synthesis figures of units and the top are in `syn/README.rst`.
 
@@ -173,10 +178,14 @@ Open design work:
 - `pfh_seq_tracker.sv` and `pfh_seq_commit.sv` are longer than the
   600-line guide.
 
-Not built or not run yet: the coverage and formal targets, the gate-level
+Not built or not run yet: the coverage target, the gate-level
 test of a synthesized netlist, layout of any unit but the ingress filter,
 and the mutants of units other than the engine in CI. The table has their
 rows, but each top-level mutant rebuilds the top-level testbench and runs
 its tests, which does not fit CI's time, and in a trial run by hand row 11
 (the framer's frame-error trigger) survived every passing top-level test.
 Rows 21 to 30 wait for their units' own tests.
+
+The formal proofs leave out the line FIFO and the store's block and packet
+links, and the sequencer's order is checked only to 10 cycles from reset
+(see the test plan).

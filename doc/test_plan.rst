@@ -898,7 +898,7 @@ and arbiter checkers in the store unit tests as well.
 You run the proofs with ``make formal``, which calls ``dv/formal/run.sh``.
 It runs every ``.sby`` file under ``dv/formal`` and every task in it, prints
 each task's result with its mode, depth and engine, and ends with a line such
-as ``6 passed, 0 failed``. A failed or undecided proof, a time-out (600 s a
+as ``10 passed, 0 failed``. A failed or undecided proof, a time-out (600 s a
 file) or a missing tool fails the target. Work folders go to
 ``build/formal``.
 
@@ -921,30 +921,32 @@ file) or a missing tool fails the target. Work folders go to
        (``a_free_count``), and held plus free blocks equal the store
        (``a_held_plus_free``)
      - k-induction, depth 3, smtbmc with bitwuzla
-     - Proved, 38 s
+     - Proved
    * - ``record_seq/order``
      - ``pfh_record_seq``, 2 feeds, 2 engines
      - Each feed's records leave in ticket order, none twice and none
        skipped (``a_out_order``, ``a_out_feed``)
      - Bounded, 10 cycles from reset, abc bmc3
-     - Passes, 13 s
+     - Passes
    * - ``record_seq/progress``
      - ``pfh_record_seq``, 2 feeds, 2 engines
      - An eligible queue head is taken before as many takes of other heads
        as there are queues, 4 at this size (``a_eligible_taken``), and an eligible record is taken by the second
        of two cycles in which ``m_tready`` is high (``a_take_when_ready``)
      - Unbounded, abc pdr
-     - Proved, 13 s
-   * - ``rr_arb/n4``, ``n9``, ``n13``
-     - ``pfh_rr_arb`` with 4, 9 and 13 requesters
+     - Proved
+   * - ``rr_arb/n1`` to ``n13``
+     - ``pfh_rr_arb`` with 1, 2, 3, 4, 8, 9 and 13 requesters, every size
+       that the two builds use
      - The grant is one-hot, goes only to a requester and matches
        ``grant_index``, ``grant_valid`` is exact, and a steady requester is
        granted within N - 1 advancing grants to others (``a_fair``)
      - Unbounded, abc pdr
-     - Proved, 5 s
+     - Proved
 
-The times are wall-clock times of one ``make formal`` run, which took 57 s
-in all. On a machine busy with other builds the same run took 4 min 36 s.
+One ``make formal`` run took 68 s: 39 s for the free list, 18 s for both
+sequencer tasks and 11 s for the seven arbiter tasks. On a machine busy with
+other builds, a run with three arbiter sizes took 4 min 36 s.
 
 The free-list wrapper assumes that the drain readers free only held blocks,
 two readers never the same block in one cycle, that a tracker takes only an

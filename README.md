@@ -128,7 +128,7 @@ printed by the tests themselves in `make test`.
 | Microwords a message (formats 1, 2, 3) | 1.35, 1.27, 2.00 | | 3 | `make test` (`microcode`) |
 | Ingress filter after routing, WC setup / BC hold slack, before its split | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
 | Protocol model states (messages, pipeline) | 20,035, 41,479 | | no error | `make model` |
-| Formal proofs, six tasks (the sequencer's order bounded at 10 cycles) | 6 passed | | no failure or undecided result | `make formal` |
+| Formal proofs, ten tasks (the sequencer's order bounded at 10 cycles) | 10 passed | | no failure or undecided result | `make formal` |
 
 The synthesis figures of units and the top are in `syn/README.rst`.
 

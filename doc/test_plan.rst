@@ -890,8 +890,8 @@ assumptions. The RAM wrappers fall to their flop form at these sizes.
 
 Yosys reads only immediate assertions and a clocked ``assert property`` of
 one expression, so the wrappers write every property as one expression over
-registered history. The same properties are written as concurrent SVA in the
-unit's bound checker (``pfh_reorder_store_chk``, ``pfh_record_seq_chk`` and
+registered history. The port properties are also written as concurrent SVA in
+the unit's bound checker (``pfh_reorder_store_chk``, ``pfh_record_seq_chk`` and
 ``pfh_rr_arb_chk``), so they also run in the top-level tests, and the store
 and arbiter checkers in the store unit tests as well.
 
@@ -925,9 +925,12 @@ file) or a missing tool fails the target. Work folders go to
    * - ``record_seq/order``
      - ``pfh_record_seq``, 2 feeds, 2 engines
      - Each feed's records leave in ticket order, none twice and none
-       skipped (``a_out_order``, ``a_out_feed``)
-     - Bounded, 10 cycles from reset, abc bmc3
-     - Passes
+       skipped (``a_out_order``, ``a_out_feed``), and the records of a feed
+       inside the sequencer and its sources always number the tickets issued
+       less those emitted, so none is lost or duplicated
+       (``a_flight_count``)
+     - k-induction, depth 2, smtbmc with bitwuzla
+     - Proved
    * - ``record_seq/progress``
      - ``pfh_record_seq``, 2 feeds, 2 engines
      - An eligible queue head is taken before as many takes of other heads
@@ -944,9 +947,10 @@ file) or a missing tool fails the target. Work folders go to
      - Unbounded, abc pdr
      - Proved
 
-One ``make formal`` run took 68 s: 39 s for the free list, 18 s for both
-sequencer tasks and 11 s for the seven arbiter tasks. On a machine busy with
-other builds, a run with three arbiter sizes took 4 min 36 s.
+One ``make formal`` run took 76 s: 30 s for the free list, 39 s for both
+sequencer tasks and 7 s for the seven arbiter tasks. On a machine busy with
+other builds, an earlier run with a bounded order check and three arbiter
+sizes took 4 min 36 s.
 
 The free-list wrapper assumes that the drain readers free only held blocks,
 two readers never the same block in one cycle, that a tracker takes only an
@@ -958,7 +962,9 @@ offered or held) and that the ring and prefetch pointers agree with their
 counts. These invariants read internal state and let induction close at
 depth 3. They stay out of the bound checker, because at 4,096 blocks they
 scan the whole store every cycle, and the checker keeps the equivalent
-counts instead.
+counts instead. The checker asserts the list count as ``a_list_conserved``,
+beside its older ``a_blocks_conserved`` over the free list's internal
+counts.
 
 The sequencer wrapper issues each feed's tickets in order, one ticket a
 cycle, to an engine or to the feed's inserted-record queue through a
@@ -968,12 +974,18 @@ into the sequence field, which makes the order visible at ``m_tdata``, and
 asserts that each feed's tickets in flight stay within half the ticket
 space, which the ticket match relies on (``a_window``).
 Records are otherwise constant, and the proof script drops the record fields
-that no property reads. No engine has closed the order properties. Past
-about 10 cycles bmc3 and smtbmc slow down sharply, abc pdr had not finished
-after a few minutes, and k-induction needs invariants over the queue
-contents that are not written. The order proof is therefore bounded at 10
-cycles, and the bound checker carries the same property in every top-level
-test.
+that no property reads. The order task also asserts that every queued record
+is well formed (feed in range, sequence field equal to its ticket), that the
+feed's next ticket runs ahead of the emitted count by the records in the
+output register and skid, and that those records carry the next tickets in
+order. These invariants read internal state and let induction close at depth
+2. Without them abc pdr ran out its 600 s time-out and bmc3 slowed down
+sharply past 10 cycles. The progress properties run in a task of their own,
+because pdr closes them there and k-induction does not. The bound checker
+carries the order through the output stage (``a_out_order``) and the ticket
+at each take (``a_ticket_order``), and counts the records in flight over all
+feeds together (``a_conserved``), because it does not see the feed of an
+arriving record.
 
 Every proof was shown to fail on a fault planted in a copy of its unit, run
 once outside the product.
@@ -997,13 +1009,17 @@ once outside the product.
      - ``rr_arb/n4``
      - ``a_grant_onehot`` at cycle 2
    * - The next ticket steps by 2
-     - ``record_seq/order``
-     - ``a_out_order`` at cycle 7
+     - ``record_seq/order``, run bounded to 12 cycles
+     - ``a_next_take`` at cycle 5, and ``a_out_order`` at cycle 7 in a run
+       without the induction invariants
+   * - A result queue is popped on every take, granted or not
+     - ``record_seq/order``, run bounded to 12 cycles
+     - ``a_flight_count`` at cycle 6, a record lost
    * - The sequencer's arbiter never advances
      - ``record_seq/progress``, run bounded to 16 cycles
      - ``a_eligible_taken`` at cycle 9
 
-The two free-list faults end undecided in the k-induction run at depth 3,
-which fails the target as well, and the bounded runs give their
+The free-list and sequencer-order faults end undecided in the k-induction
+runs, which fails the target as well, and the bounded runs give their
 counterexamples. The arbiter fault in the sequencer was run bounded because
 pdr had not found its counterexample after a few minutes.

@@ -3,11 +3,12 @@
 module pfh_record_seq_formal
   import pfh_pkg::*;
 #(
-    parameter  int unsigned NUM_FEEDS   = 2,
-    parameter  int unsigned NUM_ENGINES = 2,
-    parameter  bit          CHECK_ORDER = 1'b1,
-    localparam int unsigned NUM_SRC     = NUM_ENGINES + NUM_FEEDS,
-    localparam int unsigned SRC_W       = $clog2(NUM_SRC)
+    parameter  int unsigned NUM_FEEDS      = 2,
+    parameter  int unsigned NUM_ENGINES    = 2,
+    parameter  bit          CHECK_ORDER    = 1'b1,
+    parameter  bit          CHECK_PROGRESS = 1'b1,
+    localparam int unsigned NUM_SRC        = NUM_ENGINES + NUM_FEEDS,
+    localparam int unsigned SRC_W          = $clog2(NUM_SRC)
 ) (
     input logic clk,
     input logic rst_n,
@@ -84,6 +85,9 @@ module pfh_record_seq_formal
   logic [NUM_SRC-1:0] src_pop;
   feed_t src_feed[NUM_SRC];
   ticket_t src_ticket[NUM_SRC];
+  logic [1:0] src_count[NUM_SRC];
+  feed_t src_feed_next[NUM_SRC];
+  ticket_t src_ticket_next[NUM_SRC];
 
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
     logic [1:0] count;
@@ -92,10 +96,13 @@ module pfh_record_seq_formal
     ticket_t ticket_0;
     ticket_t ticket_1;
 
-    assign src_room[s]   = count != 2'd2;
-    assign src_valid[s]  = count != 2'd0;
-    assign src_feed[s]   = feed_0;
+    assign src_room[s] = count != 2'd2;
+    assign src_valid[s] = count != 2'd0;
+    assign src_feed[s] = feed_0;
     assign src_ticket[s] = ticket_0;
+    assign src_count[s] = count;
+    assign src_feed_next[s] = feed_1;
+    assign src_ticket_next[s] = ticket_1;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -166,41 +173,44 @@ module pfh_record_seq_formal
     end
   end
 
-  // Take an eligible head before NUM_SRC takes of others
-  logic [NUM_SRC-1:0] eligible;
-  logic [NUM_SRC-1:0] grant;
-  logic take;
+  // Check progress in a task of its own, which pdr closes
+  if (CHECK_PROGRESS) begin : g_progress_check
+    // Take an eligible head before NUM_SRC takes of others
+    logic [NUM_SRC-1:0] eligible;
+    logic [NUM_SRC-1:0] grant;
+    logic take;
 
-  assign eligible = u_dut.eligible;
-  assign grant = u_dut.grant;
-  assign take = u_dut.take;
+    assign eligible = u_dut.eligible;
+    assign grant = u_dut.grant;
+    assign take = u_dut.take;
 
-  for (genvar c = 0; c < NUM_SRC; c++) begin : g_progress
-    logic [WAIT_W-1:0] passed_over;
+    for (genvar c = 0; c < NUM_SRC; c++) begin : g_progress
+      logic [WAIT_W-1:0] passed_over;
 
-    always_ff @(posedge clk) begin
-      if (!rst_n || !eligible[c] || (take && grant[c])) begin
-        passed_over <= '0;
-      end else if (take && passed_over != '1) begin
-        passed_over <= passed_over + 1'b1;
+      always_ff @(posedge clk) begin
+        if (!rst_n || !eligible[c] || (take && grant[c])) begin
+          passed_over <= '0;
+        end else if (take && passed_over != '1) begin
+          passed_over <= passed_over + 1'b1;
+        end
       end
+
+      a_eligible_taken :
+      assert property (@(posedge clk) !rst_n || 32'(passed_over) < NUM_SRC);
     end
 
-    a_eligible_taken :
-    assert property (@(posedge clk) !rst_n || 32'(passed_over) < NUM_SRC);
+    // Take a record in the second of two accepting cycles at the latest
+    logic idle_ready;
+
+    always_ff @(posedge clk) begin
+      idle_ready <= rst_n && m_tready && (eligible != '0) && !take;
+    end
+
+    a_take_when_ready :
+    assert property (@(posedge clk) !rst_n || !idle_ready || !m_tready || eligible == '0 || take);
   end
 
-  // Take a record in the second of two accepting cycles at the latest
-  logic idle_ready;
-
-  always_ff @(posedge clk) begin
-    idle_ready <= rst_n && m_tready && (eligible != '0) && !take;
-  end
-
-  a_take_when_ready :
-  assert property (@(posedge clk) !rst_n || !idle_ready || !m_tready || eligible == '0 || take);
-
-  // Leave order out of the unbounded task, where no engine has closed it
+  // Check order and the records in flight in the other task, by k-induction
   if (CHECK_ORDER) begin : g_order
     // Emit each feed's records in ticket order, none twice and none skipped
     a_out_feed :
@@ -217,6 +227,143 @@ module pfh_record_seq_formal
 
       a_window :
       assert property (@(posedge clk) !rst_n || 32'(spread) < (1 << (TICKET_W - 1)));
+    end
+  end
+
+  // Count the records in flight and place each output-stage record, which lets induction close
+  if (CHECK_ORDER) begin : g_flight
+    localparam int unsigned QUEUE_DEPTH = 4;
+
+    record_t skid_record;
+    logic skid_valid;
+    logic [7:0] in_flight[NUM_FEEDS];
+    logic [1:0] staged[NUM_FEEDS];
+    logic malformed;
+    logic [NUM_ENGINES-1:0] res_ptr_ok;
+    logic [NUM_FEEDS-1:0] ins_ptr_ok;
+
+    assign skid_record = u_dut.u_out.skid_data;
+    assign skid_valid  = u_dut.u_out.skid_valid;
+
+    eng_result_t res_entry[NUM_ENGINES][QUEUE_DEPTH];
+    ins_meta_t ins_entry[NUM_FEEDS][QUEUE_DEPTH];
+    logic [2:0] res_fill[NUM_ENGINES];
+    logic [2:0] ins_fill[NUM_FEEDS];
+
+    for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_res_ptr
+      assign res_fill[e] = u_dut.g_res[e].u_queue.count;
+      for (genvar j = 0; j < QUEUE_DEPTH; j++) begin : g_entry
+        assign res_entry[e][j] =
+            u_dut.g_res[e].u_queue.mem[2'(u_dut.g_res[e].u_queue.rd_ptr + 2'(j))];
+      end
+      assign res_ptr_ok[e] = 2'(u_dut.g_res[e].u_queue.wr_ptr - u_dut.g_res[e].u_queue.rd_ptr) ==
+          2'(u_dut.g_res[e].u_queue.count) && u_dut.g_res[e].u_queue.count <= 3'(QUEUE_DEPTH);
+    end
+
+    for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_ins_ptr
+      assign ins_fill[f] = u_dut.g_ins[f].u_queue.count;
+      for (genvar j = 0; j < QUEUE_DEPTH; j++) begin : g_entry
+        assign ins_entry[f][j] =
+            u_dut.g_ins[f].u_queue.mem[2'(u_dut.g_ins[f].u_queue.rd_ptr + 2'(j))];
+      end
+      assign ins_ptr_ok[f] = 2'(u_dut.g_ins[f].u_queue.wr_ptr - u_dut.g_ins[f].u_queue.rd_ptr) ==
+          2'(u_dut.g_ins[f].u_queue.count) && u_dut.g_ins[f].u_queue.count <= 3'(QUEUE_DEPTH);
+    end
+
+    always_comb begin
+      malformed = 1'b0;
+      for (int f = 0; f < NUM_FEEDS; f++) begin
+        in_flight[f] = '0;
+        staged[f] = '0;
+      end
+
+      // Wrapper queues
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (src_count[s] == 2'd3) malformed = 1'b1;
+        if (src_count[s] != 2'd0) begin
+          if (32'(src_feed[s]) >= NUM_FEEDS) malformed = 1'b1;
+          else in_flight[FEED_IDX_W'(src_feed[s])] = in_flight[FEED_IDX_W'(src_feed[s])] + 1'b1;
+        end
+        if (src_count[s] == 2'd2) begin
+          if (32'(src_feed_next[s]) >= NUM_FEEDS) malformed = 1'b1;
+          else
+            in_flight[FEED_IDX_W'(src_feed_next[s])] = in_flight[FEED_IDX_W'(src_feed_next[s])] + 1'b1;
+        end
+        if (s >= NUM_ENGINES && src_count[s] != 2'd0 && 32'(src_feed[s]) != s - NUM_ENGINES)
+          malformed = 1'b1;
+        if (s >= NUM_ENGINES && src_count[s] == 2'd2 && 32'(src_feed_next[s]) != s - NUM_ENGINES)
+          malformed = 1'b1;
+      end
+
+      // Result queues
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        for (int j = 0; j < QUEUE_DEPTH; j++) begin
+          eng_result_t entry;
+          entry = res_entry[e][j];
+          if (32'(j) < 32'(res_fill[e])) begin
+            if (32'(entry.meta.feed) >= NUM_FEEDS || entry.meta.seq != seq_t'(entry.meta.ticket))
+              malformed = 1'b1;
+            else
+              in_flight[FEED_IDX_W'(entry.meta.feed)] = in_flight[FEED_IDX_W'(entry.meta.feed)] + 1'b1;
+          end
+        end
+      end
+
+      // Inserted-record queues
+      for (int q = 0; q < NUM_FEEDS; q++) begin
+        for (int j = 0; j < QUEUE_DEPTH; j++) begin
+          ins_meta_t entry;
+          entry = ins_entry[q][j];
+          if (32'(j) < 32'(ins_fill[q])) begin
+            if (32'(entry.feed) != q || entry.seq != seq_t'(entry.ticket)) malformed = 1'b1;
+            else in_flight[q] = in_flight[q] + 1'b1;
+          end
+        end
+      end
+
+      // Output register and skid
+      if (m_tvalid) begin
+        if (32'(out_record.feed) >= NUM_FEEDS) malformed = 1'b1;
+        else staged[out_feed] = staged[out_feed] + 1'b1;
+      end
+      if (skid_valid) begin
+        if (32'(skid_record.feed) >= NUM_FEEDS || !m_tvalid) malformed = 1'b1;
+        else staged[FEED_IDX_W'(skid_record.feed)] = staged[FEED_IDX_W'(skid_record.feed)] + 1'b1;
+      end
+    end
+
+    a_well_formed :
+    assert property (@(posedge clk) !rst_n || (!malformed && res_ptr_ok == '1 && ins_ptr_ok == '1));
+
+    for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_feed
+      ticket_t next_emit;
+      ticket_t next_take;
+      ticket_t spread;
+      logic [7:0] flight;
+      logic [1:0] stage;
+      logic out_here;
+      logic skid_here;
+
+      assign next_emit = emitted[f];
+      assign next_take = u_dut.next_ticket[f];
+      assign spread = issued[f] - emitted[f];
+      assign flight = in_flight[f];
+      assign stage = staged[f];
+      assign out_here = m_tvalid && 32'(out_record.feed) == f;
+      assign skid_here = skid_valid && 32'(skid_record.feed) == f;
+
+      a_flight_count :
+      assert property (@(posedge clk) !rst_n || 8'(spread) == flight + 8'(stage));
+
+      a_next_take :
+      assert property (@(posedge clk) !rst_n || next_take == next_emit + ticket_t'(stage));
+
+      a_out_next :
+      assert property (@(posedge clk) !rst_n || !out_here || out_record.seq == seq_t'(next_emit));
+
+      a_skid_next :
+      assert property (@(posedge clk) !rst_n || !skid_here ||
+          skid_record.seq == seq_t'(ticket_t'(next_emit + ticket_t'(out_here))));
     end
   end
 

@@ -3,17 +3,17 @@ order
 progress
 
 [options]
-order: mode bmc
-order: depth 10
+order: mode prove
+order: depth 2
 progress: mode prove
 timeout 600
 
 [engines]
-order: abc bmc3
+order: smtbmc bitwuzla
 progress: abc pdr
 
 [script]
-order: read_slang --top pfh_record_seq_formal pfh_pkg.sv pfh_res_if.sv pfh_ins_if.sv pfh_cnt_if.sv pfh_fifo.sv pfh_rr_arb.sv pfh_skid.sv pfh_record_seq.sv pfh_record_seq_formal.sv
+order: read_slang -G CHECK_PROGRESS=0 --top pfh_record_seq_formal pfh_pkg.sv pfh_res_if.sv pfh_ins_if.sv pfh_cnt_if.sv pfh_fifo.sv pfh_rr_arb.sv pfh_skid.sv pfh_record_seq.sv pfh_record_seq_formal.sv
 progress: read_slang -G CHECK_ORDER=0 --top pfh_record_seq_formal pfh_pkg.sv pfh_res_if.sv pfh_ins_if.sv pfh_cnt_if.sv pfh_fifo.sv pfh_rr_arb.sv pfh_skid.sv pfh_record_seq.sv pfh_record_seq_formal.sv
 prep -top pfh_record_seq_formal
 # Map the queues to flops and split them, so the record fields that no property reads are dropped

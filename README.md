@@ -128,7 +128,7 @@ printed by the tests themselves in `make test`.
 | Microwords a message (formats 1, 2, 3) | 1.35, 1.27, 2.00 | | 3 | `make test` (`microcode`) |
 | Ingress filter after routing, WC setup / BC hold slack, before its split | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
 | Protocol model states (messages, pipeline) | 20,035, 41,479 | | no error | `make model` |
-| Formal proofs, ten tasks (the sequencer's order bounded at 10 cycles) | 10 passed | | no failure or undecided result | `make formal` |
+| Formal proofs, ten tasks, each unbounded or by k-induction | 10 passed | | no failure or undecided result | `make formal` |
 
 The synthesis figures of units and the top are in `syn/README.rst`.
 
@@ -187,5 +187,4 @@ its tests, which does not fit CI's time, and in a trial run by hand row 11
 Rows 21 to 30 wait for their units' own tests.
 
 The formal proofs leave out the line FIFO and the store's block and packet
-links, and the sequencer's order is checked only to 10 cycles from reset
-(see the test plan).
+links.

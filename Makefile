@@ -63,12 +63,11 @@ test-unit-store:
 test-top:
 	dv/run_tests.sh $(OUT)/top
 
-# Mutants of the units whose own tests pass, each run against its test
-MUTANT_UNITS ?= fx
+# Every row of the mutant table, on its own copy of the tree
+MUTANT_JOBS ?= 3
 
-# A mutant's test stops at its first unlisted failure, and a hang ends at the cycle watchdog
 mutants:
-	UNITS="$(MUTANT_UNITS)" OUT=$(OUT) MUTANT_TIMEOUT=1800 FAIL_FAST=1 dv/mutants/run.sh dv/mutants/mutants.tsv
+	OUT=$(OUT) MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=1200 dv/mutants/run.sh dv/mutants/mutants.tsv
 
 clean:
 	rm -rf $(OUT)

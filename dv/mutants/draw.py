@@ -32,7 +32,8 @@ OPERATORS = [
 
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|last|first|full|empty|busy|pop|push|take|grant)\b|==|!=")
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|parameter|localparam|typedef|end|begin|else\s*$|assert|cover|bind|\)|\()")
-FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "notes"]
+BANNER = "# Deliberate one-line test bugs, each applied only to a copy of the tree by dv/mutants/run.sh\n"
 
 
 ASSIGNMENT = re.compile(r"^(\s*[A-Za-z_][\w.\[\]:' ]*?(<=|=)(?!=))")
@@ -70,11 +71,12 @@ def read_table(path):
     if not os.path.exists(path):
         return []
     with open(path, newline="", encoding="utf-8") as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        return list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
 
 
 def write_table(path, rows):
     with open(path, "w", newline="", encoding="utf-8") as handle:
+        handle.write(BANNER)
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)

@@ -17,10 +17,17 @@ for tool in "$verilator" g++; do
   command -v "$tool" > /dev/null || { echo "unit_fx: $tool is missing"; echo "0 passed, 1 failed"; exit 1; }
 done
 
+# Under ccache, compile small split files alone and without the precompiled
+# header, so that a mutant recompiles only the files its fault changed
+cache_flags=()
+if [ -n "${OBJCACHE:-}" ]; then
+  cache_flags=(--output-split 5000 --output-split-cfuncs 500 --output-groups 0 -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW=")
+fi
+
 # Build the testbench once
 echo "unit_fx: building in $out"
 (cd "$root" && "$verilator" --cc --exe --build -j "$jobs" --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style --top-module pfh_fx_tb \
+  -Wno-fatal -Wno-lint -Wno-style --top-module pfh_fx_tb "${cache_flags[@]}" \
   rtl/pkg/pfh_pkg.sv rtl/if/*.sv rtl/common/*.sv rtl/fx/*.sv dv/models/*.v \
   rtl/chk/pfh_fx_engine_chk.sv dv/unit/fx/pfh_fx_tb.sv \
   -CFLAGS "-O2 -std=c++17 -I$root/sw -I$root/dv/model -I$root/dv/unit/fx" \
@@ -44,6 +51,7 @@ while read -r test seed _; do
     +verilator+rand+reset+2 +verilator+seed+"$seed") > "$log" 2>&1
   status=$?
   sed 's/^/    /' "$log" | tail -n 40
+  [ $status -ne 124 ] || echo "unit_fx: $test reached the wall-clock time-out"
   grep -q "^PASS $test\$" "$log" || status=1
 
   # Stop a mutant run at its first unlisted failure

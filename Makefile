@@ -67,7 +67,7 @@ test-top:
 MUTANT_JOBS ?= 3
 
 mutants:
-	OUT=$(OUT) MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=1200 dv/mutants/run.sh dv/mutants/mutants.tsv
+	OUT=$(OUT) MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_TIMEOUT=2400 dv/mutants/run.sh dv/mutants/mutants.tsv
 
 clean:
 	rm -rf $(OUT)

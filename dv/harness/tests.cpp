@@ -940,6 +940,7 @@ void test_skew_loss_edge(Bench &bench);
 void test_store_envelope(Bench &bench);
 void test_output_stall_drop(Bench &bench);
 void test_start_gap(Bench &bench);
+void test_give_back_fill(Bench &bench);
 
 const std::vector<TestEntry> &all_tests() {
   static const std::vector<TestEntry> tests = {
@@ -989,6 +990,7 @@ const std::vector<TestEntry> &all_tests() {
       {"store_envelope", test_store_envelope},
       {"output_stall_drop", test_output_stall_drop},
       {"start_gap", test_start_gap},
+      {"give_back_fill", test_give_back_fill},
   };
   return tests;
 }

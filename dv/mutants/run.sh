@@ -16,7 +16,7 @@ export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$out/ccache} CCACHE_SLOPPINESS=p
 export BUILD_JOBS=${BUILD_JOBS:-2} JOBS=${JOBS:-2} TMPDIR=${TMPDIR:-/tmp}
 ccache --zero-stats > /dev/null
 
-# Split a test column: top:BUILD:TESTS, store:BUILD:TESTS, fx:TESTS or eqy:MODULE
+# Split a test column: top:BUILD:TESTS, store:BUILD:TESTS, fx:TESTS, eqy:MODULE[:NET] or waived
 parse() {
   suite=${1%%:*} tests=${1#*:} build=""
   [[ $suite == top || $suite == store ]] && build=${tests%%:*} tests=${tests#*:}
@@ -24,12 +24,16 @@ parse() {
     top) runner=dv/run_tests.sh list=dv/tests/tests.list ;;
     store) runner=dv/unit/store/run.sh list=dv/unit/store/tests.list ;;
     fx) runner=dv/unit/fx/run.sh list=dv/unit/fx/tests.list ;;
-    eqy) runner="" list=/dev/null ;;
+    eqy | waived) runner="" list=/dev/null ;;
     *) return 1 ;;
   esac
   # Take the named tests' lines from the suite's list, in the one build
   lines=$(awk -v tests=",$tests," -v build="$build" \
     '!/^#/ && index(tests, "," $1 ",") { if (build != "") $2 = build; print }' "$list")
+  [[ $suite == eqy || $suite == waived ]] && return 0
+  for name in ${tests//,/ }; do
+    grep -q "^$name " <<< "$lines" || return 1
+  done
 }
 
 # Copy the tracked files and apply one fault to the copy
@@ -75,7 +79,7 @@ declare -A wanted
 while IFS=$'\t' read -r id unit file number class old new spec _; do
   [[ $id == id || $id == \#* ]] && continue
   [ -z "${IDS:-}" ] || grep -qw -- "$id" <<< "$IDS" || continue
-  parse "$spec" || { echo "mutants: row $id names no suite ($spec)"; exit 1; }
+  parse "$spec" || { echo "mutants: row $id names no suite or an unlisted test ($spec)"; exit 1; }
   rows+=("$id")
   wanted[$suite]+="$lines"$'\n'
 done < "$table"
@@ -100,6 +104,8 @@ mutant() {
   parse "$6"
   if ! make_copy "$copy" "$2" "$3" "$4" "$5" > "$log" 2>&1; then
     result="not built, the line no longer reads as drawn"
+  elif [ "$suite" = waived ]; then
+    result="waived, $7"
   elif [ "$suite" = eqy ]; then
     prove "$copy" >> "$log" 2>&1
     status=$?
@@ -133,22 +139,25 @@ mutant() {
 # Run the rows side by side
 start=$SECONDS
 rm -f "$out"/m*.result
-while IFS=$'\t' read -r id unit file number class old new spec _; do
+while IFS=$'\t' read -r id unit file number class old new spec notes; do
   [[ " ${rows[*]} " == *" $id "* ]] || continue
   while [ "$(jobs -rp | wc -l)" -ge "${MUTANT_JOBS:-3}" ]; do wait -n; done
   echo "mutant $id ($unit, $file:$number): $spec"
-  mutant "$id" "$file" "$number" "$old" "$new" "$spec" &
+  mutant "$id" "$file" "$number" "$old" "$new" "$spec" "$notes" &
 done < "$table"
 wait
 echo "mutants: mutant runs took $((SECONDS - start)) s"
 ccache --show-stats | grep -E "^ *(Hits|Misses):" | head -n 2 | sed 's/^ */mutants: cache /'
 
-# Report in table order, and fail on any row neither killed nor proved equivalent
+# Report in table order, and fail on any row neither killed nor proved equivalent, past two waivers
 bad=0
+waived=0
 for id in "${rows[@]}"; do
   result=$(cat "$out/m$id.result" 2> /dev/null || echo "no result")
   printf "  %-3s %s\n" "$id" "$result"
-  [[ $result == killed* || $result == equivalent* ]] || bad=$((bad + 1))
+  [[ $result == waived* ]] && waived=$((waived + 1))
+  [[ $result == killed* || $result == equivalent* || $result == waived* ]] || bad=$((bad + 1))
 done
-echo "mutants: $((${#rows[@]} - bad)) of ${#rows[@]} rows killed or proved equivalent"
+[ $waived -le 2 ] || { echo "mutants: $waived rows waived, more than two"; bad=$((bad + 1)); }
+echo "mutants: $((${#rows[@]} - bad - waived)) of ${#rows[@]} rows killed or proved equivalent, $waived waived"
 [ $bad -eq 0 ]

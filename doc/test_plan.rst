@@ -521,6 +521,13 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        that would arrive within 250 cycles of the abandon deadline. The gap
        record must still come at the first abandon deadline, within the same
        bound
+   * - ``give_back_fill``
+     - The le32 pair case with B skewed by 400 cycles. Packet 40 ends with a
+       frame error on A and is lost on B, and A loses packet 41. The units of
+       packet 40 that were not emitted are given back and wait for the
+       server, so the gap in front of packet 41 has no packet before it when
+       B's copy of packet 41 fills its start. Every unit must still be
+       emitted in order. Run on the small build only
 
 Random formats
 --------------
@@ -877,3 +884,212 @@ model, but they are not summed as cover points.
      - ``malformed``, ``match``. The other filter checks are not reached yet
    * - Reset with a frame in progress, with an AXI4-Lite access in progress
      - ``reset_traffic``, ``reset_axil``
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate one-line
+faults in the RTL, drawn by ``dv/mutants/draw.py`` with ``shuf`` from a
+fixed list of operators, half of them in control logic. Each row gives the
+file, the line number, the old and new text, the tests that must catch the
+fault and a note. You run the whole table with ``make mutants``, which is part
+of the CI command.
+
+For every row, ``dv/mutants/run.sh`` copies the tracked files into a folder
+of its own under ``build/mutants``, replaces the line in that copy and runs
+the named tests there with the suite's own runner. The design in the
+repository is never changed. A row whose line no longer reads as drawn is
+refused and fails the run. When you move or split a named line, update the
+row's line number (``draw.py --relocate`` does it) and keep the drawn text.
+
+The test column takes one of these forms. TESTS is a comma-separated list,
+and each test runs on the seeds that its suite's list gives it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - Runs
+   * - ``top:BUILD:TESTS``
+     - Top-level tests on the ``small`` or ``large`` testbench
+   * - ``store:BUILD:TESTS``
+     - Reorder store unit tests at one size
+   * - ``fx:TESTS``
+     - Extraction engine unit tests
+   * - ``eqy:MODULE[:NET]``
+     - An equivalence proof of the mutated module against the unchanged one
+   * - ``waived``
+     - Nothing. The reason stands in the row's note, and at most two rows may be waived
+
+Before any mutant, every named test is run once on an unchanged copy, and a
+row whose tests fail there is reported as not run. The mutants then run
+three at a time (``MUTANT_JOBS``), and each build uses two jobs. All copies
+share one ccache folder with the copy as its base folder, and under ccache
+the testbenches are split into small files without a precompiled header, so
+a mutant recompiles only the files that its fault changed. The top-level
+cases are written once by the reference run and linked into every copy.
+
+A row is killed when a named test reports a failure that is not on its
+suite's known-issue list. A cycle watchdog of a testbench counts, because it
+is a check of the test. A testbench that does not build, a run that reaches
+the wall-clock limit (``MUTANT_TIMEOUT``, 2,400 s a row) or a run that prints
+no result is not a kill, and ``make mutants`` fails on it as it does on a
+survivor.
+
+A row that no test can catch is proved equivalent with eqy. Gold is the
+module read from the unchanged copy and gate the same module from the
+mutant's copy, both through ``read_slang``. The collect rule ``join *`` keeps
+the partitions few, and every partition is proved by SymbiYosys with
+``abc pdr``, which gives an unbounded proof. When the row names a NET, that
+net is left unmatched on both sides, because the mutated net itself differs.
+The ports and every other register and net of the module must still agree.
+The set-up was checked on row 10, which is not equivalent, and eqy found its
+``frame_open`` partition different. The eqy ``sat`` strategy is not used, because with the same
+set-up it reported row 10 as equivalent.
+
+Results
+~~~~~~~
+
+The last run of the whole table by ``make mutants`` took 45 min 52 s on a
+shared 8-core machine at a load average of 30 to 47, with 33 min 45 s of user
+and 3 min 37 s of system time. Its reference runs took 713 s, ccache answered
+799 of 861 compiles, and the top-level objects of the unchanged small
+testbench were already in the cache from an earlier build. Row 13 took the
+longest (1,176 s), because removing the chunk loop changes much of the
+framer's generated code. The eqy proofs of rows 9 and 11 took 150 s and
+841 s. Row 2 hangs the engine, which the engine testbench reports as drain
+time-outs and then ends at its cycle watchdog. The run has not been timed on an idle machine, so
+the CI budget of about 10 minutes for the mutants is not shown. That run
+named longer test lists for rows 6, 7, 10, 18 and 21 to 30, and each row now
+names the test that killed it. Row 21 survived that run.
+``give_back_fill`` was written for it, and a run of that row alone by
+``dv/mutants/run.sh`` killed it. Row 25 is waived, and its
+reason is in the table.
+
+.. list-table:: Mutant results (``make mutants``)
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Line
+     - Result
+   * - 1
+     - fx
+     - ``pfh_fx_rescale.sv:99``
+     - killed by ``varint 14``
+   * - 2
+     - fx
+     - ``pfh_fx_results.sv:68``
+     - killed by ``byte_modes 11``
+   * - 3
+     - fx
+     - ``pfh_fx_results.sv:69``
+     - killed by ``byte_modes 11``
+   * - 4
+     - fx
+     - ``pfh_fx_converter.sv:217``
+     - killed by ``ascii 13``
+   * - 5
+     - fx
+     - ``pfh_fx_converter.sv:219``
+     - killed by ``ascii 13``
+   * - 6
+     - ingress
+     - ``pfh_ingress_filter.sv:188``
+     - killed by ``small/latch``
+   * - 7
+     - ingress
+     - ``pfh_ingress_filter.sv:193``
+     - killed by ``small/latch``
+   * - 8
+     - ingress
+     - ``pfh_ingress_filter.sv:190``
+     - killed by ``small/match``
+   * - 9
+     - ingress
+     - ``pfh_ingress_parse.sv:220``
+     - proved equivalent by eqy
+   * - 10
+     - ingress
+     - ``pfh_ingress_parse.sv:236``
+     - killed by ``small/latch``
+   * - 11
+     - out
+     - ``pfh_msg_framer.sv:328``
+     - proved equivalent by eqy
+   * - 12
+     - out
+     - ``pfh_msg_framer.sv:513``
+     - killed by ``small/two_ranges``
+   * - 13
+     - out
+     - ``pfh_msg_framer.sv:164``
+     - killed by ``small/framing``
+   * - 14
+     - out
+     - ``pfh_msg_framer.sv:162``
+     - killed by ``small/framing``
+   * - 15
+     - csr
+     - ``pfh_csr_banks.sv:47``
+     - killed by ``small/bank_swap``
+   * - 16
+     - csr
+     - ``pfh_csr_banks.sv:52``
+     - killed by ``small/bank_swap``
+   * - 17
+     - csr
+     - ``pfh_csr.sv:463``
+     - killed by ``small/first_cycle``
+   * - 18
+     - csr
+     - ``pfh_csr.sv:472``
+     - killed by ``small/latch``
+   * - 19
+     - common
+     - ``pfh_rr_arb.sv:47``
+     - killed by ``small/empty 1``
+   * - 20
+     - common
+     - ``pfh_ram_1r1w.sv:146``
+     - killed by ``small/empty 1``
+   * - 21
+     - seq
+     - ``pfh_seq_commit.sv:344``
+     - killed by ``small/give_back_fill``
+   * - 22
+     - seq
+     - ``pfh_seq_commit.sv:410``
+     - killed by ``small/defer_head``
+   * - 23
+     - seq
+     - ``pfh_seq_commit.sv:355``
+     - killed by ``small/two_ranges``
+   * - 24
+     - seq
+     - ``pfh_seq_commit.sv:214``
+     - killed by ``small/recovery_publish``
+   * - 25
+     - seq
+     - ``pfh_seq_commit.sv:212``
+     - waived
+   * - 26
+     - seq
+     - ``pfh_seq_commit.sv:216``
+     - killed by ``small/recovery_publish``
+   * - 27
+     - store
+     - ``pfh_store_writer.sv:98``
+     - killed by ``small/empty 1``
+   * - 28
+     - store
+     - ``pfh_store_writer.sv:126``
+     - killed by ``small/empty 1``
+   * - 29
+     - store
+     - ``pfh_store_reader.sv:226``
+     - killed by ``small/links 4``
+   * - 30
+     - store
+     - ``pfh_store_reader.sv:245``
+     - killed by ``small/empty 1``

@@ -51,7 +51,8 @@ Both builds are the same RTL (`pfh_top`) with different parameters.
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, g++,
-Python 3 with scapy, and tshark. The test command is:
+Python 3 with scapy, tshark, and eqy and ccache for the mutants. The test
+command is:
 
 ```
 make lint test elab mutants
@@ -62,7 +63,7 @@ make lint test elab mutants
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make test` | The model's self-check, both unit testbenches and the top-level tests of both builds |
 | `make elab` | Yosys structural checks of each build, with the hierarchy kept as synthesis keeps it and then flattened (no latch, loop, undriven net, or net driven by two instances) |
-| `make mutants` | The mutants of the table whose unit's own tests pass (today the engine's), each against its test |
+| `make mutants` | Every row of the mutant table, each fault on its own copy of the tree against its named tests, or proved equivalent with eqy (see the test plan) |
 | `make model` | The Murphi protocol models (Debian package `rumur`), outside CI |
 | `make synth`, `make pnr` | ASAP7 synthesis of the top and layout unit by unit (see `syn/README.rst`), outside CI |
 
@@ -70,8 +71,8 @@ make lint test elab mutants
 up their results. A test on a suite's known-issue list still runs and is
 counted, but its failure does not fail the run. The lists are
 `dv/tests/known_issues.txt`, `dv/unit/fx/known_issues.txt` and
-`dv/unit/store/known_issues.txt`. The CI script `.ci/run` installs tshark
-and scapy, then runs the test command above.
+`dv/unit/store/known_issues.txt`. The CI script `.ci/run` installs tshark,
+ccache and scapy, then runs the test command above.
 
 ## Features
 
@@ -124,6 +125,8 @@ printed by the tests themselves in `make test`.
 | Microwords a message (formats 1, 2, 3) | 1.35, 1.27, 2.00 | | 3 | `make test` (`microcode`) |
 | Ingress filter after routing, WC setup / BC hold slack, before its split | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
 | Protocol model states (messages, pipeline) | 20,035, 41,479 | | no error | `make model` |
+| Mutant rows killed, proved equivalent and waived (top-level rows on the small build) | | 27, 2 and 1 of 30 | every row, at most two waived | `make mutants` |
+| Whole mutant run on a shared 8-core machine at load 30 to 47 | | 45 min 52 s | about 10 min | `make mutants` |
 
 The synthesis figures of units and the top are in `syn/README.rst`.
 
@@ -172,11 +175,10 @@ Open design work:
   `syn/README.rst`), so its paths are timed only unit by unit.
 - `pfh_seq_tracker.sv` and `pfh_seq_commit.sv` are longer than the
   600-line guide.
+- In `pfh_msg_framer.sv` the older-beat term of `fault_in_bad_beat` is
+  read only where the older beat is not a last beat with a frame error, so
+  it is never true (mutant row 11 is equivalent for this reason).
 
 Not built or not run yet: the coverage and formal targets, the gate-level
-test of a synthesized netlist, layout of any unit but the ingress filter,
-and the mutants of units other than the engine in CI. The table has their
-rows, but each top-level mutant rebuilds the top-level testbench and runs
-its tests, which does not fit CI's time, and in a trial run by hand row 11
-(the framer's frame-error trigger) survived every passing top-level test.
-Rows 21 to 30 wait for their units' own tests.
+test of a synthesized netlist, and layout of any unit but the ingress
+filter.

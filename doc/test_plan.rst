@@ -950,21 +950,25 @@ set-up it reported row 10 as equivalent.
 Results
 ~~~~~~~
 
-The last run of the whole table by ``make mutants`` took 45 min 52 s on a
-shared 8-core machine at a load average of 30 to 47, with 33 min 45 s of user
-and 3 min 37 s of system time. Its reference runs took 713 s, ccache answered
-799 of 861 compiles, and the top-level objects of the unchanged small
-testbench were already in the cache from an earlier build. Row 13 took the
-longest (1,176 s), because removing the chunk loop changes much of the
-framer's generated code. The eqy proofs of rows 9 and 11 took 150 s and
-841 s. Row 2 hangs the engine, which the engine testbench reports as drain
-time-outs and then ends at its cycle watchdog. The run has not been timed on an idle machine, so
-the CI budget of about 10 minutes for the mutants is not shown. That run
-named longer test lists for rows 6, 7, 10, 18 and 21 to 30, and each row now
-names the test that killed it. Row 21 survived that run.
-``give_back_fill`` was written for it, and a run of that row alone by
-``dv/mutants/run.sh`` killed it. Row 25 is waived, and its
-reason is in the table.
+The last run of the whole table by ``make mutants`` passed, with 27 rows
+killed, 2 proved equivalent and 1 waived. It took 16 min 30 s on a shared
+8-core machine at a load average of 18 to 33, with 15 min 17 s of user and
+1 min 51 s of system time. Every one of its 2,988 compiles was answered by
+ccache, because the same testbenches and mutants had been built by earlier
+runs, so the figure leaves out the C++ compile. Its longest rows were the eqy
+proof of row 11 (641 s) and row 2 (370 s). Row 2 hangs the engine, which the
+engine testbench reports as drain time-outs and then ends at its cycle
+watchdog.
+
+An earlier run, whose cache held only the unchanged small top-level
+testbench, took 45 min 52 s at a load average of 30 to 47, with 33 min 45 s
+of user and 3 min 37 s of system time. Its longest row was row 13 (1,176 s),
+because removing the chunk loop changes much of the framer's generated code.
+That run named longer test lists for rows 6, 7, 10, 18 and 21 to 30, and
+each row now names the test that killed it there. Row 21 survived all six of
+its tests, and ``give_back_fill`` was written for it. No run has been timed
+on an idle machine or from an empty cache, so the CI budget of about 10
+minutes for the mutants is not shown.
 
 .. list-table:: Mutant results (``make mutants``)
    :header-rows: 1

@@ -126,7 +126,7 @@ printed by the tests themselves in `make test`.
 | Ingress filter after routing, WC setup / BC hold slack, before its split | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
 | Protocol model states (messages, pipeline) | 20,035, 41,479 | | no error | `make model` |
 | Mutant rows killed, proved equivalent and waived (top-level rows on the small build) | | 27, 2 and 1 of 30 | every row, at most two waived | `make mutants` |
-| Whole mutant run on a shared 8-core machine at load 30 to 47 | | 45 min 52 s | about 10 min | `make mutants` |
+| Whole mutant run on a shared 8-core machine, every compile already cached (load 18 to 33) and only the unchanged small testbench cached (load 30 to 47) | | 16 min 30 s and 45 min 52 s | about 10 min | `make mutants` |
 
 The synthesis figures of units and the top are in `syn/README.rst`.
 

@@ -52,8 +52,8 @@ Both builds are the same RTL (`pfh_top`) with different parameters.
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, g++,
-Python 3 with scapy, tshark, and SymbiYosys 0.68 with bitwuzla and
-`yosys-abc`. The test command is:
+Python 3 with scapy, tshark, SymbiYosys 0.68 with bitwuzla and `yosys-abc`,
+and eqy and ccache for the mutants. The test command is:
 
 ```
 make lint test elab formal mutants
@@ -65,7 +65,7 @@ make lint test elab formal mutants
 | `make test` | The model's self-check, both unit testbenches and the top-level tests of both builds |
 | `make elab` | Yosys structural checks of each build, with the hierarchy kept as synthesis keeps it and then flattened (no latch, loop, undriven net, or net driven by two instances) |
 | `make formal` | SymbiYosys proofs of the store free list, the record sequencer and the round-robin arbiter at small sizes (see the test plan) |
-| `make mutants` | The mutants of the table whose unit's own tests pass (today the engine's), each against its test |
+| `make mutants` | Every row of the mutant table, each fault on its own copy of the tree against its named tests, or proved equivalent with eqy (see the test plan) |
 | `make model` | The Murphi protocol models (Debian package `rumur`), outside CI |
 | `make synth`, `make pnr` | ASAP7 synthesis of the top and layout unit by unit (see `syn/README.rst`), outside CI |
 
@@ -73,9 +73,9 @@ make lint test elab formal mutants
 up their results. A test on a suite's known-issue list still runs and is
 counted, but its failure does not fail the run. The lists are
 `dv/tests/known_issues.txt`, `dv/unit/fx/known_issues.txt` and
-`dv/unit/store/known_issues.txt`. The CI script `.ci/run` installs tshark
-and scapy, checks that the proof tools are present, then runs the test
-command above.
+`dv/unit/store/known_issues.txt`. The CI script `.ci/run` installs tshark,
+ccache and scapy, checks that the proof tools are present, then runs the
+test command above.
 
 ## Features
 
@@ -129,6 +129,8 @@ printed by the tests themselves in `make test`.
 | Ingress filter after routing, WC setup / BC hold slack, before its split | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
 | Protocol model states (messages, pipeline) | 20,035, 41,479 | | no error | `make model` |
 | Formal proofs, ten tasks, each unbounded or by k-induction | 10 passed | | no failure or undecided result | `make formal` |
+| Mutant rows killed, proved equivalent and waived (top-level rows on the small build) | | 27, 2 and 1 of 30 | every row, at most two waived | `make mutants` |
+| Whole mutant run on a shared 8-core machine, every compile already cached (load 18 to 33) and only the unchanged small testbench cached (load 30 to 47) | | 16 min 30 s and 45 min 52 s | about 10 min | `make mutants` |
 
 The synthesis figures of units and the top are in `syn/README.rst`.
 
@@ -175,14 +177,13 @@ Open design work:
   `syn/README.rst`), so its paths are timed only unit by unit.
 - `pfh_seq_tracker.sv` and `pfh_seq_commit.sv` are longer than the
   600-line guide.
+- In `pfh_msg_framer.sv` the older-beat term of `fault_in_bad_beat` is
+  read only where the older beat is not a last beat with a frame error, so
+  it is never true (mutant row 11 is equivalent for this reason).
 
 Not built or not run yet: the coverage target, the gate-level
-test of a synthesized netlist, layout of any unit but the ingress filter,
-and the mutants of units other than the engine in CI. The table has their
-rows, but each top-level mutant rebuilds the top-level testbench and runs
-its tests, which does not fit CI's time, and in a trial run by hand row 11
-(the framer's frame-error trigger) survived every passing top-level test.
-Rows 21 to 30 wait for their units' own tests.
+test of a synthesized netlist, and layout of any unit but the ingress
+filter.
 
 The formal proofs leave out the line FIFO and the store's block and packet
 links.

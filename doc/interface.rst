@@ -535,6 +535,66 @@ later dropped as late with no gap record.
 Only one session change can be pending. A packet of a third session
 during it is dropped as late.
 
+Feed disable and enable
+~~~~~~~~~~~~~~~~~~~~~~~
+
+You stop a feed by writing ``FEED_CTRL`` with ``enable`` clear. The stop
+takes effect in the cycle in which the write response is valid on
+``s_axil_bvalid``, called the disable point below. From that cycle on, the
+feed's work is thrown away rather than finished:
+
+* No further record of the feed is taken into the record output. The records
+  of the feed that leave after the disable point are the ones already in the
+  output register and its skid entry, at most two, and they are the next
+  records in the feed's order.
+* Every packet the feed holds in the reorder store is discarded without a
+  record, whether it waits behind a gap, belongs to a pending session or is
+  part of a drain under way. Its blocks return to the free list through the
+  store's drain reader at the rate of a normal drain, so ``HELD`` falls to
+  zero and ``STORE_FREE`` rises by the same number of blocks.
+* Packets committed for emission but not yet framed, and gap, session and
+  error records that the tracker has queued, are discarded.
+* Every gap is removed with its timers, and no gap or abandoned-gap record
+  is issued for it. Recovery requests of the feed that are still queued are
+  discarded. A request whose beat 0 is valid on ``m_req_tvalid`` at or before
+  the disable point is sent in full, and no other request of the feed starts
+  after the disable point.
+* A packet of the feed that reaches the tracker while the feed is disabled,
+  from a line or from the recovery input, is dropped. It is counted in its
+  source's packets counter when it is admitted, as every packet is, and in
+  no other counter.
+
+Nothing discarded by a disable is counted. The held packets, the discarded
+records and the removed gaps add nothing to the duplicates, gaps, late,
+dropped or errors counters of the feed or of any source. The counters keep
+their values across the disable and a later enable.
+
+Bit 1 of ``STATE`` (``FLUSHING``) reads 1 from the disable point until the
+flush is complete, that is until every held block is back on the free list
+and no packet, record or request of the feed is left inside the block. From
+then on ``HELD``, ``NEXT_SEQ``, ``SESSION`` and the open gap count of
+``STATE`` read zero, and bit 0 of ``STATE`` reads 1. With ``m_rec_tready``
+held high and no drain of another feed under way, ``FLUSHING`` clears within
+8 cycles per block held at the disable point plus 1,000 cycles. The drain
+reader is shared by all feeds, so a drain of another feed delays the flush.
+A stalled record output can delay it too, because records of the feed that
+are already inside the engines must be taken out behind records of other
+feeds.
+
+You must wait until ``FLUSHING`` reads 0 before you enable the feed again.
+A ``FEED_CTRL`` write that sets ``enable`` while ``FLUSHING`` reads 1 is
+refused with SLVERR. A write that leaves a disabled feed disabled starts no
+new flush.
+
+When the feed is enabled again it starts fresh, as after reset, except that
+its counters keep their values. The first packet that reaches the tracker sets the session and ``P`` as
+described under `Session change`_, with its sequence extended against
+``FIRST_SEQ``. Nothing of the earlier enable is remembered, so a copy of an
+old unit is decided as new traffic. This holds as well for packets of the
+feed that were still waiting in a line FIFO and for recovered packets that
+host software returns after the enable. To start from a clean state, stop
+the feed's traffic and its recovery before you enable it again.
+
 Message framing
 ---------------
 
@@ -1001,7 +1061,7 @@ progress on the other channel.
    * - ``+0x50``
      - ``STATE``
      - RO
-     - 0 direct mode, 12:8 open gaps
+     - 0 direct mode, 1 ``FLUSHING``, 12:8 open gaps
    * - ``+0x54``
      - ``HELD``
      - RO
@@ -1039,7 +1099,8 @@ of the same pair, and the live value otherwise.
 Registers of a feed, source or slot that does not exist in the build are
 unmapped. The feed registers from ``HDR_SESSION`` to ``FIRST_SEQ`` can be
 written only while the feed is disabled, and a write while it is enabled is
-refused. Reset values not listed are zero.
+refused. A ``FEED_CTRL`` write that sets ``enable`` while ``FLUSHING`` reads
+1 is refused. Reset values not listed are zero.
 
 Counters
 ~~~~~~~~
@@ -1109,7 +1170,7 @@ Concurrent requests
    * - Feed register write and traffic
      - Refused while the feed is enabled
    * - Feed disable and traffic
-     - The feed's packets still queued are dropped as they reach the tracker, and records already framed still leave
+     - The feed stops at the write response. At most two records of the feed leave after it, as described under `Feed disable and enable`_
    * - Reset and traffic
      - Everything in flight is lost, as described under Reset
    * - Both lines present one unit in the same cycle

@@ -89,6 +89,7 @@
 #define PFH_HIGH_WATER_RESET 48u
 
 #define PFH_STATE_DIRECT (1u << 0)
+#define PFH_STATE_FLUSHING (1u << 1)
 #define PFH_STATE_OPEN_GAPS(v) (((v) >> 8) & 0x1Fu)
 
 /* Counters */

@@ -12,6 +12,7 @@ rtl/if/pfh_end_if.sv
 rtl/if/pfh_engine_done_if.sv
 rtl/if/pfh_feed_verdict_if.sv
 rtl/if/pfh_feedpath_if.sv
+rtl/if/pfh_flush_if.sv
 rtl/if/pfh_gap_if.sv
 rtl/if/pfh_head_if.sv
 rtl/if/pfh_ingress_if.sv
@@ -78,6 +79,7 @@ rtl/out/pfh_record_seq.sv
 rtl/csr/pfh_counters.sv
 rtl/csr/pfh_csr.sv
 rtl/csr/pfh_csr_axil.sv
+rtl/csr/pfh_feed_flush.sv
 rtl/csr/pfh_csr_banks.sv
 rtl/csr/pfh_csr_feeds.sv
 rtl/top/pfh_top.sv

@@ -30,6 +30,7 @@ module pfh_record_seq_chk
     input ticket_t                     next_ticket   [  NUM_FEEDS],
     input logic      [   NUM_CAND-1:0] grant,
     input logic                        take,
+    input logic                        take_drop,
     input logic      [ FEED_IDX_W-1:0] take_feed,
     input ticket_t                     take_ticket
 );
@@ -107,7 +108,7 @@ module pfh_record_seq_chk
     if (!rst_n) begin
       held <= '0;
     end else begin
-      held <= held + arrivals - HELD_W'(m_tvalid && m_tready);
+      held <= held + arrivals - HELD_W'(m_tvalid && m_tready) - HELD_W'(take && take_drop);
     end
   end
 
@@ -143,6 +144,7 @@ bind pfh_record_seq pfh_record_seq_chk #(
     .next_ticket   (next_ticket),
     .grant         (grant),
     .take          (take),
+    .take_drop     (take_drop),
     .take_feed     (take_feed),
     .take_ticket   (take_ticket)
 );

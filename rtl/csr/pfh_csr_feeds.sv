@@ -73,9 +73,10 @@ module pfh_csr_feeds
   assign wr_known = feed_reg_known(wr_offset) && wr_offset < FREG_NEXT_SEQ_LO;
   assign rd_known = feed_reg_known(rd_offset);
 
-  // Refuse descriptor writes while the feed is enabled
-  assign wr_locked = feed_cfg[wr_feed].enable && wr_offset >= FREG_HDR_SESSION &&
-      wr_offset <= FREG_FIRST_SEQ_HI;
+  // Refuse descriptor writes while the feed is enabled, and an enable while it still flushes
+  assign wr_locked = (feed_cfg[wr_feed].enable && wr_offset >= FREG_HDR_SESSION &&
+                      wr_offset <= FREG_FIRST_SEQ_HI) ||
+      (wr_offset == FREG_CTRL && wr_data[0] && status.feed_flushing[wr_feed]);
 
   // Pair the low and high words of 64-bit status
   assign rd_pair_low = rd_offset == FREG_NEXT_SEQ_LO || rd_offset == FREG_SESSION_LO;
@@ -192,6 +193,7 @@ module pfh_csr_feeds
           end
       FREG_STATE: begin
             rd_word[0]    = status.feed_direct[rd_feed];
+            rd_word[1]    = status.feed_flushing[rd_feed];
             rd_word[12:8] = status.open_gaps[rd_feed];
           end
       FREG_HELD: rd_word[QUOTA_W-1:0] = status.held_blocks[rd_feed];

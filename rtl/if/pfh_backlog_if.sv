@@ -2,6 +2,7 @@
 
 interface pfh_backlog_if;
   logic pending;
+  logic busy;
 
-  modport sched(output pending);
+  modport sched(output pending, output busy);
 endinterface

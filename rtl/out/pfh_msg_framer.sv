@@ -15,7 +15,8 @@ module pfh_msg_framer
           pfh_end_if.framer      end_rep,
           pfh_ucode_if.framer    ucode,
           pfh_bank_use_if.framer bank_use,
-          pfh_cnt_evt_if.src     cnt
+          pfh_cnt_evt_if.src     cnt,
+          pfh_flush_if.framer    flush
 );
 
   localparam int unsigned POS_W = LEN_W + 2;
@@ -589,6 +590,13 @@ module pfh_msg_framer
     end
   end
 
+  // Work left for a flush
+  logic window_busy;
+  logic output_busy;
+
+  assign window_busy          = old_valid || new_valid || (asm_state == ASM_RUN);
+  assign output_busy          = msg_valid_q || ins_valid_q || end_valid_q;
+
   assign msg.valid            = msg_valid_q;
   assign msg.meta             = msg_meta_q;
   assign msg.data             = msg_data_q;
@@ -607,5 +615,7 @@ module pfh_msg_framer
 
   // Error and gap counts are taken at the record output
   assign cnt.events           = '0;
+  assign flush.framer_busy    = window_busy || output_busy;
+  assign flush.framer_ticket  = ticket;
 
 endmodule

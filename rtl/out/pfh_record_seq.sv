@@ -6,14 +6,16 @@ module pfh_record_seq
     parameter int unsigned NUM_FEEDS   = 4,
     parameter int unsigned NUM_ENGINES = 4
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-           pfh_res_if.dst                 res     [NUM_ENGINES],
-           pfh_ins_if.dst                 ins     [  NUM_FEEDS],
-    output logic              [REC_W-1:0] m_tdata,
-    output logic                          m_tvalid,
-    input  logic                          m_tready,
-           pfh_cnt_if.output_             cnt
+    input  logic                               clk,
+    input  logic                               rst_n,
+           pfh_cfg_if.unit                     cfg,
+           pfh_res_if.dst                      res     [NUM_ENGINES],
+           pfh_ins_if.dst                      ins     [  NUM_FEEDS],
+    output logic                   [REC_W-1:0] m_tdata,
+    output logic                               m_tvalid,
+    input  logic                               m_tready,
+           pfh_cnt_if.output_                  cnt,
+           pfh_flush_if.record_seq             flush   [  NUM_FEEDS]
 );
 
   // Queue sizing
@@ -66,6 +68,7 @@ module pfh_record_seq
   logic        [     CAND_W-1:0] grant_index;
   logic                          grant_valid;
   logic                          take;
+  logic                          take_drop;
   logic        [ FEED_IDX_W-1:0] take_feed;
   ticket_t                       take_ticket;
   record_t                       take_record;
@@ -204,7 +207,9 @@ module pfh_record_seq
       .grant_valid(grant_valid)
   );
 
-  assign take        = grant_valid && out_ready;
+  // Drop the records of a disabled feed here, without waiting for the output
+  assign take_drop   = !cfg.feed[take_feed].enable;
+  assign take        = grant_valid && (out_ready || take_drop);
   assign take_feed   = FEED_IDX_W'(cand_feed[grant_index]);
   assign take_ticket = cand_ticket[grant_index];
   assign take_record = cand_record[grant_index];
@@ -226,13 +231,18 @@ module pfh_record_seq
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (grant_valid),
+      .in_valid (grant_valid && !take_drop),
       .in_ready (out_ready),
       .in_data  (take_record),
       .out_valid(m_tvalid),
       .out_ready(m_tready),
       .out_data (m_tdata)
   );
+
+  // Report the next ticket of each feed
+  for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_flush
+    assign flush[feed].output_ticket = next_ticket[feed];
+  end
 
   // Count gap and error records as they leave
   assign out_record = m_tdata;

@@ -6,11 +6,12 @@ module pfh_gap_ctrl
     parameter int unsigned NUM_FEEDS  = 4,
     parameter int unsigned FEED_INDEX = 0
 ) (
-    input logic           clk,
-    input logic           rst_n,
-          pfh_cfg_if.unit cfg,
-          pfh_gap_if.gap  gap,
-          pfh_req_if.gap  req
+    input logic            clk,
+    input logic            rst_n,
+          pfh_cfg_if.unit  cfg,
+          pfh_gap_if.gap   gap,
+          pfh_req_if.gap   req,
+          pfh_flush_if.gap flush
 );
 
   localparam int unsigned GAPS = GAPS_PER_FEED;
@@ -184,6 +185,7 @@ module pfh_gap_ctrl
   logic [              REQ_W-1:0] req_in;
   logic [              REQ_W-1:0] req_out;
   logic                           req_fifo_ready;
+  logic                           req_fifo_valid;
   // Level is not needed, the ready output gives the room
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(REQ_DEPTH+1)-1:0] req_level;
@@ -200,11 +202,15 @@ module pfh_gap_ctrl
       .in_valid (gap.req_push),
       .in_ready (req_fifo_ready),
       .in_data  (req_in),
-      .out_valid(req.valid),
-      .out_ready(req.ready),
+      .out_valid(req_fifo_valid),
+      .out_ready(req.ready || !cfg.feed[FEED_INDEX].enable),
       .out_data (req_out),
       .count    (req_level)
   );
+
+  // Drop the queued requests of a disabled feed, one a cycle
+  assign req.valid = req_fifo_valid && cfg.feed[FEED_INDEX].enable;
+  assign flush.request_valid = req_fifo_valid;
 
   assign gap.req_room = req_fifo_ready;
   assign {req.session, req.first, req.count} = req_out;

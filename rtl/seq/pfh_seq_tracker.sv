@@ -429,9 +429,6 @@ module pfh_seq_tracker
     end
   end
 
-  assign flush_go   = flush_active && flush_cmd_valid && (stage == STAGE_LOAD) && queue_room;
-  assign flush_done = flush_active && !flush_cmd_valid;
-
   // Merge the flush into the queue writes
   always_comb begin
     queue_push0 = push0 && !queue_extend;
@@ -456,15 +453,23 @@ module pfh_seq_tracker
     start_end    = 1'b0;
     start_event  = 1'b0;
     start_packet = 1'b0;
-    if ((stage == STAGE_LOAD) && !flush_active && !flush_capture) begin
-      if (end_rep.valid) start_end = end_room;
-      else if (queue_room && (ev_q != EV_NONE)) start_event = 1'b1;
+    // Take end reports during a flush too, because the framer holds the packet it is finishing
+    // until its report is taken, and the flush waits for room that the scheduler frees only
+    // after that packet. A disabled feed's report pushes at most a fence, which is discarded.
+    if ((stage == STAGE_LOAD) && !flush_capture && end_rep.valid) begin
+      start_end = end_room;
+    end else if ((stage == STAGE_LOAD) && !flush_active && !flush_capture) begin
+      if (queue_room && (ev_q != EV_NONE)) start_event = 1'b1;
       else if (queue_room && sel_valid && eligible[sel_pos] && !fencing && !ev_hold)
         start_packet = 1'b1;
     end
   end
 
   assign end_rep.ready = start_end;
+
+  assign flush_go = flush_active && flush_cmd_valid && (stage == STAGE_LOAD) && !start_end &&
+      queue_room;
+  assign flush_done = flush_active && !flush_cmd_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -955,7 +960,8 @@ module pfh_seq_tracker
       for (int s = 0; s < NUM_SRC; s++) begin
         if (recent[s] != '0) recent[s] <= recent[s] - 1'b1;
       end
-      if (clear_defer) defer_wait <= '0;
+      // A disabled feed frames nothing more, so no end report will release a deferred source
+      if (clear_defer || !fcfg.enable) defer_wait <= '0;
       if (set_defer) defer_wait[cur_pos] <= 1'b1;
       if (set_wait) wait_tail[cur_pos] <= 1'b1;
       if (set_cont) begin
@@ -1057,5 +1063,7 @@ module pfh_seq_tracker
   assign status.next_seq = head_valid ? gap.first[head_index] : next_seq;
   assign status.session = session;
   assign status.open_gaps = gap.count;
+  assign status.busy = flush_capture || flush_active || (stage != STAGE_LOAD) ||
+      (queue_count != '0) || (held_blocks != '0);
 
 endmodule

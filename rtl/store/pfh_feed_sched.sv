@@ -9,6 +9,7 @@ module pfh_feed_sched
 ) (
     input logic                 clk,
     input logic                 rst_n,
+          pfh_cfg_if.unit       cfg,
           pfh_cmd_if.sched      cmd,
           pfh_feedpath_if.sched feedpath,
           pfh_read_sel_if.sched read_sel,
@@ -79,6 +80,18 @@ module pfh_feed_sched
 
   assign backlog.pending = head_valid;
 
+  // Discard every packet and record that starts while the feed is disabled. A packet already
+  // partly sent to the framer is finished, because the framer cannot end it early.
+  logic open;
+  logic dropping;
+  logic skip;
+  logic pass;
+  logic beat_last;
+  logic beat_step;
+
+  assign skip = !open && (dropping || !cfg.feed[FEED_INDEX].enable);
+  assign backlog.busy = head_valid || open || dropping || out.valid;
+
   logic emit_cmd;
   logic drain_cmd;
   logic single_cmd;
@@ -91,6 +104,7 @@ module pfh_feed_sched
   beat_t beat_in;
   beat_t beat_out;
   logic  beat_valid;
+  logic  beat_send;
   logic  beat_ready;
 
   pfh_skid #(
@@ -98,7 +112,7 @@ module pfh_feed_sched
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (beat_valid),
+      .in_valid (beat_send),
       .in_ready (beat_ready),
       .in_data  (beat_in),
       .out_valid(out.valid),
@@ -142,7 +156,7 @@ module pfh_feed_sched
 
   assign read_sel.valid = rst_n && emit_cmd;
   assign read_sel.src   = head.src;
-  assign read_sel.ready = rst_n && emit_cmd && beat_ready;
+  assign read_sel.ready = rst_n && emit_cmd && pass;
 
   // Start each drain once, the next one as soon as the store reader is free
   logic head_started;
@@ -176,7 +190,7 @@ module pfh_feed_sched
   end
 
   // Follow the drained beats to the last beat of the tail packet
-  assign drain_data.ready = rst_n && drain_cmd && beat_ready;
+  assign drain_data.ready = rst_n && drain_cmd && pass;
   assign at_tail = drain_data.first ? (drain_data.meta.handle == head.tail) : tail_packet;
 
   always_ff @(posedge clk) begin
@@ -204,6 +218,8 @@ module pfh_feed_sched
     command_meta.fence        = head.kind == CMD_FENCE;
   end
 
+  assign pass = beat_ready || skip;
+
   always_comb begin
     beat_in       = '0;
     beat_in.meta  = command_meta;
@@ -211,6 +227,7 @@ module pfh_feed_sched
     head_done     = 1'b0;
     beat_in.first = 1'b1;
     beat_in.last  = 1'b1;
+    beat_step     = 1'b0;
     if (emit_cmd) begin
       beat_valid     = source_valid;
       beat_in.data   = source_data;
@@ -218,7 +235,8 @@ module pfh_feed_sched
       beat_in.first  = source_first;
       beat_in.last   = source_last;
       beat_in.error  = source_error;
-      head_done      = source_valid && beat_ready && source_last;
+      beat_step      = source_valid && pass;
+      head_done      = beat_step && source_last;
     end else if (drain_cmd) begin
       beat_valid     = drain_data.valid;
       beat_in.data   = drain_data.data;
@@ -227,10 +245,26 @@ module pfh_feed_sched
       beat_in.last   = drain_data.last;
       beat_in.error  = drain_data.error;
       beat_in.meta   = drain_data.meta;
-      head_done      = drain_data.valid && beat_ready && drain_data.last && at_tail;
+      beat_step      = drain_data.valid && pass;
+      head_done      = beat_step && drain_data.last && at_tail;
     end else if (single_cmd) begin
       beat_valid = 1'b1;
-      head_done  = beat_ready;
+      beat_step  = pass;
+      head_done  = pass;
+    end
+  end
+
+  assign beat_last = beat_in.last;
+  assign beat_send = beat_valid && !skip;
+
+  // Track the packet in progress, sent or discarded
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open     <= 1'b0;
+      dropping <= 1'b0;
+    end else if (beat_step) begin
+      open     <= !skip && !beat_last;
+      dropping <= skip && !beat_last;
     end
   end
 

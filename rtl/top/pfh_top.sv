@@ -123,6 +123,7 @@ module pfh_top
   pfh_tracker_cnt_if tracker_events[NUM_FEEDS] ();
   pfh_cnt_evt_if framer_events[NUM_FEEDS] ();
   pfh_bank_use_if bank_use[NUM_FEEDS] ();
+  pfh_flush_if flush[NUM_FEEDS] ();
 
   // Per-engine links
   pfh_msg_if engine_msg[NUM_ENGINES] ();
@@ -169,6 +170,8 @@ module pfh_top
     assign status.open_gaps[feed]    = tracker_status[feed].open_gaps;
     assign status.held_blocks[feed]  = tracker_status[feed].held_blocks;
     assign status.feed_backlog[feed] = backlog[feed].pending;
+    assign flush[feed].tracker_busy  = tracker_status[feed].busy;
+    assign flush[feed].sched_busy    = backlog[feed].busy;
     assign cnt.feed_tracker[feed]    = tracker_events[feed].feed_events;
     assign cnt.src_tracker[feed]     = tracker_events[feed].src_events;
     assign cnt.tracker_src[feed]     = tracker_events[feed].src;
@@ -384,7 +387,8 @@ module pfh_top
         .rst_n(rst_n),
         .cfg  (cfg),
         .gap  (gap[feed]),
-        .req  (recovery_req[feed])
+        .req  (recovery_req[feed]),
+        .flush(flush[feed])
     );
 
     pfh_feed_sched #(
@@ -394,6 +398,7 @@ module pfh_top
     ) u_sched (
         .clk       (clk),
         .rst_n     (rst_n),
+        .cfg       (cfg),
         .cmd       (commands[feed]),
         .feedpath  (feedpath),
         .read_sel  (read_sel[feed]),
@@ -416,7 +421,18 @@ module pfh_top
         .end_rep (end_rep[feed]),
         .ucode   (ucode),
         .bank_use(bank_use[feed]),
-        .cnt     (framer_events[feed])
+        .cnt     (framer_events[feed]),
+        .flush   (flush[feed])
+    );
+
+    pfh_feed_flush #(
+        .NUM_FEEDS (NUM_FEEDS),
+        .FEED_INDEX(feed)
+    ) u_flush (
+        .rst_n   (rst_n),
+        .cfg     (cfg),
+        .flush   (flush[feed]),
+        .flushing(status.feed_flushing[feed])
     );
   end
 
@@ -480,12 +496,14 @@ module pfh_top
   ) u_record_seq (
       .clk     (clk),
       .rst_n   (rst_n),
+      .cfg     (cfg),
       .res     (engine_res),
       .ins     (inserted),
       .m_tdata (m_rec_tdata),
       .m_tvalid(rec_tvalid),
       .m_tready(m_rec_tready),
-      .cnt     (cnt)
+      .cnt     (cnt),
+      .flush   (flush)
   );
 
 endmodule

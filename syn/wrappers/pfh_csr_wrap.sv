@@ -57,6 +57,7 @@ module pfh_csr_wrap
     input  logic         [ NUM_ENGINES-1:0]              done_bank,
     input  logic         [   NUM_FEEDS-1:0]              status_feed_direct,
     input  logic         [   NUM_FEEDS-1:0]              status_feed_backlog,
+    input  logic         [   NUM_FEEDS-1:0]              status_feed_flushing,
     input  seq_t         [   NUM_FEEDS-1:0]              status_next_seq,
     input  session_t     [   NUM_FEEDS-1:0]              status_session,
     input  logic         [   NUM_FEEDS-1:0][        4:0] status_open_gaps,
@@ -124,9 +125,10 @@ module pfh_csr_wrap
     assign cnt.feed_framer[feed]    = cnt_feed_framer[feed];
     assign cnt.feed_output[feed]    = cnt_feed_output[feed];
   end
-  assign status.feed_direct  = status_feed_direct;
-  assign status.feed_backlog = status_feed_backlog;
-  assign status.free_blocks  = status_free_blocks;
+  assign status.feed_direct   = status_feed_direct;
+  assign status.feed_backlog  = status_feed_backlog;
+  assign status.feed_flushing = status_feed_flushing;
+  assign status.free_blocks   = status_free_blocks;
   for (genvar src = 0; src < NUM_SRC; src++) begin : g_src
     assign cnt.src_ingress[src] = cnt_src_ingress[src];
   end

@@ -42,7 +42,9 @@ module pfh_msg_framer_wrap
     output logic                            issue_valid,
     output slot_t                           issue_slot,
     output logic                            issue_bank,
-    output cnt_evt_t                        cnt_feed_framer
+    output cnt_evt_t                        cnt_feed_framer,
+    output logic                            framer_busy,
+    output ticket_t                         framer_ticket
 );
 
   pfh_cfg_if #(.NUM_FEEDS(NUM_FEEDS)) cfg ();
@@ -56,6 +58,7 @@ module pfh_msg_framer_wrap
   ) ucode ();
   pfh_bank_use_if bank_use ();
   pfh_cnt_evt_if cnt ();
+  pfh_flush_if flush ();
 
   // Drive configuration
   for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_feed
@@ -100,6 +103,8 @@ module pfh_msg_framer_wrap
   assign issue_slot        = bank_use.issue_slot;
   assign issue_bank        = bank_use.issue_bank;
   assign cnt_feed_framer   = cnt.events;
+  assign framer_busy       = flush.framer_busy;
+  assign framer_ticket     = flush.framer_ticket;
 
   pfh_msg_framer #(
       .NUM_FEEDS (NUM_FEEDS),
@@ -114,6 +119,7 @@ module pfh_msg_framer_wrap
       .end_rep (end_rep),
       .ucode   (ucode),
       .bank_use(bank_use),
-      .cnt     (cnt)
+      .cnt     (cnt),
+      .flush   (flush)
   );
 endmodule

@@ -20,7 +20,9 @@ module pfh_record_seq_wrap
     output logic        [      REC_W-1:0] m_tdata,
     output logic                          m_tvalid,
     input  logic                          m_tready,
-    output cnt_evt_t    [  NUM_FEEDS-1:0] cnt_feed_output
+    output cnt_evt_t    [  NUM_FEEDS-1:0] cnt_feed_output,
+    input  feed_cfg_t   [  NUM_FEEDS-1:0] cfg_feed,
+    output ticket_t     [  NUM_FEEDS-1:0] output_ticket
 );
 
   pfh_res_if res[NUM_ENGINES] ();
@@ -29,6 +31,17 @@ module pfh_record_seq_wrap
       .NUM_SRC  (NUM_LINES + 1),
       .NUM_FEEDS(NUM_FEEDS)
   ) cnt ();
+  pfh_cfg_if #(.NUM_FEEDS(NUM_FEEDS)) cfg ();
+  pfh_flush_if flush[NUM_FEEDS] ();
+
+  // Drive the feed configuration, the rest is unused here
+  assign cfg.step_limit  = '0;
+  assign cfg.mt_wr_valid = 1'b0;
+  assign cfg.mt_wr_index = '0;
+  assign cfg.mt_wr_entry = '0;
+  for (genvar slot = 0; slot < PROTO_SLOTS; slot++) begin : g_slot
+    assign cfg.slot[slot] = '0;
+  end
 
   // Flatten engine results
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_res
@@ -43,6 +56,8 @@ module pfh_record_seq_wrap
     assign ins[feed].meta        = ins_meta[feed];
     assign ins_ready[feed]       = ins[feed].ready;
     assign cnt_feed_output[feed] = cnt.feed_output[feed];
+    assign cfg.feed[feed]        = cfg_feed[feed];
+    assign output_ticket[feed]   = flush[feed].output_ticket;
   end
 
   pfh_record_seq #(
@@ -51,11 +66,13 @@ module pfh_record_seq_wrap
   ) u_record_seq (
       .clk     (clk),
       .rst_n   (rst_n),
+      .cfg     (cfg),
       .res     (res),
       .ins     (ins),
       .m_tdata (m_tdata),
       .m_tvalid(m_tvalid),
       .m_tready(m_tready),
-      .cnt     (cnt)
+      .cnt     (cnt),
+      .flush   (flush)
   );
 endmodule

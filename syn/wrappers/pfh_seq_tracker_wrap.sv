@@ -50,6 +50,7 @@ module pfh_seq_tracker_wrap
     output session_t                        status_session,
     output logic         [             4:0] status_open_gaps,
     output logic         [     QUOTA_W-1:0] status_held_blocks,
+    output logic                            status_busy,
     output cnt_evt_t                        cnt_feed_tracker,
     output cnt_evt_t                        cnt_src_tracker,
     output src_t                            cnt_tracker_src,
@@ -57,7 +58,8 @@ module pfh_seq_tracker_wrap
     input  logic                            req_ready,
     output session_t                        req_session,
     output seq_t                            req_first,
-    output logic         [            63:0] req_count
+    output logic         [            63:0] req_count,
+    output logic                            req_queued
 );
 
   pfh_cfg_if #(.NUM_FEEDS(NUM_FEEDS)) cfg ();
@@ -78,6 +80,7 @@ module pfh_seq_tracker_wrap
   pfh_tracker_status_if status ();
   pfh_tracker_cnt_if cnt ();
   pfh_req_if req ();
+  pfh_flush_if flush ();
 
   // Drive configuration
   for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_feed
@@ -132,6 +135,7 @@ module pfh_seq_tracker_wrap
   assign status_session            = status.session;
   assign status_open_gaps          = status.open_gaps;
   assign status_held_blocks        = status.held_blocks;
+  assign status_busy               = status.busy;
   assign cnt_feed_tracker          = cnt.feed_events;
   assign cnt_src_tracker           = cnt.src_events;
   assign cnt_tracker_src           = cnt.src;
@@ -142,6 +146,7 @@ module pfh_seq_tracker_wrap
   assign req_session               = req.session;
   assign req_first                 = req.first;
   assign req_count                 = req.count;
+  assign req_queued                = flush.request_valid;
 
   pfh_seq_tracker #(
       .NUM_SRC     (NUM_SRC),
@@ -172,6 +177,7 @@ module pfh_seq_tracker_wrap
       .rst_n(rst_n),
       .cfg  (cfg),
       .gap  (gap),
-      .req  (req)
+      .req  (req),
+      .flush(flush)
   );
 endmodule

@@ -1,5 +1,6 @@
 rtl/chk/pfh_csr_chk.sv
 rtl/chk/pfh_engine_dispatch_chk.sv
+rtl/chk/pfh_feed_flush_chk.sv
 rtl/chk/pfh_feed_sched_chk.sv
 rtl/chk/pfh_fx_engine_chk.sv
 rtl/chk/pfh_gap_ctrl_chk.sv

@@ -52,6 +52,7 @@ module pfh_seq_tracker_chk
     input logic window_empty,
     input logic flush_active,
     input logic job_start,
+    input logic fence_push,
 
     input logic queue_extend,
     input logic link_other
@@ -160,9 +161,13 @@ module pfh_seq_tracker_chk
   a_declare_bound :
   assert property (@(posedge clk) disable iff (!rst_n) declare_wait < 7'(DECLARE_BOUND));
 
-  // No decision starts while held runs of a disabled feed are being queued
+  // No decision or gap event starts while held runs of a disabled feed are being queued
   a_flush_alone :
   assert property (@(posedge clk) disable iff (!rst_n) flush_active |-> !job_start);
+
+  // An end report taken during the flush pushes nothing but a fence
+  a_flush_fence_only :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_active && cmd_push |-> fence_push);
 
 endmodule
 
@@ -187,7 +192,7 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .queue_count(queue_count),
     .end_valid(end_rep.valid),
     .end_ready(end_rep.ready),
-    .load_free((stage == STAGE_LOAD) && !flush_active && !flush_capture),
+    .load_free((stage == STAGE_LOAD) && !flush_capture),
     .handle_valid(store.handle_valid),
     .handle(store.handle),
     .handle_take(store.handle_take),
@@ -204,7 +209,8 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .window_empty(window_empty),
     .declare_due(declare_due),
     .flush_active(flush_active),
-    .job_start(start_packet || start_end || start_event),
+    .job_start(start_packet || start_event),
+    .fence_push(push0 && !push1 && (push0_cmd.kind == CMD_FENCE)),
     .queue_extend(queue_extend),
     .link_other(link0_valid || link1_pending)
 );

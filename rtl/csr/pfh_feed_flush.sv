@@ -6,6 +6,7 @@ module pfh_feed_flush
     parameter int unsigned NUM_FEEDS  = 4,
     parameter int unsigned FEED_INDEX = 0
 ) (
+    input  logic                clk,
     input  logic                rst_n,
            pfh_cfg_if.unit      cfg,
            pfh_flush_if.monitor flush,
@@ -18,10 +19,29 @@ module pfh_feed_flush
 
   // Records still between the framer and the output register hold tickets
   logic records_inside;
-  assign records_inside = flush.framer_ticket != flush.output_ticket;
+  logic busy;
 
-  // Flag a disabled feed with work left anywhere in its path
-  assign flushing = rst_n && !cfg.feed[FEED_INDEX].enable && (flush.tracker_busy ||
-      flush.sched_busy || flush.request_valid || flush.framer_busy || records_inside);
+  assign records_inside = flush.framer_ticket != flush.output_ticket;
+  assign busy = flush.tracker_busy || flush.sched_busy || flush.request_valid ||
+      flush.framer_busy || records_inside;
+
+  // Start at the disable point and end for good once the feed has no work left, so that packets
+  // reaching the tracker of a disabled feed cannot raise the flag again
+  logic enable_q;
+  logic pending;
+  logic active;
+
+  assign active   = !cfg.feed[FEED_INDEX].enable && (enable_q || pending);
+  assign flushing = active && busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+      pending  <= 1'b0;
+    end else begin
+      enable_q <= cfg.feed[FEED_INDEX].enable;
+      pending  <= flushing;
+    end
+  end
 
 endmodule

@@ -67,6 +67,7 @@ module pfh_msg_framer
   logic                        seq_fresh;
   logic                        discard;
   logic                        discard_next;
+  logic                        packet_open;
   logic        [          3:0] source;
   logic                        per_packet;
   logic                        empty_unit;
@@ -495,7 +496,9 @@ module pfh_msg_framer
       bank_valid    <= 1'b0;
       bank_latched  <= 1'b0;
     end else begin
-      discard   <= discard_next;
+      // A disabled feed's fence is discarded, so stop waiting for it once the last packet is out
+      discard   <= discard_next && (cfg.feed[FEED_INDEX].enable || packet_open || old_valid ||
+                                    new_valid);
       seq_fresh <= load && in.first;
       if (emit_msg || emit_ins) begin
         ticket <= ticket + 1'b1;
@@ -590,11 +593,17 @@ module pfh_msg_framer
     end
   end
 
-  // Work left for a flush
+  // Work left for a flush. A discarded packet can leave the assembly running, so the input side
+  // tells whether a packet is still open.
   logic window_busy;
   logic output_busy;
 
-  assign window_busy          = old_valid || new_valid || (asm_state == ASM_RUN);
+  always_ff @(posedge clk) begin
+    if (!rst_n) packet_open <= 1'b0;
+    else if (load) packet_open <= !in.last;
+  end
+
+  assign window_busy          = packet_open || old_valid || new_valid || discard;
   assign output_busy          = msg_valid_q || ins_valid_q || end_valid_q;
 
   assign msg.valid            = msg_valid_q;

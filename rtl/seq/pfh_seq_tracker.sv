@@ -1063,7 +1063,8 @@ module pfh_seq_tracker
   assign status.next_seq = head_valid ? gap.first[head_index] : next_seq;
   assign status.session = session;
   assign status.open_gaps = gap.count;
-  assign status.busy = flush_capture || flush_active || (stage != STAGE_LOAD) ||
-      (queue_count != '0) || (held_blocks != '0);
+  // Packet decisions of a disabled feed only drop, so only an end report in flight counts as work
+  assign status.busy = flush_capture || flush_active || (queue_count != '0) ||
+      (held_blocks != '0) || ((stage != STAGE_LOAD) && (job == JOB_END));
 
 endmodule

@@ -429,6 +429,7 @@ module pfh_top
         .NUM_FEEDS (NUM_FEEDS),
         .FEED_INDEX(feed)
     ) u_flush (
+        .clk     (clk),
         .rst_n   (rst_n),
         .cfg     (cfg),
         .flush   (flush[feed]),

@@ -100,6 +100,10 @@ These work today and are exercised by the tests named in the test plan:
   branches, the step limit, and double-banked microcode with bank swaps
   between packets.
 - Per-feed record order by ticket on the 512-bit output, with backpressure.
+- Feed disable as a clean stop. The feed's held packets, gaps, queued
+  commands, records and recovery requests are discarded without being
+  counted, its store blocks go back through the drain reader, and
+  `FLUSHING` in `STATE` tells you when the feed may be enabled again.
 - Three team wire formats with their microcode (see the test plan), and a
   generator of random formats with matching microcode and messages.
 
@@ -167,7 +171,6 @@ Open design work:
 - A verdict reaches the line FIFO 6 cycles after its header completes,
   against 4 in the latency budget, although the end-to-end latency meets
   its target. The tracker takes 5 of them.
-- Records of held data drained after a feed is disabled still leave.
 - The whole top has not been synthesized to the end in either build (see
   `syn/README.rst`), so its paths are timed only unit by unit.
 - `pfh_seq_tracker.sv` and `pfh_seq_commit.sv` are longer than the

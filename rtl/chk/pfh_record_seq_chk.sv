@@ -31,6 +31,7 @@ module pfh_record_seq_chk
     input logic      [   NUM_CAND-1:0] eligible,
     input logic      [   NUM_CAND-1:0] grant,
     input logic                        take,
+    input logic                        take_drop,
     input logic      [ FEED_IDX_W-1:0] take_feed,
     input ticket_t                     take_ticket,
     input logic      [      REC_W-1:0] take_record
@@ -176,7 +177,7 @@ module pfh_record_seq_chk
     if (!rst_n) begin
       held <= '0;
     end else begin
-      held <= held + arrivals - HELD_W'(m_tvalid && m_tready);
+      held <= held + arrivals - HELD_W'(m_tvalid && m_tready) - HELD_W'(take && take_drop);
     end
   end
 
@@ -213,6 +214,7 @@ bind pfh_record_seq pfh_record_seq_chk #(
     .eligible      (eligible),
     .grant         (grant),
     .take          (take),
+    .take_drop     (take_drop),
     .take_feed     (take_feed),
     .take_ticket   (take_ticket),
     .take_record   (take_record)

@@ -15,7 +15,8 @@ module pfh_msg_framer
           pfh_end_if.framer      end_rep,
           pfh_ucode_if.framer    ucode,
           pfh_bank_use_if.framer bank_use,
-          pfh_cnt_evt_if.src     cnt
+          pfh_cnt_evt_if.src     cnt,
+          pfh_flush_if.framer    flush
 );
 
   localparam int unsigned POS_W = LEN_W + 2;
@@ -66,6 +67,7 @@ module pfh_msg_framer
   logic                        seq_fresh;
   logic                        discard;
   logic                        discard_next;
+  logic                        packet_open;
   logic        [          3:0] source;
   logic                        per_packet;
   logic                        empty_unit;
@@ -494,7 +496,9 @@ module pfh_msg_framer
       bank_valid    <= 1'b0;
       bank_latched  <= 1'b0;
     end else begin
-      discard   <= discard_next;
+      // A disabled feed's fence is discarded, so stop waiting for it once the last packet is out
+      discard   <= discard_next && (cfg.feed[FEED_INDEX].enable || packet_open || old_valid ||
+                                    new_valid);
       seq_fresh <= load && in.first;
       if (emit_msg || emit_ins) begin
         ticket <= ticket + 1'b1;
@@ -589,6 +593,19 @@ module pfh_msg_framer
     end
   end
 
+  // Work left for a flush. A discarded packet can leave the assembly running, so the input side
+  // tells whether a packet is still open.
+  logic window_busy;
+  logic output_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) packet_open <= 1'b0;
+    else if (load) packet_open <= !in.last;
+  end
+
+  assign window_busy          = packet_open || old_valid || new_valid || discard;
+  assign output_busy          = msg_valid_q || ins_valid_q || end_valid_q;
+
   assign msg.valid            = msg_valid_q;
   assign msg.meta             = msg_meta_q;
   assign msg.data             = msg_data_q;
@@ -607,5 +624,7 @@ module pfh_msg_framer
 
   // Error and gap counts are taken at the record output
   assign cnt.events           = '0;
+  assign flush.framer_busy    = window_busy || output_busy;
+  assign flush.framer_ticket  = ticket;
 
 endmodule

@@ -366,7 +366,7 @@ several ranges. Messages outside every accepted range are dropped.
      - No useful unit, and the packet's session is current
      - Dropped, duplicates counted
    * - Late
-     - No useful unit because its units lie in an abandoned range, or the packet belongs to a closed session
+     - No useful unit, and at least one of its units lies in a remembered abandoned range, or the packet belongs to a closed session
      - Dropped, late counted
    * - Emit
      - In direct mode the run starts at ``P``, or in any mode it starts at the start of the oldest gap that is not published
@@ -387,6 +387,12 @@ nothing about it changes. A run that starts beyond ``P`` opens a gap for
 the units between ``P`` and the run. The recovered flag is set on every
 record of a packet taken from the recovery input, and the out-of-order flag
 on every record emitted out of order.
+
+Units are abandoned by every abandoned-gap record and by every gap record
+that does not publish its gap. The tracker remembers the ranges named by the
+last eight such records of the current session, and a session change clears
+them. A copy whose units lie only in older abandoned ranges is therefore
+counted as a duplicate.
 
 Held mode and the reorder store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

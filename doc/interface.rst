@@ -383,10 +383,13 @@ several ranges. Messages outside every accepted range are dropped.
 
 A packet to be stored is decided when its last byte has arrived. If it
 carries the frame-error flag, it is treated as lost: it is dropped and
-nothing about it changes. A run that starts beyond ``P`` opens a gap for
-the units between ``P`` and the run. The recovered flag is set on every
-record of a packet taken from the recovery input, and the out-of-order flag
-on every record emitted out of order.
+nothing about it changes. While it waits for its last byte it keeps its
+place in header order, so no packet of the feed whose header completed
+after its own is decided, from any source. A deferred packet, in contrast,
+holds back only the later packets of its own source. A run that starts
+beyond ``P`` opens a gap for the units between ``P`` and the run. The
+recovered flag is set on every record of a packet taken from the recovery
+input, and the out-of-order flag on every record emitted out of order.
 
 Units are abandoned by every abandoned-gap record and by every gap record
 that does not publish its gap. The tracker remembers the ranges named by the
@@ -444,11 +447,12 @@ last record is accepted at ``m_rec_tdata``. From the cycle the deadline
 falls due until it acts, no packet of the feed is emitted and no packet
 whose units lie in one of the feed's gaps is decided, so the feed's records
 are the same as if the deadline had acted at once. Outside that wait, and
-unless it is deferred, a decision follows the header completion of its
-packet by at most 64 cycles, so a test must keep every packet at least 128
-cycles away from a deadline it wants to race. Under publish-through a hold
-deadline also sends its recovery request, so it falls due only once the
-request queue of four entries has room.
+unless it is deferred or waits for the last byte of a packet to be stored
+(its own or one whose header completed earlier), a decision follows the
+header completion of its packet by at most 64 cycles, so a test must keep
+every packet at least 128 cycles away from a deadline it wants to race.
+Under publish-through a hold deadline also sends its recovery request, so it
+falls due only once the request queue of four entries has room.
 
 On the hold deadline a recovery request for the gap's units is queued.
 What follows depends on the feed's policy.

@@ -255,3 +255,14 @@ checked again in the pipeline model.
      - Major
      - None yet. The test stays on the known-issue list.
      - Top-level test ``skew_loss_none`` (large), failing.
+   * - Stall policy with the lagging line a quarter past the quota fill
+       time. Quota declarations give up two ranges before the lagging
+       copy of the first arrives, and the tracker kept only the newest
+       abandoned range, so that copy was counted as a duplicate instead of
+       late.
+     - Minor
+     - The tracker keeps the last eight abandoned ranges of the session in
+       registers and compares each with the packet. The specification
+       states the bound and that a copy whose units lie only in older
+       ranges is a duplicate.
+     - Top-level test ``store_envelope`` (large).

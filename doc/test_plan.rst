@@ -726,8 +726,7 @@ the last byte of its message.
        delivered unit is emitted once with no gap record
      - Passes
    * - ``store_envelope``
-     - Fails, listed. 22 quota gap records as in the model and no frame
-       dropped, but one late copy on feeds 0 and 3 is counted as a duplicate
+     - Passes, 22 quota gap records and 22 late copies
      - Passes, 6 quota gap records and 6 late copies
    * - ``output_stall_drop``
      - Passes, every record agrees with the model

@@ -32,6 +32,7 @@ module pfh_seq_tracker
   localparam int unsigned DECIDE_LEVEL = QUEUE_DEPTH - 4;
   localparam int unsigned RECENT_CYCLES = 4;
   localparam int unsigned SRC_POS_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
+  localparam int unsigned ABANDONED_RANGES = 8;
 
   typedef enum logic [1:0] {
     STAGE_LOAD    = 2'd0,
@@ -84,9 +85,9 @@ module pfh_seq_tracker
   logic quota_pending;
   logic table_full_pending;
   logic session_ending;
-  logic abandoned_valid;
-  seq_t abandoned_first;
-  seq_t abandoned_stop;
+  logic [ABANDONED_RANGES-1:0] abandoned_valid;
+  seq_t abandoned_first[ABANDONED_RANGES];
+  seq_t abandoned_stop[ABANDONED_RANGES];
 
   // Per-source state
   logic [NUM_SRC-1:0] defer_wait;
@@ -574,6 +575,16 @@ module pfh_seq_tracker
 
   assign after_store = (QUOTA_W + 1)'(held_blocks) + (QUOTA_W + 1)'(cur_blocks);
 
+  // Find abandoned ranges that share a unit with the packet
+  logic [ABANDONED_RANGES-1:0] abandoned_hit;
+
+  always_comb begin
+    for (int i = 0; i < ABANDONED_RANGES; i++) begin
+      abandoned_hit[i] = abandoned_valid[i] && seq_before(cur_a, abandoned_stop[i]) &&
+          seq_before(abandoned_first[i], cur_b);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (stage == STAGE_COMPARE) begin
       for (int i = 0; i < GAPS; i++) begin
@@ -590,11 +601,7 @@ module pfh_seq_tracker
       ) && seq_before(
           flight_lo, cur_b
       ) && (flight_lo != next_seq);
-      in_abandoned <= abandoned_valid && !seq_before(
-          cur_a, abandoned_first
-      ) && !seq_before(
-          abandoned_stop, cur_b
-      );
+      in_abandoned <= abandoned_hit != '0;
       a_lt_new <= seq_before(cur_a, new_next);
       new_lt_a <= seq_before(new_next, cur_a);
       new_lt_b <= seq_before(new_next, cur_b);
@@ -738,8 +745,8 @@ module pfh_seq_tracker
   pfh_seq_commit u_commit (
       .gap(gap),
       .table_clear(table_clear),
-      .abandoned_first(abandoned_first),
-      .abandoned_stop(abandoned_stop),
+      .abandoned_first(abandoned_first[0]),
+      .abandoned_stop(abandoned_stop[0]),
       .act_count(act_count),
       .cur(cur),
       .cur_blocks(cur_blocks),
@@ -871,9 +878,11 @@ module pfh_seq_tracker
       quota_pending <= 1'b0;
       table_full_pending <= 1'b0;
       session_ending <= 1'b0;
-      abandoned_valid <= 1'b0;
-      abandoned_first <= '0;
-      abandoned_stop <= '0;
+      abandoned_valid <= '0;
+      for (int i = 0; i < ABANDONED_RANGES; i++) begin
+        abandoned_first[i] <= '0;
+        abandoned_stop[i]  <= '0;
+      end
     end else begin
       next_seq <= next_seq_d;
       top_seq <= top_seq_d;
@@ -885,10 +894,15 @@ module pfh_seq_tracker
       quota_pending <= quota_pending_d;
       table_full_pending <= table_full_pending_d;
       session_ending <= session_ending_d;
+      // Push the newest abandoned range, forgetting the oldest
       if (abandon_set) begin
-        abandoned_valid <= 1'b1;
-        abandoned_first <= abandon_first_d;
-        abandoned_stop  <= abandon_stop_d;
+        abandoned_valid <= {abandoned_valid[ABANDONED_RANGES-2:0], 1'b1};
+        abandoned_first[0] <= abandon_first_d;
+        abandoned_stop[0] <= abandon_stop_d;
+        for (int i = 1; i < ABANDONED_RANGES; i++) begin
+          abandoned_first[i] <= abandoned_first[i-1];
+          abandoned_stop[i]  <= abandoned_stop[i-1];
+        end
       end
 
       if (session_open) begin
@@ -924,7 +938,7 @@ module pfh_seq_tracker
         pending <= 1'b0;
         new_valid <= 1'b0;
         new_list_valid <= 1'b0;
-        abandoned_valid <= 1'b0;
+        abandoned_valid <= '0;
       end
     end
   end

@@ -136,9 +136,6 @@ reference):
   lagging line's copy of each in-order packet that the leading line stored
   is deferred until that packet drains and ends, so the lagging line's FIFO
   overflows and drops 14 frames although the record output is always ready.
-- `store_envelope` (large): no frame is dropped and every record agrees,
-  but on two feeds one lagging copy is counted as a duplicate where the
-  model counts it as late.
 - `skew_loss_edge` (large): line 6 drops one frame for lack of FIFO room
   although the record output is always ready, so two counters differ from
   the model by one. Every delivered unit is emitted once with no gap record.

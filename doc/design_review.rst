@@ -266,3 +266,16 @@ checked again in the pipeline model.
        states the bound and that a copy whose units lie only in older
        ranges is a duplicate.
      - Top-level test ``store_envelope`` (large).
+   * - Per-packet numbering, the leading line's packet ahead of
+       ``NEXT_SEQ`` waits for its last byte, which carries the frame-error
+       flag, while the lagging line's copy of the missing packet arrives.
+       The tracker decided that younger copy first, so at its tail the
+       errored packet was at ``NEXT_SEQ``, was emitted, and lost every
+       message after its first beats although the other line held a good
+       copy.
+     - Major
+     - A packet waiting for its tail holds back every head of the feed
+       whose header completed after its own, so it is still ahead at its
+       tail and is dropped as lost. The specification states the rule.
+     - Random-format case 188 (small) and the bound assertion
+       ``a_tail_wait_order``.

@@ -638,16 +638,16 @@ one case, run the test by hand with ``+case=N`` added, and it runs case
      - Wall time
    * - Small
      - 200
-     - 184
-     - 92.0%
-     - 5,469
-     - 166 s
+     - 200
+     - 100.0%
+     - 5,623
+     - 223 s
    * - Large
      - 40
-     - 39
-     - 97.5%
-     - 948
-     - 129 s
+     - 40
+     - 100.0%
+     - 955
+     - 224 s
 
 The wall times were taken on a shared 8-core machine at a load average of
 about 35. All misses but one are per-packet formats whose traffic holds an

@@ -54,7 +54,16 @@ module pfh_seq_tracker_chk
     input logic job_start,
 
     input logic queue_extend,
-    input logic link_other
+    input logic link_other,
+
+    input logic                    packet_start,
+    input src_t                    packet_src,
+    input logic      [NUM_SRC-1:0] wait_tail,
+    input logic      [NUM_SRC-1:0] tail_done,
+    // Only the stamps are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pkt_desc_t               head        [NUM_SRC]
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // A drain extension takes the store's one link port only in a cycle with no other link
@@ -164,6 +173,25 @@ module pfh_seq_tracker_chk
   a_flush_alone :
   assert property (@(posedge clk) disable iff (!rst_n) flush_active |-> !job_start);
 
+  // Find a packet waiting for its tail whose header completed before the taken one
+  logic overtakes;
+
+  always_comb begin
+    cyc_t age;
+    overtakes = 1'b0;
+    for (int t = 0; t < NUM_SRC; t++) begin
+      age = head[t].stamp - head[packet_src].stamp;
+      if ((src_t'(t) != packet_src) && wait_tail[t] && !tail_done[t] &&
+          (age[CYC_W-1] || ((age == '0) && (src_t'(t) < packet_src)))) begin
+        overtakes = 1'b1;
+      end
+    end
+  end
+
+  // A packet waiting for its tail to be stored keeps its place in header order
+  a_tail_wait_order :
+  assert property (@(posedge clk) disable iff (!rst_n) packet_start |-> !overtakes);
+
 endmodule
 
 bind pfh_seq_tracker pfh_seq_tracker_chk #(
@@ -206,5 +234,10 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .flush_active(flush_active),
     .job_start(start_packet || start_end || start_event),
     .queue_extend(queue_extend),
-    .link_other(link0_valid || link1_pending)
+    .link_other(link0_valid || link1_pending),
+    .packet_start(start_packet),
+    .packet_src(sel_src),
+    .wait_tail(wait_tail),
+    .tail_done(desc.tail_done),
+    .head(desc.head)
 );

@@ -17,6 +17,9 @@ module pfh_seq_arb
     input session_t new_session,
     input seq_t     new_next_seq,
 
+    // Registered header age, row older than or tied below column
+    output logic [NUM_SRC-1:0] older[NUM_SRC],
+
     // Registered winner
     output logic             sel_valid,
     output src_t             sel_src,
@@ -76,6 +79,7 @@ module pfh_seq_arb
   end
 
   assign win_pos = SRC_POS_W'(win_src);
+  assign older   = older_q;
 
   // Register the winner
   always_ff @(posedge clk) begin

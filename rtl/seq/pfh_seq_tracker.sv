@@ -97,17 +97,35 @@ module pfh_seq_tracker
   logic [$clog2(RECENT_CYCLES+1)-1:0] recent[NUM_SRC];
   logic [NUM_SRC-1:0] head_seen;
   logic [NUM_SRC-1:0] eligible;
+  logic [NUM_SRC-1:0] older[NUM_SRC];
+  logic [NUM_SRC-1:0] holds_order;
+  logic [NUM_SRC-1:0] held_back;
 
   // Decision pipeline
   stage_e stage;
   job_e job;
+
+  // Keep header order across sources. A head is held back behind an older packet that waits for its
+  // tail to be stored.
+  always_comb begin
+    for (int t = 0; t < NUM_SRC; t++) begin
+      holds_order[t] = wait_tail[t] && !desc.tail_done[t];
+    end
+    for (int s = 0; s < NUM_SRC; s++) begin
+      held_back[s] = 1'b0;
+      for (int t = 0; t < NUM_SRC; t++) begin
+        if ((t != s) && holds_order[t] && older[t][s]) held_back[s] = 1'b1;
+      end
+    end
+  end
 
   // Source eligibility and selection
   always_comb begin
     for (int s = 0; s < NUM_SRC; s++) begin
       eligible[s] = desc.head_valid[s] && head_seen[s] &&
           (desc.head[s].feed == feed_t'(FEED_INDEX)) && !defer_wait[s] &&
-          (!wait_tail[s] || desc.tail_done[s]) && verdict.room[s] && (recent[s] == '0);
+          (!wait_tail[s] || desc.tail_done[s]) && !held_back[s] && verdict.room[s] &&
+          (recent[s] == '0);
     end
   end
 
@@ -140,6 +158,7 @@ module pfh_seq_tracker
       .new_valid   (pending && new_valid),
       .new_session (new_session),
       .new_next_seq(new_next),
+      .older       (older),
       .sel_valid   (sel_valid),
       .sel_src     (sel_src),
       .sel_desc    (sel_desc),

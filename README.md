@@ -117,7 +117,7 @@ printed by the tests themselves in `make test`.
 | Engines' busy fraction at full line rate, from the model's microword count | 0.349 | 0.171 | | `make test` (`full_rate`) |
 | Other feeds' worst latency while one catches up | 38 cycles | | 40 | `make test` (`catch_up`) |
 | Skew and 1% loss per line, no gap record on delivered units (skew 0, half and just under the hold window) | passes at half the window, fails with no skew and just under the window | passes at all three | all three | `make test` (`skew_loss_none`, `skew_loss_half`, `skew_loss_edge`) |
-| Random formats agreeing with the model | 40 of 40 | 199 of 200 | 95% | `make test` (`random_formats`) |
+| Random formats agreeing with the model | 40 of 40 | 200 of 200 | 95% | `make test` (`random_formats`) |
 | Engine, three microwords a message | 3.0 cycles a message | | 4.6 | `make test-unit-fx` (`performance`) |
 | Engine latency, isolated message and at full load | 10 and 12 cycles | | 12 | `make test-unit-fx` (`performance`) |
 | Store writer and reader | 16 bytes a cycle each | 16 bytes a cycle each | 16 | `make test-unit-store` (`throughput`) |
@@ -142,11 +142,6 @@ reference):
 
 Faults found by reasoning or by a test that still passes:
 
-- In `random_formats` (small, case 188, per-packet numbering) a packet
-  ahead of `NEXT_SEQ` whose last beat carries the frame-error flag is
-  emitted from its own line when the other line fills the gap before its
-  last byte, where the specification drops it as a lost packet. The run
-  still passes its 95% target and prints the miss.
 - After a loss on one line with no skew, the block takes the next packet
   from the other line where the model, from the beat cycles, has the first
   header complete on the line that lost (seen in `skew_loss_none`).

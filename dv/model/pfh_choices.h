@@ -27,9 +27,6 @@ constexpr bool kSessionIdIs32Bits = false;
 
 // Tracker
 
-// A packet with no useful unit is late when any of its units is abandoned
-constexpr bool kLateIfAnyAbandoned = true;
-
 // The high-water check fires when QUOTA - (held + packet) <= HIGH_WATER
 constexpr bool kHighWaterInclusive = true;
 

@@ -16,6 +16,7 @@ namespace pfh {
 namespace {
 
 constexpr unsigned kMaxGaps = 16;
+constexpr unsigned kRememberedRanges = 8;
 constexpr unsigned kStoreHeaderBytes = 32;
 constexpr unsigned kBlockBytes = 64;
 constexpr unsigned kMaxMessageBytes = 128;
@@ -193,6 +194,7 @@ struct FeedState {
   std::vector<Gap> gaps;
   std::map<uint64_t, HeldRun, SerialLess> held;
   std::map<uint64_t, uint64_t, SerialLess> abandoned;
+  std::deque<std::pair<uint64_t, uint64_t>> remembered;
   unsigned held_blocks = 0;
   uint64_t gap_order = 0;
 
@@ -200,9 +202,10 @@ struct FeedState {
   std::vector<PacketPtr> deferred;
   uint64_t last_deadline = kNever;
 
-  // Packets waiting for their last byte hold up the packets behind them, and
-  // a deferred packet holds up the later packets of its own source
-  std::set<uint64_t> blockers;
+  // Packets waiting for their last byte hold up the packets whose headers
+  // completed after their own, and a deferred packet holds up the later
+  // packets of its own source
+  std::map<uint64_t, PacketPtr> blockers;
   std::deque<PacketPtr> waiting;
 };
 
@@ -241,7 +244,6 @@ struct Run {
   uint64_t start = 0;
   uint64_t end = 0;
   int gap_index = -1;
-  bool saw_abandoned = false;
 };
 
 struct Model::Impl {
@@ -410,7 +412,6 @@ struct Model::Impl {
     uint64_t unit = from;
     while (before(unit, limit)) {
       Segment seg = segment(fs, unit);
-      if (seg.kind == Segment::abandoned) run.saw_abandoned = true;
       if (useful(fs, unit, seg)) {
         run.found = true;
         run.start = unit;
@@ -423,9 +424,11 @@ struct Model::Impl {
     return run;
   }
 
-  // Merge abandoned ranges
+  // Merge abandoned ranges, and remember the range of each of the last records that abandoned units
   void abandon_units(FeedState& fs, uint64_t start, uint64_t end) {
     if (!before(start, end)) return;
+    fs.remembered.push_back({start, end});
+    if (fs.remembered.size() > kRememberedRanges) fs.remembered.pop_front();
     fs.abandoned[start] = end;
     auto it = fs.abandoned.find(start);
     if (it != fs.abandoned.begin()) {
@@ -702,6 +705,14 @@ struct Model::Impl {
     if (packet.source == kSourceRecovery) ++feed_counts[f][PFH_CNT_RECOVERED];
   }
 
+  bool in_remembered_range(const FeedState& fs, const Packet& packet) const {
+    uint64_t end = packet.first + packet.units;
+    for (const auto& range : fs.remembered) {
+      if (before(range.first, end) && before(packet.first, range.second)) return true;
+    }
+    return false;
+  }
+
   bool overlaps_unresolved(const FeedState& fs, const Packet& packet) const {
     uint64_t end = packet.first + packet.units;
     for (const OutItem& item : fs.out) {
@@ -719,7 +730,7 @@ struct Model::Impl {
 
   void schedule(const PacketPtr& packet, uint64_t cycle, bool last_byte) {
     events.push(DecisionEvent{cycle, packet->source, packet->id, last_byte, packet});
-    if (last_byte && packet->feed < build.feeds) feeds[packet->feed].blockers.insert(packet->id);
+    if (last_byte && packet->feed < build.feeds) feeds[packet->feed].blockers[packet->id] = packet;
   }
 
   // Decide in header order, one packet at a time
@@ -744,12 +755,27 @@ struct Model::Impl {
     return false;
   }
 
-  // Decide waiting packets whose source has nothing earlier undecided
+  // Header order, lower source first within a cycle
+  static bool header_before(const Packet& a, const Packet& b) {
+    if (a.header_cycle != b.header_cycle) return a.header_cycle < b.header_cycle;
+    if (a.source != b.source) return a.source < b.source;
+    return a.id < b.id;
+  }
+
+  bool held_by_tail_wait(const FeedState& fs, const Packet& packet) const {
+    for (const auto& blocker : fs.blockers) {
+      if (header_before(*blocker.second, packet)) return true;
+    }
+    return false;
+  }
+
+  // Decide waiting packets whose source has nothing earlier undecided, in header order
   void pump(unsigned f) {
     FeedState& fs = feeds[f];
     std::set<unsigned> held_sources;
-    for (auto it = fs.waiting.begin(); it != fs.waiting.end() && fs.blockers.empty();) {
+    for (auto it = fs.waiting.begin(); it != fs.waiting.end();) {
       PacketPtr packet = *it;
+      if (held_by_tail_wait(fs, *packet)) break;
       if (held_sources.count(packet->source) || source_deferred(fs, packet->source)) {
         held_sources.insert(packet->source);
         ++it;
@@ -812,6 +838,7 @@ struct Model::Impl {
     fs.session = new_session;
     fs.next = new_start;
     fs.abandoned.clear();
+    fs.remembered.clear();
     fs.changing = false;
     std::vector<PacketPtr> pending;
     pending.swap(fs.pending_new);
@@ -939,7 +966,7 @@ struct Model::Impl {
       Run run = find_run(fs, packet.resume, limit);
       if (!run.found) {
         if (!packet.accepted) {
-          bool late = choice::kLateIfAnyAbandoned && run.saw_abandoned;
+          bool late = in_remembered_range(fs, packet);
           count(f, packet, late ? PFH_CNT_LATE : PFH_CNT_DUPLICATES);
         }
         return;

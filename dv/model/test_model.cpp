@@ -1266,6 +1266,54 @@ void test_defer_order() {
   check_value(other.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "deferred copy ends as a duplicate");
 }
 
+// Late copies need a unit in one of the last eight abandoned ranges
+
+void test_remembered_ranges() {
+  std::printf("remembered abandoned ranges\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 425, 850);
+
+  // Line 0 loses 110, 120 and so on up to 190, and every gap reaches its abandon deadline
+  uint64_t cycle = 1000;
+  for (uint64_t unit = 100; unit < 200; ++unit) {
+    if (unit % 10 == 0 && unit != 100) continue;
+    send(model, 0, unit, 1, cycle);
+    cycle += 20;
+  }
+  model.advance_to(cycle + 2000);
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 9, "nine gap records at the abandon deadlines");
+
+  // The ninth newest range is forgotten, the eighth is not
+  send(model, 1, 110, 1, cycle + 2000);
+  send(model, 1, 120, 1, cycle + 2300);
+  model.advance_to(cycle + 3000);
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "copy in a forgotten range is a duplicate");
+  check_value(model.feed_counters(0)[PFH_CNT_LATE], 1, "copy in a remembered range is late");
+}
+
+// A packet whose header completed before a tail wait is not held by it
+
+void test_tail_wait_order() {
+  std::printf("tail wait and header order\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 100000, 200000);
+
+  // Line 0 emits 100 to 129, line 1 copies 125 to 129 (deferred) and then sends 130 to 139
+  send(model, 0, 100, 30, 1000);
+  send(model, 1, 125, 5, 1005);
+  send(model, 1, 130, 10, 1016);
+
+  // A recovered packet ahead of P completes its header one cycle after line 1's and waits for its last byte
+  recover(model, 150, 40, 1021);
+  model.advance_to(1040);
+  check_value(model.records(0).size(), 40, "line 1's packet decided once its deferred copy is, before the tail wait ends");
+  model.advance_to(3000);
+  check_value(model.records(0).size(), 40, "recovered packet held behind the gap at 140");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "deferred copy ends as a duplicate");
+  check_value(model.next_sequence(0), 140, "P after line 1's packet");
+  check_value(model.open_gaps(0), 1, "one gap below the recovered packet");
+}
+
 // Ingress filter checks, one failing field at a time
 
 struct FrameShape {
@@ -1591,6 +1639,8 @@ int main() {
   test_length_fields();
   test_give_back();
   test_defer_order();
+  test_remembered_ranges();
+  test_tail_wait_order();
   test_filter();
   for (uint32_t seed = 1; seed <= 3; ++seed) {
     test_random(seed, 0);

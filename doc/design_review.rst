@@ -279,3 +279,12 @@ checked again in the pipeline model.
        tail and is dropped as lost. The specification states the rule.
      - Random-format case 188 (small) and the bound assertion
        ``a_tail_wait_order``.
+   * - No skew, a deferred duplicate on one line is decided again and
+       popped while both lines hold the next packet. For four cycles after
+       a pop the popped source is not eligible, so the other line's
+       younger copy was taken first.
+     - Minor
+     - A head is held back while a source popped in the last four cycles
+       shows an older head of the feed, because its next head is never
+       older than the one it shows.
+     - Top-level test ``skew_loss_none`` (large).

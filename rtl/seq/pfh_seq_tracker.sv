@@ -106,10 +106,13 @@ module pfh_seq_tracker
   job_e job;
 
   // Keep header order across sources. A head is held back behind an older packet that waits for its
-  // tail to be stored.
+  // tail to be stored, and behind a source popped in the last few cycles whose shown head is older.
+  // The decoder shows a popped source's next head only after that delay, and the next head is never
+  // older than the popped one, so the shown head is a safe bound.
   always_comb begin
     for (int t = 0; t < NUM_SRC; t++) begin
-      holds_order[t] = wait_tail[t] && !desc.tail_done[t];
+      holds_order[t] = (wait_tail[t] && !desc.tail_done[t]) ||
+          ((recent[t] != '0) && desc.head_valid[t] && (desc.head[t].feed == feed_t'(FEED_INDEX)));
     end
     for (int s = 0; s < NUM_SRC; s++) begin
       held_back[s] = 1'b0;

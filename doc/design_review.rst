@@ -287,4 +287,18 @@ checked again in the pipeline model.
      - A head is held back while a source popped in the last four cycles
        shows an older head of the feed, because its next head is never
        older than the one it shows.
-     - Top-level test ``skew_loss_none`` (large).
+     - Top-level test ``skew_loss_none`` (large), whose records now agree
+       with the model on every feed but the one whose lagging line drops
+       frames.
+   * - Both lines deliver the same packet with different beat pacing. The
+       decoder stamped a header when the realigned payload beat holding
+       its last byte reached the FIFO, which is one port beat late when
+       that byte lies in the low part of the beat, so the lines were
+       ordered differently from the port.
+     - Minor
+     - The realigner passes the port cycles of both beats that a payload
+       beat was cut from, and the decoder stamps the cycle of the beat that
+       held the last header byte.
+     - Top-level test ``skew_loss_none`` (large), whose records now agree
+       with the model on every feed but the one whose lagging line drops
+       frames.

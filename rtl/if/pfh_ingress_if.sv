@@ -4,18 +4,24 @@ interface pfh_ingress_if;
   import pfh_pkg::*;
 
   // Admission
-  logic [LEN_W:0] free_bytes;
-  logic           desc_room;
-  logic           start_valid;
-  pkt_start_t     start;
+  logic       [    LEN_W:0] free_bytes;
+  logic                     desc_room;
+  logic                     start_valid;
+  pkt_start_t               start;
 
   // Payload beats at lane 0
-  logic               beat_valid;
-  logic               beat_ready;
-  logic [LINE_DW-1:0] beat_data;
-  logic [3:0]         beat_bytes;
-  logic               beat_last;
-  logic               beat_error;
+  logic                     beat_valid;
+  logic                     beat_ready;
+  logic       [LINE_DW-1:0] beat_data;
+  logic       [        3:0] beat_bytes;
+  logic                     beat_last;
+  logic                     beat_error;
+
+  // Line cycles of the two port beats a payload beat was cut from, and the
+  // number of its low bytes that came from the earlier one
+  cyc_t                     beat_stamp_early;
+  cyc_t                     beat_stamp_late;
+  logic       [        3:0] beat_split;
 
   modport filter(
       input free_bytes,
@@ -27,7 +33,10 @@ interface pfh_ingress_if;
       output beat_data,
       output beat_bytes,
       output beat_last,
-      output beat_error
+      output beat_error,
+      output beat_stamp_early,
+      output beat_stamp_late,
+      output beat_split
   );
 
   modport fifo(
@@ -51,6 +60,9 @@ interface pfh_ingress_if;
       input beat_data,
       input beat_bytes,
       input beat_last,
-      input beat_error
+      input beat_error,
+      input beat_stamp_early,
+      input beat_stamp_late,
+      input beat_split
   );
 endinterface

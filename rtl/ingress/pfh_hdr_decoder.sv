@@ -141,6 +141,23 @@ module pfh_hdr_decoder
   assign complete = beat && !cur_hdr_done
       && (in.beat_last || (!RECOVERY && (bytes_after >= BYTES_W'(cur_hdr_len))));
 
+  // Stamp the port cycle of the beat that held the last header byte, which is the earlier of the
+  // two port beats when that byte lies in the low part of a realigned beat
+  logic [BYTES_W-1:0] hdr_need;
+  logic [BYTES_W-1:0] hdr_end;
+  logic [BYTES_W-1:0] hdr_in_beat;
+  logic               hdr_early;
+  cyc_t               stamp_now;
+
+  always_comb begin
+    hdr_need = (cur_hdr_len == '0) ? BYTES_W'(1) : BYTES_W'(cur_hdr_len);
+    hdr_end = (bytes_after < hdr_need) ? bytes_after : hdr_need;
+    hdr_in_beat = hdr_end - cur_bytes;
+    hdr_early = (hdr_in_beat != '0) && (hdr_in_beat <= BYTES_W'(in.beat_split));
+    if (RECOVERY) stamp_now = cycle;
+    else stamp_now = hdr_early ? in.beat_stamp_early : in.beat_stamp_late;
+  end
+
   assign tail_rel = cur_idx - q_rd;
   assign tail_in_queue = (Q_W + 1)'(tail_rel) < q_count;
 
@@ -218,7 +235,7 @@ module pfh_hdr_decoder
       y_side_b  <= start ? in.start.side_b : pk_side_b;
       y_len     <= RECOVERY ? len_t'(bytes_after) : (start ? in.start.pay_len : pk_len);
       y_time    <= start ? in.start.ingress_time : pk_time;
-      y_stamp   <= cycle;
+      y_stamp   <= stamp_now;
       y_session <= cur_session_field.present ? field_value(session_bytes, cur_session_field) : '0;
       y_seq     <= field_value(seq_bytes, cur_seq_field);
       y_count   <= count_now;

@@ -197,27 +197,40 @@ module pfh_ingress_filter
   logic cut_first;
   logic cut_later;
 
+  // Count line cycles for the header stamps. The count starts two below the decoders' cycle count,
+  // so it gives the port cycle of the beat now in the second stage.
+  cyc_t v2_stamp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) v2_stamp <= '1 - cyc_t'(1);
+    else v2_stamp <= v2_stamp + cyc_t'(1);
+  end
+
   pfh_ingress_realign u_realign (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .v2_valid  (v2_valid),
-      .v2_decide (v2_decide),
-      .v2_reached(v2_reached),
-      .v2_last   (v2_last),
-      .v2_user   (v2_user),
-      .v2_nkeep  (v2_nkeep),
-      .v2_data   (v2_data),
-      .v2_offset6(v2_hdr.offset6),
-      .v2_pay_len(dec.pay_len),
-      .decision  (decision),
-      .admit     (admit),
-      .cut_first (cut_first),
-      .cut_later (cut_later),
-      .beat_valid(out.beat_valid),
-      .beat_data (out.beat_data),
-      .beat_bytes(out.beat_bytes),
-      .beat_last (out.beat_last),
-      .beat_error(out.beat_error)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .v2_valid        (v2_valid),
+      .v2_decide       (v2_decide),
+      .v2_reached      (v2_reached),
+      .v2_last         (v2_last),
+      .v2_user         (v2_user),
+      .v2_nkeep        (v2_nkeep),
+      .v2_data         (v2_data),
+      .v2_offset6      (v2_hdr.offset6),
+      .v2_pay_len      (dec.pay_len),
+      .v2_stamp        (v2_stamp),
+      .decision        (decision),
+      .admit           (admit),
+      .cut_first       (cut_first),
+      .cut_later       (cut_later),
+      .beat_valid      (out.beat_valid),
+      .beat_data       (out.beat_data),
+      .beat_bytes      (out.beat_bytes),
+      .beat_last       (out.beat_last),
+      .beat_error      (out.beat_error),
+      .beat_stamp_early(out.beat_stamp_early),
+      .beat_stamp_late (out.beat_stamp_late),
+      .beat_split      (out.beat_split)
   );
 
   // Register the packet start and the counts

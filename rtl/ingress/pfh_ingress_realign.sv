@@ -16,6 +16,7 @@ module pfh_ingress_realign
     input logic [LINE_DW-1:0] v2_data,
     input logic               v2_offset6,
     input logic [  LEN_W-1:0] v2_pay_len,
+    input cyc_t               v2_stamp,
 
     // Admission of the frame decided a cycle earlier
     input logic decision,
@@ -30,7 +31,10 @@ module pfh_ingress_realign
     output logic [LINE_DW-1:0] beat_data,
     output logic [        3:0] beat_bytes,
     output logic               beat_last,
-    output logic               beat_error
+    output logic               beat_error,
+    output cyc_t               beat_stamp_early,
+    output cyc_t               beat_stamp_late,
+    output logic [        3:0] beat_split
 );
 
   logic               pay_active;
@@ -43,6 +47,11 @@ module pfh_ingress_realign
   logic               fin_error;
   logic [LINE_DW-1:0] fin_data;
   logic [        3:0] fin_bytes;
+  cyc_t               carry_stamp;
+  cyc_t               fin_stamp_early;
+  cyc_t               fin_stamp_late;
+  logic [        3:0] fin_split;
+  logic [        3:0] fin_new_split;
 
   logic               first_take;
   logic               use_offset6;
@@ -93,6 +102,7 @@ module pfh_ingress_realign
     fin_new = 1'b0;
     fin_new_data = joined;
     fin_new_bytes = 4'(total);
+    fin_new_split = carry_n;
     if (complete || cut_short) begin
       fin_new = 1'b1;
       if (first_take) begin
@@ -101,6 +111,7 @@ module pfh_ingress_realign
         beat_a = pass;
         fin_new_data = shifted;
         fin_new_bytes = 4'(total - 5'd8);
+        fin_new_split = '0;
       end
     end else if (take && !first_take) begin
       beat_a = pass;
@@ -148,31 +159,44 @@ module pfh_ingress_realign
   always_ff @(posedge clk) begin
     if (first_take) offset6 <= v2_offset6;
     if (take) begin
-      carry <= shifted[47:0];
-      rem   <= want - LEN_W'(avail);
+      carry       <= shifted[47:0];
+      rem         <= want - LEN_W'(avail);
+      carry_stamp <= v2_stamp;
     end
     if (fin_new && !fin_new_out) begin
-      fin_data  <= fin_new_data;
-      fin_bytes <= fin_new_bytes;
-      fin_error <= cut_short || (v2_last && v2_user);
+      fin_data        <= fin_new_data;
+      fin_bytes       <= fin_new_bytes;
+      fin_stamp_early <= carry_stamp;
+      fin_stamp_late  <= v2_stamp;
+      fin_split       <= fin_new_split;
+      fin_error       <= cut_short || (v2_last && v2_user);
     end else if (fin_valid && v2_valid && v2_last) begin
       fin_error <= fin_error || v2_user;
     end
     if (beat_a) begin
-      beat_data  <= joined;
-      beat_bytes <= 4'd8;
-      beat_last  <= 1'b0;
-      beat_error <= 1'b0;
+      beat_data        <= joined;
+      beat_bytes       <= 4'd8;
+      beat_last        <= 1'b0;
+      beat_error       <= 1'b0;
+      beat_stamp_early <= carry_stamp;
+      beat_stamp_late  <= v2_stamp;
+      beat_split       <= carry_n;
     end else if (fin_new_out) begin
-      beat_data  <= fin_new_data;
-      beat_bytes <= fin_new_bytes;
-      beat_last  <= 1'b1;
-      beat_error <= cut_short || v2_user;
+      beat_data        <= fin_new_data;
+      beat_bytes       <= fin_new_bytes;
+      beat_last        <= 1'b1;
+      beat_error       <= cut_short || v2_user;
+      beat_stamp_early <= carry_stamp;
+      beat_stamp_late  <= v2_stamp;
+      beat_split       <= fin_new_split;
     end else if (fin_held_out) begin
-      beat_data  <= fin_data;
-      beat_bytes <= fin_bytes;
-      beat_last  <= 1'b1;
-      beat_error <= fin_error || (!fin_ready && v2_user);
+      beat_data        <= fin_data;
+      beat_bytes       <= fin_bytes;
+      beat_last        <= 1'b1;
+      beat_error       <= fin_error || (!fin_ready && v2_user);
+      beat_stamp_early <= fin_stamp_early;
+      beat_stamp_late  <= fin_stamp_late;
+      beat_split       <= fin_split;
     end
   end
 

@@ -134,6 +134,10 @@ module pfh_rcv_ingress
     out.beat_bytes = s_tlast ? keep_count : 4'd8;
     out.beat_last = s_tlast;
     out.beat_error = s_tlast && s_tuser;
+    // The recovery decoder stamps the tail beat itself
+    out.beat_stamp_early = '0;
+    out.beat_stamp_late = '0;
+    out.beat_split = '0;
     if (empty_q) begin
       out.beat_valid = 1'b1;
       out.beat_bytes = '0;

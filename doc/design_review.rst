@@ -302,3 +302,13 @@ checked again in the pipeline model.
      - Top-level test ``skew_loss_none`` (large), whose records now agree
        with the model on every feed but the one whose lagging line drops
        frames.
+   * - A deferred copy turns eligible again in the cycle its emitted packet
+       ends, while the registered pick of the other line's younger head
+       starts. The younger head was decided first, ahead of the deferred
+       copy and of the packet behind it.
+     - Minor
+     - A registered pick does not start while an eligible head is older
+       than it, so the next cycle picks the older head.
+     - Top-level test ``skew_loss_none`` (large), whose records now agree
+       with the model on every feed but the one whose lagging line drops
+       frames.

@@ -470,6 +470,17 @@ module pfh_seq_tracker
     end
   end
 
+  // Skip a registered pick that a head made eligible since is older than, such as a deferred copy
+  // whose packet has just ended
+  logic sel_overtaken;
+
+  always_comb begin
+    sel_overtaken = 1'b0;
+    for (int t = 0; t < NUM_SRC; t++) begin
+      if ((SRC_POS_W'(t) != sel_pos) && eligible[t] && older[t][sel_pos]) sel_overtaken = 1'b1;
+    end
+  end
+
   // Job selection in the load stage
   logic start_end;
   logic start_event;
@@ -482,7 +493,8 @@ module pfh_seq_tracker
     if ((stage == STAGE_LOAD) && !flush_active && !flush_capture) begin
       if (end_rep.valid) start_end = end_room;
       else if (queue_room && (ev_q != EV_NONE)) start_event = 1'b1;
-      else if (queue_room && sel_valid && eligible[sel_pos] && !fencing && !ev_hold)
+      else if (queue_room && sel_valid && eligible[sel_pos] && !sel_overtaken && !fencing &&
+               !ev_hold)
         start_packet = 1'b1;
     end
   end

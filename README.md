@@ -110,8 +110,8 @@ printed by the tests themselves in `make test`.
 
 | Figure | Large | Small | Target | Measured by |
 | --- | --- | --- | --- | --- |
-| Worst latency at light load | 28 cycles | 22 cycles | 40 | `make test` (`latency`) |
-| Worst latency, uniform 32-byte messages on every feed | 31 cycles | 22 cycles | 40 | `make test` (`full_load_latency`) |
+| Worst latency at light load | 27 cycles | 21 cycles | 40 | `make test` (`latency`) |
+| Worst latency, uniform 32-byte messages on every feed | 30 cycles | 21 cycles | 40 | `make test` (`full_load_latency`) |
 | Worst and mean latency at full line rate, mixed sizes averaging 32 bytes | 35 / 26.1 cycles | 29 / 26.1 cycles | 40 | `make test` (`full_rate`) |
 | Records a cycle at full line rate, no frame dropped | 0.859 | 0.086 | four feeds at 25 GbE (large), one pair at 10 GbE (small) | `make test` (`full_rate`) |
 | Engines' busy fraction at full line rate, from the model's microword count | 0.349 | 0.171 | | `make test` (`full_rate`) |
@@ -142,15 +142,16 @@ reference):
 
 Faults found by reasoning or by a test that still passes:
 
-- After a loss on one line with no skew, the block takes the next packet
-  from the other line where the model, from the beat cycles, has the first
-  header complete on the line that lost (seen in `skew_loss_none`).
 - The time a lagging copy stays deferred behind a drain has no bound, so a
   long held run can overflow the lagging line's FIFO (the cause of the
   `skew_loss_none` failure). The specification states no envelope for it.
 - The bound output checker keys records by unit and message index, so
   under per-message numbering it misses a repeated unit that carries a
   higher index. The harness checks that case.
+- The recovered-packet decoder stamps a header at the packet's last beat,
+  while a line's header is stamped at the beat that holds its last header
+  byte, so a recovered packet can be taken after a line packet whose header
+  completed later.
 
 Open design work:
 

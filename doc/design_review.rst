@@ -255,3 +255,60 @@ checked again in the pipeline model.
      - Major
      - None yet. The test stays on the known-issue list.
      - Top-level test ``skew_loss_none`` (large), failing.
+   * - Stall policy with the lagging line a quarter past the quota fill
+       time. Quota declarations give up two ranges before the lagging
+       copy of the first arrives, and the tracker kept only the newest
+       abandoned range, so that copy was counted as a duplicate instead of
+       late.
+     - Minor
+     - The tracker keeps the last eight abandoned ranges of the session in
+       registers and compares each with the packet. The specification
+       states the bound and that a copy whose units lie only in older
+       ranges is a duplicate.
+     - Top-level test ``store_envelope`` (large).
+   * - Per-packet numbering, the leading line's packet ahead of
+       ``NEXT_SEQ`` waits for its last byte, which carries the frame-error
+       flag, while the lagging line's copy of the missing packet arrives.
+       The tracker decided that younger copy first, so at its tail the
+       errored packet was at ``NEXT_SEQ``, was emitted, and lost every
+       message after its first beats although the other line held a good
+       copy.
+     - Major
+     - A packet waiting for its tail holds back every head of the feed
+       whose header completed after its own, so it is still ahead at its
+       tail and is dropped as lost. The specification states the rule.
+     - Random-format case 188 (small) and the bound assertion
+       ``a_tail_wait_order``.
+   * - No skew, a deferred duplicate on one line is decided again and
+       popped while both lines hold the next packet. For four cycles after
+       a pop the popped source is not eligible, so the other line's
+       younger copy was taken first.
+     - Minor
+     - A head is held back while a source popped in the last four cycles
+       shows an older head of the feed, because its next head is never
+       older than the one it shows.
+     - Top-level test ``skew_loss_none`` (large), whose records now agree
+       with the model on every feed but the one whose lagging line drops
+       frames.
+   * - Both lines deliver the same packet with different beat pacing. The
+       decoder stamped a header when the realigned payload beat holding
+       its last byte reached the FIFO, which is one port beat late when
+       that byte lies in the low part of the beat, so the lines were
+       ordered differently from the port.
+     - Minor
+     - The realigner passes the port cycles of both beats that a payload
+       beat was cut from, and the decoder stamps the cycle of the beat that
+       held the last header byte.
+     - Top-level test ``skew_loss_none`` (large), whose records now agree
+       with the model on every feed but the one whose lagging line drops
+       frames.
+   * - A deferred copy turns eligible again in the cycle its emitted packet
+       ends, while the registered pick of the other line's younger head
+       starts. The younger head was decided first, ahead of the deferred
+       copy and of the packet behind it.
+     - Minor
+     - A registered pick does not start while an eligible head is older
+       than it, so the next cycle picks the older head.
+     - Top-level test ``skew_loss_none`` (large), whose records now agree
+       with the model on every feed but the one whose lagging line drops
+       frames.

@@ -676,16 +676,16 @@ one case, run the test by hand with ``+case=N`` added, and it runs case
      - Wall time
    * - Small
      - 200
-     - 184
-     - 92.0%
-     - 5,469
-     - 166 s
+     - 200
+     - 100.0%
+     - 5,623
+     - 223 s
    * - Large
      - 40
-     - 39
-     - 97.5%
-     - 948
-     - 129 s
+     - 40
+     - 100.0%
+     - 955
+     - 224 s
 
 The wall times were taken on a shared 8-core machine at a load average of
 about 35. All misses but one are per-packet formats whose traffic holds an
@@ -764,8 +764,7 @@ the last byte of its message.
        delivered unit is emitted once with no gap record
      - Passes
    * - ``store_envelope``
-     - Fails, listed. 22 quota gap records as in the model and no frame
-       dropped, but one late copy on feeds 0 and 3 is counted as a duplicate
+     - Passes, 22 quota gap records and 22 late copies
      - Passes, 6 quota gap records and 6 late copies
    * - ``output_stall_drop``
      - Passes, every record agrees with the model

@@ -32,6 +32,7 @@ module pfh_seq_tracker
   localparam int unsigned DECIDE_LEVEL = QUEUE_DEPTH - 4;
   localparam int unsigned RECENT_CYCLES = 4;
   localparam int unsigned SRC_POS_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
+  localparam int unsigned ABANDONED_RANGES = 8;
 
   typedef enum logic [1:0] {
     STAGE_LOAD    = 2'd0,
@@ -84,9 +85,9 @@ module pfh_seq_tracker
   logic quota_pending;
   logic table_full_pending;
   logic session_ending;
-  logic abandoned_valid;
-  seq_t abandoned_first;
-  seq_t abandoned_stop;
+  logic [ABANDONED_RANGES-1:0] abandoned_valid;
+  seq_t abandoned_first[ABANDONED_RANGES];
+  seq_t abandoned_stop[ABANDONED_RANGES];
 
   // Per-source state
   logic [NUM_SRC-1:0] defer_wait;
@@ -96,17 +97,38 @@ module pfh_seq_tracker
   logic [$clog2(RECENT_CYCLES+1)-1:0] recent[NUM_SRC];
   logic [NUM_SRC-1:0] head_seen;
   logic [NUM_SRC-1:0] eligible;
+  logic [NUM_SRC-1:0] older[NUM_SRC];
+  logic [NUM_SRC-1:0] holds_order;
+  logic [NUM_SRC-1:0] held_back;
 
   // Decision pipeline
   stage_e stage;
   job_e job;
+
+  // Keep header order across sources. A head is held back behind an older packet that waits for its
+  // tail to be stored, and behind a source popped in the last few cycles whose shown head is older.
+  // The decoder shows a popped source's next head only after that delay, and the next head is never
+  // older than the popped one, so the shown head is a safe bound.
+  always_comb begin
+    for (int t = 0; t < NUM_SRC; t++) begin
+      holds_order[t] = (wait_tail[t] && !desc.tail_done[t]) ||
+          ((recent[t] != '0) && desc.head_valid[t] && (desc.head[t].feed == feed_t'(FEED_INDEX)));
+    end
+    for (int s = 0; s < NUM_SRC; s++) begin
+      held_back[s] = 1'b0;
+      for (int t = 0; t < NUM_SRC; t++) begin
+        if ((t != s) && holds_order[t] && older[t][s]) held_back[s] = 1'b1;
+      end
+    end
+  end
 
   // Source eligibility and selection
   always_comb begin
     for (int s = 0; s < NUM_SRC; s++) begin
       eligible[s] = desc.head_valid[s] && head_seen[s] &&
           (desc.head[s].feed == feed_t'(FEED_INDEX)) && !defer_wait[s] &&
-          (!wait_tail[s] || desc.tail_done[s]) && verdict.room[s] && (recent[s] == '0);
+          (!wait_tail[s] || desc.tail_done[s]) && !held_back[s] && verdict.room[s] &&
+          (recent[s] == '0);
     end
   end
 
@@ -139,6 +161,7 @@ module pfh_seq_tracker
       .new_valid   (pending && new_valid),
       .new_session (new_session),
       .new_next_seq(new_next),
+      .older       (older),
       .sel_valid   (sel_valid),
       .sel_src     (sel_src),
       .sel_desc    (sel_desc),
@@ -444,6 +467,17 @@ module pfh_seq_tracker
     end
   end
 
+  // Skip a registered pick that a head made eligible since is older than, such as a deferred copy
+  // whose packet has just ended
+  logic sel_overtaken;
+
+  always_comb begin
+    sel_overtaken = 1'b0;
+    for (int t = 0; t < NUM_SRC; t++) begin
+      if ((SRC_POS_W'(t) != sel_pos) && eligible[t] && older[t][sel_pos]) sel_overtaken = 1'b1;
+    end
+  end
+
   // Job selection in the load stage
   logic start_end;
   logic start_event;
@@ -460,7 +494,8 @@ module pfh_seq_tracker
       start_end = end_room;
     end else if ((stage == STAGE_LOAD) && !flush_active && !flush_capture) begin
       if (queue_room && (ev_q != EV_NONE)) start_event = 1'b1;
-      else if (queue_room && sel_valid && eligible[sel_pos] && !fencing && !ev_hold)
+      else if (queue_room && sel_valid && eligible[sel_pos] && !sel_overtaken && !fencing &&
+               !ev_hold)
         start_packet = 1'b1;
     end
   end
@@ -579,6 +614,16 @@ module pfh_seq_tracker
 
   assign after_store = (QUOTA_W + 1)'(held_blocks) + (QUOTA_W + 1)'(cur_blocks);
 
+  // Find abandoned ranges that share a unit with the packet
+  logic [ABANDONED_RANGES-1:0] abandoned_hit;
+
+  always_comb begin
+    for (int i = 0; i < ABANDONED_RANGES; i++) begin
+      abandoned_hit[i] = abandoned_valid[i] && seq_before(cur_a, abandoned_stop[i]) &&
+          seq_before(abandoned_first[i], cur_b);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (stage == STAGE_COMPARE) begin
       for (int i = 0; i < GAPS; i++) begin
@@ -595,11 +640,7 @@ module pfh_seq_tracker
       ) && seq_before(
           flight_lo, cur_b
       ) && (flight_lo != next_seq);
-      in_abandoned <= abandoned_valid && !seq_before(
-          cur_a, abandoned_first
-      ) && !seq_before(
-          abandoned_stop, cur_b
-      );
+      in_abandoned <= abandoned_hit != '0;
       a_lt_new <= seq_before(cur_a, new_next);
       new_lt_a <= seq_before(new_next, cur_a);
       new_lt_b <= seq_before(new_next, cur_b);
@@ -743,8 +784,8 @@ module pfh_seq_tracker
   pfh_seq_commit u_commit (
       .gap(gap),
       .table_clear(table_clear),
-      .abandoned_first(abandoned_first),
-      .abandoned_stop(abandoned_stop),
+      .abandoned_first(abandoned_first[0]),
+      .abandoned_stop(abandoned_stop[0]),
       .act_count(act_count),
       .cur(cur),
       .cur_blocks(cur_blocks),
@@ -876,9 +917,11 @@ module pfh_seq_tracker
       quota_pending <= 1'b0;
       table_full_pending <= 1'b0;
       session_ending <= 1'b0;
-      abandoned_valid <= 1'b0;
-      abandoned_first <= '0;
-      abandoned_stop <= '0;
+      abandoned_valid <= '0;
+      for (int i = 0; i < ABANDONED_RANGES; i++) begin
+        abandoned_first[i] <= '0;
+        abandoned_stop[i]  <= '0;
+      end
     end else begin
       next_seq <= next_seq_d;
       top_seq <= top_seq_d;
@@ -890,10 +933,15 @@ module pfh_seq_tracker
       quota_pending <= quota_pending_d;
       table_full_pending <= table_full_pending_d;
       session_ending <= session_ending_d;
+      // Push the newest abandoned range, forgetting the oldest
       if (abandon_set) begin
-        abandoned_valid <= 1'b1;
-        abandoned_first <= abandon_first_d;
-        abandoned_stop  <= abandon_stop_d;
+        abandoned_valid <= {abandoned_valid[ABANDONED_RANGES-2:0], 1'b1};
+        abandoned_first[0] <= abandon_first_d;
+        abandoned_stop[0] <= abandon_stop_d;
+        for (int i = 1; i < ABANDONED_RANGES; i++) begin
+          abandoned_first[i] <= abandoned_first[i-1];
+          abandoned_stop[i]  <= abandoned_stop[i-1];
+        end
       end
 
       if (session_open) begin
@@ -929,7 +977,7 @@ module pfh_seq_tracker
         pending <= 1'b0;
         new_valid <= 1'b0;
         new_list_valid <= 1'b0;
-        abandoned_valid <= 1'b0;
+        abandoned_valid <= '0;
       end
     end
   end

@@ -118,14 +118,14 @@ printed by the tests themselves in `make test`.
 
 | Figure | Large | Small | Target | Measured by |
 | --- | --- | --- | --- | --- |
-| Worst latency at light load | 28 cycles | 22 cycles | 40 | `make test` (`latency`) |
-| Worst latency, uniform 32-byte messages on every feed | 31 cycles | 22 cycles | 40 | `make test` (`full_load_latency`) |
+| Worst latency at light load | 27 cycles | 21 cycles | 40 | `make test` (`latency`) |
+| Worst latency, uniform 32-byte messages on every feed | 30 cycles | 21 cycles | 40 | `make test` (`full_load_latency`) |
 | Worst and mean latency at full line rate, mixed sizes averaging 32 bytes | 35 / 26.1 cycles | 29 / 26.1 cycles | 40 | `make test` (`full_rate`) |
 | Records a cycle at full line rate, no frame dropped | 0.859 | 0.086 | four feeds at 25 GbE (large), one pair at 10 GbE (small) | `make test` (`full_rate`) |
 | Engines' busy fraction at full line rate, from the model's microword count | 0.349 | 0.171 | | `make test` (`full_rate`) |
 | Other feeds' worst latency while one catches up | 38 cycles | | 40 | `make test` (`catch_up`) |
 | Skew and 1% loss per line, no gap record on delivered units (skew 0, half and just under the hold window) | passes at half the window, fails with no skew and just under the window | passes at all three | all three | `make test` (`skew_loss_none`, `skew_loss_half`, `skew_loss_edge`) |
-| Random formats agreeing with the model | 40 of 40 | 199 of 200 | 95% | `make test` (`random_formats`) |
+| Random formats agreeing with the model | 40 of 40 | 200 of 200 | 95% | `make test` (`random_formats`) |
 | Engine, three microwords a message | 3.0 cycles a message | | 4.6 | `make test-unit-fx` (`performance`) |
 | Engine latency, isolated message and at full load | 10 and 12 cycles | | 12 | `make test-unit-fx` (`performance`) |
 | Store writer and reader | 16 bytes a cycle each | 16 bytes a cycle each | 16 | `make test-unit-store` (`throughput`) |
@@ -147,29 +147,22 @@ reference):
   lagging line's copy of each in-order packet that the leading line stored
   is deferred until that packet drains and ends, so the lagging line's FIFO
   overflows and drops 14 frames although the record output is always ready.
-- `store_envelope` (large): no frame is dropped and every record agrees,
-  but on two feeds one lagging copy is counted as a duplicate where the
-  model counts it as late.
 - `skew_loss_edge` (large): line 6 drops one frame for lack of FIFO room
   although the record output is always ready, so two counters differ from
   the model by one. Every delivered unit is emitted once with no gap record.
 
 Faults found by reasoning or by a test that still passes:
 
-- In `random_formats` (small, case 188, per-packet numbering) a packet
-  ahead of `NEXT_SEQ` whose last beat carries the frame-error flag is
-  emitted from its own line when the other line fills the gap before its
-  last byte, where the specification drops it as a lost packet. The run
-  still passes its 95% target and prints the miss.
-- After a loss on one line with no skew, the block takes the next packet
-  from the other line where the model, from the beat cycles, has the first
-  header complete on the line that lost (seen in `skew_loss_none`).
 - The time a lagging copy stays deferred behind a drain has no bound, so a
   long held run can overflow the lagging line's FIFO (the cause of the
   `skew_loss_none` failure). The specification states no envelope for it.
 - The bound output checker keys records by unit and message index, so
   under per-message numbering it misses a repeated unit that carries a
   higher index. The harness checks that case.
+- The recovered-packet decoder stamps a header at the packet's last beat,
+  while a line's header is stamped at the beat that holds its last header
+  byte, so a recovered packet can be taken after a line packet whose header
+  completed later.
 
 Open design work:
 

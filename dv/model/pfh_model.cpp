@@ -137,6 +137,7 @@ struct OutItem {
   uint64_t first = 0;
   uint64_t end = 0;
   bool out_of_order = false;
+  bool drained = false;
   unsigned slot = 0;
   unsigned bank = 0;
   uint64_t ready = 0;
@@ -538,6 +539,7 @@ struct Model::Impl {
         fs.held.erase(held);
         release_run(fs, packet);
         emit_item(f, packet, fs.next, end, false, now());
+        fs.out.back().drained = true;
         fs.next = end;
         continue;
       }
@@ -702,13 +704,17 @@ struct Model::Impl {
     if (packet.source == kSourceRecovery) ++feed_counts[f][PFH_CNT_RECOVERED];
   }
 
+  // Overlapped units of drained packets count as emitted while no cut-through packet is in flight
   bool overlaps_unresolved(const FeedState& fs, const Packet& packet) const {
     uint64_t end = packet.first + packet.units;
+    bool overlaps = false;
+    bool cut_through = false;
     for (const OutItem& item : fs.out) {
       if (!item.is_packet || item.packet.get() == &packet) continue;
-      if (before(item.first, end) && before(packet.first, item.end)) return true;
+      if (before(item.first, end) && before(packet.first, item.end)) overlaps = true;
+      if (!item.drained) cut_through = true;
     }
-    return false;
+    return overlaps && cut_through;
   }
 
   bool within_high_water(unsigned f, unsigned held) const {

@@ -1266,6 +1266,36 @@ void test_defer_order() {
   check_value(other.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "deferred copy ends as a duplicate");
 }
 
+// Copies of a drained run
+
+void test_drain_copies() {
+  std::printf("copies of a drained run\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 100000, 200000);
+
+  // Line 0 loses 101 and stores 102 to 105, line 1 fills 101 and then copies the drained units
+  send(model, 0, 100, 1, 1000);
+  send(model, 0, 102, 2, 1200);
+  send(model, 0, 104, 2, 1400);
+  send(model, 1, 101, 1, 2000);
+  send(model, 1, 102, 2, 2300);
+  send(model, 1, 104, 3, 2600);
+  send(model, 0, 106, 1, 3000);
+  model.advance_to(4000);
+
+  expect_records(model,
+                 {expected_message(0, 100, 0, 1000), expected_message(1, 101, 0, 2000),
+                  expected_message(0, 102, 0, 1200), expected_message(0, 103, 1, 1200),
+                  expected_message(0, 104, 0, 1400), expected_message(0, 105, 1, 1400),
+                  expected_message(1, 106, 2, 2600)},
+                 "copy beyond the drained units emits only its new unit");
+  check_value(model.source_counters(1)[PFH_CNT_DUPLICATES], 1, "copy of drained units is a duplicate");
+  check_value(model.source_counters(0)[PFH_CNT_DUPLICATES], 1, "line 0's late copy of the new unit is a duplicate");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 2, "feed duplicates");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, "no gap record");
+  check_value(model.next_sequence(0), 107, "P after the last unit");
+}
+
 // Ingress filter checks, one failing field at a time
 
 struct FrameShape {
@@ -1591,6 +1621,7 @@ int main() {
   test_length_fields();
   test_give_back();
   test_defer_order();
+  test_drain_copies();
   test_filter();
   for (uint32_t seed = 1; seed <= 3; ++seed) {
     test_random(seed, 0);

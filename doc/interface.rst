@@ -376,27 +376,27 @@ several ranges. Messages outside every accepted range are dropped.
      - Held until its run can be emitted in order
    * - Out-of-order emit
      - The run fills part of a published gap
-     - Emitted at once with the out-of-order flag
+     - Emitted with the out-of-order flag once its last byte has arrived
    * - Defer
-     - The run overlaps units of an emitted or drained packet that has not yet ended, and a packet of the feed emitted in cut-through has not yet ended
+     - The run overlaps units of an emitted or drained packet that has not yet ended, and an in-order packet of the feed emitted in cut-through has not yet ended
      - Decided again when that packet ends
 
-A packet emitted in cut-through is one taken straight from a line or the
-recovery input, whether in order or out of order. A drained packet is one
-taken from the reorder store. While every packet of the feed that has not
-yet ended is a drained one, a run is not deferred for overlapping them.
-Their units count as emitted, so a copy that holds nothing else is a
-duplicate. This is needed because a held run can take thousands of cycles
-to drain at full rate, far longer than a line FIFO can wait, while a drained
-packet was complete and free of the frame-error flag when it was stored.
-The condition covers every packet of the feed in flight, so a copy is also
-deferred when the only cut-through packet in flight was emitted behind the
-drain.
+An in-order packet emitted in cut-through (an Emit verdict) is the only
+kind that is decided before its last byte has arrived, so it is the only
+one that can still end short on a frame error. A drained packet, taken from
+the reorder store, and an out-of-order emit were complete and free of the
+frame-error flag when they were decided. While no in-order cut-through
+packet of the feed is in flight, a run is not deferred for overlapping the
+others. Their units count as emitted, so a copy that holds nothing else is
+a duplicate. This is needed because a held run can take thousands of cycles
+to drain at full rate, far longer than a line FIFO can wait. The condition
+covers every in-order cut-through packet of the feed in flight, so a copy
+is also deferred when the only one in flight was emitted behind the drain.
 
-A packet to be stored is decided when its last byte has arrived. If it
-carries the frame-error flag, it is treated as lost: it is dropped and
-nothing about it changes. A run that starts beyond ``P`` opens a gap for
-the units between ``P`` and the run. The recovered flag is set on every
+A packet to be stored or emitted out of order is decided when its last byte
+has arrived. If it carries the frame-error flag, it is treated as lost: it
+is dropped and nothing about it changes. A run that starts beyond ``P``
+opens a gap for the units between ``P`` and the run. The recovered flag is set on every
 record of a packet taken from the recovery input, and the out-of-order flag
 on every record emitted out of order.
 
@@ -470,7 +470,7 @@ What follows depends on the feed's policy.
      - Request sent, gap record (cause hold expiry) emitted, the held run behind the gap drains
    * - Fill before the abandon deadline
      - Emitted in order, the held run drains when the oldest gap closes
-     - Emitted at once with the out-of-order flag
+     - Emitted with the out-of-order flag once its last byte has arrived
    * - Abandon deadline
      - Gap record (cause abandon) for the units still missing, the held run drains
      - Abandoned-gap record (cause abandon) for each part still missing
@@ -510,13 +510,13 @@ under `Gaps, timers and policies`_ includes this wait.
 So a frame error on the leading line never publishes a gap when the other
 line delivers the units within the hold time.
 
-A drained packet can still end short through a framing error. It then
-gives the rest back like any other packet, and the packets queued behind it
-are discarded. A copy of those units that was decided while only drained
-packets were in flight has been dropped as a duplicate and is not taken
-back. The units are filled only by a copy or a recovered packet that
-arrives after the give-back, and otherwise form a gap with the usual
-request and records. A held packet that ends short at its drain already
+A drained packet or an out-of-order emit can still end short through a
+framing error. It then gives the rest back like any other packet, and the
+packets queued behind it are discarded. A copy of those units that was
+decided while only drained packets and out-of-order emits were in flight
+has been dropped as a duplicate and is not taken back. The units are filled
+only by a copy or a recovered packet that arrives after the give-back, and
+otherwise form a gap with the usual request and records. A held packet that ends short at its drain already
 has this outcome, because copies of held units are duplicates from the
 moment the packet is stored. Both lines normally carry the same payload,
 so the other line's copy of a packet with a framing error fails in the

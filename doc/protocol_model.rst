@@ -25,14 +25,15 @@ about a second.
    * - ``model/pfh_pipeline.m``
      - Two lines of two-unit packets with FIFOs read in order, decisions of
        line heads only, one decision or end report per tracker slot, a
-       command queue of three of which decisions and deadlines leave two
+       command queue of four of which decisions and deadlines leave two
        entries to end reports, a framer that emits one unit a step
-       concurrently with the tracker, a frame error on one packet, deferred
-       copies, end reports with give-back behind a fence, one gap with the
+       concurrently with the tracker, a frame error on one packet, copies
+       deferred while a cut-through packet is in flight, end reports with
+       give-back behind a fence, one gap with the
        being-filled mark, a give-up that waits until no emitted unit is in
        flight, and drains of the held run that report the end of every unit
        and leave the queue after the last.
-     - 41,479
+     - 77,792
 
 Both models check that a unit leaves at most once, that live units leave in
 increasing order, and that every unit below the tracker's tail is emitted,
@@ -40,7 +41,9 @@ committed, held, in an unresolved gap or in exactly one gap record. The
 message model also checks that held plus free blocks equal the total and
 that no held data is left when everything is resolved. The pipeline model
 also checks that a gap record is issued only when no line delivered a good
-copy, because the hold time covers the line skew. A state from which no
+copy, because the hold time covers the line skew. A dropped packet leaves
+its FIFO only once its tail has arrived, so a copy dropped at its header
+still counts as delivered. A state from which no
 rule leads anywhere counts as a deadlock, and both models restart once all
 traffic is resolved.
 
@@ -84,6 +87,11 @@ directed test that repeats it at the top level.
        the room a decision needs, and the framer waits for the report.
      - An end report needs room only when it pushes a fence or a drain.
        Decisions and declarations leave two entries free for such reports.
+   * - With a command queue of three, a decision waits for an empty queue,
+       so no decision meets an emitted packet in flight and a copy that is
+       never deferred goes unreported.
+     - None. The queue holds four, so that a decision can meet one command
+       in flight.
 
 Planted faults
 --------------
@@ -100,6 +108,12 @@ a decision were each reported.
 
 What the models leave out
 -------------------------
+
+Drained packets never end short in the pipeline model, because framing is
+out of scope, and its rules never queue a drain behind a cut-through packet
+still in flight. The model therefore shows that dropping copies of drained
+units loses nothing in the cases it reaches, but it does not exercise the
+give-back of a drained packet.
 
 The models use unit indices and a 16-value sequence space, so the 64-bit
 extension of 32-bit sequences is not modeled. Message framing, the engines,

@@ -7,7 +7,7 @@ const
   LINES: 2;
   PACKETS: 2;
   FIFO_DEPTH: 2;
-  QUEUE_DEPTH: 3;
+  QUEUE_DEPTH: 4;
   -- Entries a decision or a deadline leaves free for end reports
   END_RESERVE: 2;
 
@@ -59,6 +59,8 @@ var
   end_next: pos_t;
   end_last: unit_t;
   end_fence: boolean;
+  end_cut: boolean;
+  cut_count: 0..QUEUE_DEPTH + 1;
   emitted: array [unit_t] of 0..2;
   gap_records: array [unit_t] of 0..2;
   last_live: -1..UNITS-1;
@@ -91,6 +93,7 @@ begin
   queue[n].line := line;
   queue[n].first := first;
   queue[n].last := last;
+  if kind = EMIT then cut_count := cut_count + 1; endif;
 end;
 
 procedure pop_command();
@@ -182,8 +185,10 @@ begin
       if found & u = run_first + (u - run_first) then run_last := u; endif;
     endif;
   endfor;
+  -- A copy waits only while a cut-through packet is in flight, since a drained
+  -- packet is given back only behind the short end of one
   if !found then
-    if overlaps_flight(p) then
+    if overlaps_flight(p) & cut_count > 0 then
       fifo[l][i].verdict := DEFERRED;
     else
       fifo[l][i].verdict := TO_DROP;
@@ -233,6 +238,10 @@ begin
   if end_fence then
     fence_outstanding := false;
     return;
+  endif;
+  if end_cut then
+    assert cut_count > 0 "cut-through end report not counted";
+    cut_count := cut_count - 1;
   endif;
   for u: unit_t do
     if end_first <= u & u <= end_last then in_flight[u] := false; endif;
@@ -300,6 +309,8 @@ begin
   end_pending := false;
   end_short := false;
   end_fence := false;
+  end_cut := false;
+  cut_count := 0;
   last_live := -1;
   errors_left := 1;
 end;
@@ -355,7 +366,7 @@ ruleset l: line_t do
   end;
 
   rule "dropped head leaves"
-    fifo[l][0].valid & fifo[l][0].verdict = TO_DROP
+    fifo[l][0].valid & fifo[l][0].verdict = TO_DROP & fifo[l][0].tail_in
   ==>
   begin
     pop_fifo(l);
@@ -402,6 +413,7 @@ begin
     discarding := false;
     end_pending := true;
     end_fence := true;
+    end_cut := false;
     pop_command();
   elsif discarding then
     if queue[0].kind = EMIT then
@@ -411,6 +423,7 @@ begin
     endif;
     end_pending := true;
     end_fence := false;
+    end_cut := queue[0].kind = EMIT;
     end_short := true;
     end_first := queue[0].first;
     end_next := queue[0].first;
@@ -435,6 +448,7 @@ begin
     discarding := true;
     end_pending := true;
     end_fence := false;
+    end_cut := true;
     end_short := true;
     end_first := queue[0].first;
     end_next := frame_pos;
@@ -448,6 +462,7 @@ begin
     if queue[0].kind = DRAIN & frame_pos < queue[0].last then
       end_pending := true;
       end_fence := false;
+      end_cut := false;
       end_short := false;
       end_first := frame_pos;
       end_next := frame_pos + 1;
@@ -467,6 +482,7 @@ begin
   endif;
   end_pending := true;
   end_fence := false;
+  end_cut := queue[0].kind = EMIT;
   end_short := false;
   end_first := queue[0].first;
   if queue[0].kind = DRAIN then end_first := queue[0].last; endif;
@@ -524,6 +540,7 @@ rule "restart"
 begin
   for u: unit_t do
     assert !held[u] & !in_flight[u] "state left behind";
+    assert cut_count = 0 "cut-through count left behind";
     assert u >= tail | emitted[u] = 1 | gap_records[u] = 1 "unit below the tail neither emitted nor declared";
   endfor;
   for l: line_t do

@@ -54,7 +54,11 @@ module pfh_seq_tracker_chk
     input logic job_start,
 
     input logic queue_extend,
-    input logic link_other
+    input logic link_other,
+
+    input seq_t cut_top,
+    input logic cut_busy,
+    input logic window_duplicate
 );
 
   // A drain extension takes the store's one link port only in a cycle with no other link
@@ -164,6 +168,15 @@ module pfh_seq_tracker_chk
   a_flush_alone :
   assert property (@(posedge clk) disable iff (!rst_n) flush_active |-> !job_start);
 
+  // The newest in-order cut-through packet ends inside the emitted range
+  a_cut_top_emitted :
+  assert property (@(posedge clk) disable iff (!rst_n) enable |-> !seq_before(next_seq, cut_top));
+
+  // A copy overlapping emitted units in flight is dropped only while no in-order cut-through
+  // packet is in flight that could still give units back
+  a_duplicate_drained_only :
+  assert property (@(posedge clk) disable iff (!rst_n) window_duplicate |-> !cut_busy);
+
 endmodule
 
 bind pfh_seq_tracker pfh_seq_tracker_chk #(
@@ -206,5 +219,9 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .flush_active(flush_active),
     .job_start(start_packet || start_end || start_event),
     .queue_extend(queue_extend),
-    .link_other(link0_valid || link1_pending)
+    .link_other(link0_valid || link1_pending),
+    .cut_top(cut_top),
+    .cut_busy(cut_busy),
+    .window_duplicate(packet_commit && same_session && window_hit && (outcome == OUT_DROP) &&
+                      (drop_kind == DROP_DUPLICATE))
 );

@@ -191,13 +191,18 @@ module pfh_seq_decide
       drop_kind = in_abandoned ? DROP_LATE : DROP_DUPLICATE;
     end
 
-    // Gate a store on its tail, its frame and its room
-    if (outcome == OUT_STORE) begin
+    // Gate a store or an out-of-order emit on its tail and its frame
+    if ((outcome == OUT_STORE) || ((outcome == OUT_EMIT) && (run == RUN_PUBLISHED))) begin
       if (!cur_tail_done) begin
         outcome = OUT_WAIT;
       end else if (cur_frame_error) begin
         outcome = OUT_DROP;
-      end else if (!fits) begin
+      end
+    end
+
+    // Gate a store on its room
+    if (outcome == OUT_STORE) begin
+      if (!fits) begin
         outcome   = OUT_DROP;
         drop_kind = DROP_NO_ROOM;
       end else if (!handle_valid) begin

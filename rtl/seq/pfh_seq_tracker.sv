@@ -64,6 +64,7 @@ module pfh_seq_tracker
   seq_t next_seq;
   seq_t top_seq;
   seq_t flight_lo;
+  seq_t cut_top;
   session_t session;
   logic session_valid;
   session_t prev_session;
@@ -547,6 +548,8 @@ module pfh_seq_tracker
   logic a_lt_top;
   logic top_lt_a;
   logic top_lt_b;
+  logic window_hit;
+  logic cut_busy;
   logic in_flight;
   logic in_abandoned;
   logic a_lt_new;
@@ -585,11 +588,12 @@ module pfh_seq_tracker
       a_lt_top <= seq_before(cur_a, top_seq);
       top_lt_a <= seq_before(top_seq, cur_a);
       top_lt_b <= seq_before(top_seq, cur_b);
-      in_flight <= seq_before(
+      window_hit <= seq_before(
           cur_a, next_seq
       ) && seq_before(
           flight_lo, cur_b
       ) && (flight_lo != next_seq);
+      cut_busy <= seq_before(flight_lo, cut_top);
       in_abandoned <= abandoned_valid && !seq_before(
           cur_a, abandoned_first
       ) && !seq_before(
@@ -610,6 +614,10 @@ module pfh_seq_tracker
       act_count <= gap.stop[cur_index] - gap.first[cur_index];
     end
   end
+
+  // Defer only behind an in-order cut-through packet, the one kind decided before its frame is
+  // checked. Waiting for a long drain would overflow the copy's line FIFO.
+  assign in_flight = window_hit && cut_busy;
 
   // Commit stage
 
@@ -852,6 +860,7 @@ module pfh_seq_tracker
       next_seq <= '0;
       top_seq <= '0;
       flight_lo <= '0;
+      cut_top <= '0;
       session <= '0;
       session_valid <= 1'b0;
       prev_session <= '0;
@@ -879,6 +888,15 @@ module pfh_seq_tracker
       top_seq <= top_seq_d;
       flight_lo <= flight_lo_d;
       list_valid <= list_valid_d;
+
+      // Track the end of the newest in-order cut-through packet. A pointer that moves back or
+      // restarts leaves none in flight.
+      if (packet_commit && (outcome == OUT_EMIT) && (run != RUN_PUBLISHED)) begin
+        cut_top <= run_stop;
+      end else if (session_open || session_switch || (event_commit && (cur_ev == EV_GIVE_BACK))) begin
+        cut_top <= flight_lo_d;
+      end
+
       list_tail <= list_tail_d;
       fencing <= fencing_d;
       give_back <= give_back_d;

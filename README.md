@@ -123,7 +123,7 @@ printed by the tests themselves in `make test`.
 | Store writer and reader | 16 bytes a cycle each | 16 bytes a cycle each | 16 | `make test-unit-store` (`throughput`) |
 | Microwords a message (formats 1, 2, 3) | 1.35, 1.27, 2.00 | | 3 | `make test` (`microcode`) |
 | Ingress filter after routing, WC setup / BC hold slack, before its split | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
-| Protocol model states (messages, pipeline) | 20,035, 41,479 | | no error | `make model` |
+| Protocol model states (messages, pipeline) | 20,035, 77,792 | | no error | `make model` |
 
 The synthesis figures of units and the top are in `syn/README.rst`.
 

@@ -253,5 +253,39 @@ checked again in the pipeline model.
        deferred until that packet drains and ends, about 2,700 cycles at
        full rate, against about 350 cycles of line FIFO slack.
      - Major
+     - A copy is deferred only while an in-order cut-through packet of its
+       feed is in flight, as only that kind is decided before its frame is
+       checked. Units of drained packets count as emitted, so the copy is a
+       duplicate. The tracker keeps the end of the newest such packet in a
+       register and compares it with the flight window in the compare
+       stage.
+     - Top-level test ``skew_loss_none`` (large), which no longer drops a
+       frame, the bound assertion ``a_duplicate_drained_only`` and
+       ``model/pfh_pipeline.m``.
+   * - Under publish-through a recovered packet that fills the published
+       gap is emitted at its header, queued behind the drain of the held
+       run, and with the rule above still defers every copy of a packet
+       stored after it for up to 1,200 cycles. Line 5 of
+       ``skew_loss_none`` then dropped 7 frames.
+     - Major
+     - An out-of-order emit is decided once its last byte has arrived, and
+       a frame error makes it a lost packet, as for a store. It never
+       defers a copy.
+     - Top-level tests ``skew_loss_none`` (large) and
+       ``recovery_publish``.
+   * - A drained packet or an out-of-order emit ends short in a framing
+       error after the copies of its units, and of the packets queued
+       behind it, were dropped as duplicates.
+     - Minor
+     - None. The units form a gap with its request and records, the
+       outcome a held packet that ends short at its drain already has. The
+       other line's copy of the same packet carries the same fault.
+     - Not covered. The pipeline model has no framing faults.
+   * - A feed catching up after a gap gets only the output capacity left by
+       the other feeds. Once its held run falls below ``DRAIN_THRESHOLD``,
+       the in-order packets already waiting in the leading line's FIFO are
+       emitted behind the drain and leave the FIFO at that rate, so the FIFO
+       fills and drops a frame at full line rate.
+     - Major
      - None yet. The test stays on the known-issue list.
-     - Top-level test ``skew_loss_none`` (large), failing.
+     - Top-level test ``skew_loss_edge`` (large), failing.

@@ -715,14 +715,16 @@ the last byte of its message.
      - Large build
      - Small build
    * - ``skew_loss_none``
-     - Fails, listed. Line 5 drops 14 frames at a full FIFO while its
-       copies wait behind the drain of the held run
+     - Fails, listed. No frame is dropped and every delivered unit is
+       emitted once, but after a loss on one line record sources and the
+       per-line duplicate counters differ from the model
      - Passes
    * - ``skew_loss_half``
      - Passes
      - Passes
    * - ``skew_loss_edge``
-     - Fails, listed. Line 6 drops one frame at a full FIFO, and every
+     - Fails, listed. Line 6 drops one frame at a full FIFO while its
+       in-order packets wait behind the end of a drain, and every
        delivered unit is emitted once with no gap record
      - Passes
    * - ``store_envelope``

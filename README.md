@@ -132,16 +132,20 @@ The synthesis figures of units and the top are in `syn/README.rst`.
 Failing tests, each kept in its suite with this reason (the lists are the
 reference):
 
-- `skew_loss_none` (large): at full line rate with loss and no skew, the
-  lagging line's copy of each in-order packet that the leading line stored
-  is deferred until that packet drains and ends, so the lagging line's FIFO
-  overflows and drops 14 frames although the record output is always ready.
+- `skew_loss_none` (large): no frame is dropped and every delivered unit is
+  emitted once, but after a loss on one line the block takes the next
+  packet from the other line, so record sources and the per-line duplicate
+  counters differ from the model.
 - `store_envelope` (large): no frame is dropped and every record agrees,
   but on two feeds one lagging copy is counted as a duplicate where the
   model counts it as late.
 - `skew_loss_edge` (large): line 6 drops one frame for lack of FIFO room
   although the record output is always ready, so two counters differ from
   the model by one. Every delivered unit is emitted once with no gap record.
+  The feed catches up after its gap with only the output capacity the other
+  feeds leave, and once the held run falls below `DRAIN_THRESHOLD` the
+  packets already waiting in the FIFO are emitted behind the drain instead
+  of being copied to the store.
 
 Faults found by reasoning or by a test that still passes:
 
@@ -153,9 +157,13 @@ Faults found by reasoning or by a test that still passes:
 - After a loss on one line with no skew, the block takes the next packet
   from the other line where the model, from the beat cycles, has the first
   header complete on the line that lost (seen in `skew_loss_none`).
-- The time a lagging copy stays deferred behind a drain has no bound, so a
-  long held run can overflow the lagging line's FIFO (the cause of the
-  `skew_loss_none` failure). The specification states no envelope for it.
+- A copy is deferred while an in-order cut-through packet of its feed is in
+  flight, which includes one emitted behind a drain. Its wait is then bounded
+  by the drain left under `DRAIN_THRESHOLD`, but the specification states no
+  figure for it.
+- A drained packet or an out-of-order emit that ends short in a framing
+  error turns the units of the packets queued behind it into a gap, because
+  their copies were already dropped as duplicates. No test covers it.
 - The bound output checker keys records by unit and message index, so
   under per-message numbering it misses a repeated unit that carries a
   higher index. The harness checks that case.

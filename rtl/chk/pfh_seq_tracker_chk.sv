@@ -63,8 +63,11 @@ module pfh_seq_tracker_chk
     input logic      [NUM_SRC-1:0] tail_done,
     // Only the stamps are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input pkt_desc_t               head        [NUM_SRC]
+    input pkt_desc_t               head        [NUM_SRC],
     /* verilator lint_on UNUSEDSIGNAL */
+    input seq_t                    cut_top,
+    input logic                    cut_busy,
+    input logic                    window_duplicate
 );
 
   // A drain extension takes the store's one link port only in a cycle with no other link
@@ -197,6 +200,15 @@ module pfh_seq_tracker_chk
   a_tail_wait_order :
   assert property (@(posedge clk) disable iff (!rst_n) packet_start |-> !overtakes);
 
+  // The newest in-order cut-through packet ends inside the emitted range
+  a_cut_top_emitted :
+  assert property (@(posedge clk) disable iff (!rst_n) enable |-> !seq_before(next_seq, cut_top));
+
+  // A copy overlapping emitted units in flight is dropped only while no in-order cut-through
+  // packet is in flight that could still give units back
+  a_duplicate_drained_only :
+  assert property (@(posedge clk) disable iff (!rst_n) window_duplicate |-> !cut_busy);
+
 endmodule
 
 bind pfh_seq_tracker pfh_seq_tracker_chk #(
@@ -245,5 +257,9 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .packet_src(sel_src),
     .wait_tail(wait_tail),
     .tail_done(desc.tail_done),
-    .head(desc.head)
+    .head(desc.head),
+    .cut_top(cut_top),
+    .cut_busy(cut_busy),
+    .window_duplicate(packet_commit && same_session && window_hit && (outcome == OUT_DROP) &&
+                      (drop_kind == DROP_DUPLICATE))
 );

@@ -57,6 +57,14 @@ fi
 checkers=()
 [ -f "$root/rtl/chk.f" ] && checkers=(-f rtl/chk.f)
 
+# Collect line and branch coverage when asked
+coverage_flags=()
+if [ -n "${COVERAGE:-}" ]; then
+  coverage_flags=(--coverage-line --coverage-user)
+  rm -rf "$out/coverage"
+  mkdir -p "$out/coverage"
+fi
+
 build() {
   local name=$1 lines=$2 feeds=$3 engines=$4 kib=$5 banks=$6
   local start=$SECONDS
@@ -74,7 +82,7 @@ build() {
   # Split the C++ finely and compile it at -O1, so that the large build fits CI.
   # The object folder is kept, so a later run compiles only what changed.
   (cd "$root" && "$verilator" --cc --exe --build -j "$build_jobs" --assert --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style --top-module pfh_top -f rtl/pfh_$name.f "${checkers[@]}" ${VERILATOR_FLAGS:-} \
+    -Wno-fatal -Wno-lint -Wno-style --top-module pfh_top -f rtl/pfh_$name.f "${checkers[@]}" "${coverage_flags[@]}" ${VERILATOR_FLAGS:-} \
     --output-split 5000 --output-split-cfuncs 500 "${cache_flags[@]}" \
     -GNUM_LINES="$lines" -GNUM_FEEDS="$feeds" -GNUM_ENGINES="$engines" -GSTORE_KIB="$kib" -GSTORE_BANKS="$banks" \
     -CFLAGS "-std=c++17 -I$root/sw -I$root/dv/model -I$root/dv/harness $model_flag" \
@@ -118,7 +126,8 @@ run_one() {
   local build_name=$1 test=$2 seed=$3 log=$4
   (cd "$out" && timeout 900 env PFH_ROOT="$root" PFH_BUILD_DIR="$out" \
     "$out/obj_$build_name/tb_$build_name" +test="$test" +seed="$seed" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed") > "$log" 2>&1
+    +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$out/coverage/$build_name.$test.dat") > "$log" 2>&1
   echo $? > "$log.status"
   echo "run_tests: finished $build_name/$test"
 }

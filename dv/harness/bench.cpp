@@ -12,6 +12,9 @@
 #include "Vpfh_top.h"
 #include "frame_parse.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 extern "C" {
 #include "pfh_regs.h"
@@ -463,6 +466,9 @@ Bench::Bench(const std::string &test, uint64_t seed_value, int argc, char **argv
 
 Bench::~Bench() {
   if (top) top->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
 }
 
 void Bench::drive_inputs() {

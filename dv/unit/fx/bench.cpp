@@ -7,6 +7,9 @@
 
 #include "Vpfh_fx_tb.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace fxtb {
 
@@ -58,7 +61,12 @@ Bench::Bench(int argc, char** argv, uint64_t seed)
   for (unsigned s = 0; s < kSlots; ++s) set_type_offset(s, 0);
 }
 
-Bench::~Bench() { top_->final(); }
+Bench::~Bench() {
+  top_->final();
+#if VM_COVERAGE
+  context_->coveragep()->write();
+#endif
+}
 
 // Checks
 

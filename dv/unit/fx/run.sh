@@ -17,10 +17,18 @@ for tool in "$verilator" g++; do
   command -v "$tool" > /dev/null || { echo "unit_fx: $tool is missing"; echo "0 passed, 1 failed"; exit 1; }
 done
 
+# Collect line and branch coverage when asked
+coverage_flags=()
+if [ -n "${COVERAGE:-}" ]; then
+  coverage_flags=(--coverage-line --coverage-user)
+  rm -rf "$out/coverage"
+  mkdir -p "$out/coverage"
+fi
+
 # Build the testbench once
 echo "unit_fx: building in $out"
 (cd "$root" && "$verilator" --cc --exe --build -j "$jobs" --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style --top-module pfh_fx_tb \
+  -Wno-fatal -Wno-lint -Wno-style --top-module pfh_fx_tb "${coverage_flags[@]}" \
   rtl/pkg/pfh_pkg.sv rtl/if/*.sv rtl/common/*.sv rtl/fx/*.sv dv/models/*.v \
   rtl/chk/pfh_fx_engine_chk.sv dv/unit/fx/pfh_fx_tb.sv \
   -CFLAGS "-O2 -std=c++17 -I$root/sw -I$root/dv/model -I$root/dv/unit/fx" \
@@ -41,7 +49,8 @@ while read -r test seed _; do
   log="$out/logs/$test.$seed.log"
   echo "unit_fx: $test seed $seed"
   (cd "$out" && timeout 900 "$out/obj/tb_fx" +test="$test" +seed="$seed" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed") > "$log" 2>&1
+    +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$out/coverage/$test.$seed.dat") > "$log" 2>&1
   status=$?
   sed 's/^/    /' "$log" | tail -n 40
   grep -q "^PASS $test\$" "$log" || status=1

@@ -10,6 +10,9 @@
 
 #include "Vpfh_store_tb.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace storetb {
 
@@ -131,7 +134,12 @@ Bench::Bench(uint64_t seed, int argc, char** argv)
               (unsigned long long)seed);
 }
 
-Bench::~Bench() { top->final(); }
+Bench::~Bench() {
+  top->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
+}
 
 void Bench::fail(const std::string& message, const std::string& kind) {
   ++errors;

@@ -24,12 +24,20 @@ if [ -n "${OBJCACHE:-}" ]; then
   cache_flags=(--output-split 5000 --output-split-cfuncs 500 --output-groups 0 -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW=")
 fi
 
+# Collect line and branch coverage when asked
+coverage_flags=()
+if [ -n "${COVERAGE:-}" ]; then
+  coverage_flags=(--coverage-line --coverage-user)
+  rm -rf "$out/coverage"
+  mkdir -p "$out/coverage"
+fi
+
 # Build one testbench per store size
 build() {
   local name=$1 sources=$2 feeds=$3 blocks=$4 banks=$5
   echo "unit_store: building the $name testbench in $out/obj_$name"
   (cd "$root" && "$verilator" --cc --exe --build -j "$jobs" --assert --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style --top-module pfh_store_tb "${cache_flags[@]}" \
+    -Wno-fatal -Wno-lint -Wno-style --top-module pfh_store_tb "${cache_flags[@]}" "${coverage_flags[@]}" \
     -GNUM_SRC="$sources" -GNUM_FEEDS="$feeds" -GSTORE_BLOCKS="$blocks" -GSTORE_BANKS="$banks" \
     rtl/pkg/pfh_pkg.sv rtl/if/*.sv rtl/common/*.sv \
     rtl/store/pfh_reorder_store.sv rtl/store/pfh_store_*.sv -f dv/models/pfh_models.f \
@@ -64,7 +72,8 @@ names=()
 run_one() {
   local size=$1 test=$2 seed=$3 log=$4
   (cd "$out" && timeout 900 "$out/obj_$size/tb_store" +test="$test" +seed="$seed" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed") > "$log" 2>&1
+    +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$out/coverage/$size.$test.$seed.dat") > "$log" 2>&1
   echo $? > "$log.status"
   echo "unit_store: finished $size/$test seed $seed"
 }

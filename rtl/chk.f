@@ -13,3 +13,8 @@ rtl/chk/pfh_seq_tracker_chk.sv
 rtl/chk/pfh_req_out_chk.sv
 rtl/chk/pfh_top_chk.sv
 rtl/chk/pfh_output_chk.sv
+rtl/chk/pfh_top_cover.sv
+rtl/chk/pfh_ingress_filter_cover.sv
+rtl/chk/pfh_seq_arb_cover.sv
+rtl/chk/pfh_seq_tracker_cover.sv
+rtl/chk/pfh_csr_banks_cover.sv

@@ -1,0 +1,37 @@
+// Sequence tracker cover points
+
+module pfh_seq_tracker_cover
+  import pfh_pkg::*;
+  import pfh_seq_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       packet_commit,
+    input numbering_e numbering,
+    input outcome_e   outcome,
+    input idx_t       run_first_idx,
+    input logic       new_valid,
+    input logic       list_valid
+);
+
+  // Emit a packet from a later message than its first
+  c_trimmed_packet :
+  cover property (@(posedge clk) rst_n && packet_commit && (numbering == NUMBER_PER_MESSAGE) &&
+      (outcome == OUT_EMIT) && (run_first_idx != '0));
+
+  // See a new session while the old one still holds packets
+  c_session_change_held :
+  cover property (@(posedge clk) rst_n && new_valid && list_valid);
+
+endmodule
+
+bind pfh_seq_tracker pfh_seq_tracker_cover u_cover (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .packet_commit(packet_commit),
+    .numbering    (fcfg.numbering),
+    .outcome      (outcome),
+    .run_first_idx(run_first_idx),
+    .new_valid    (new_valid),
+    .list_valid   (list_valid)
+);

@@ -8,17 +8,11 @@ module pfh_seq_arb_cover
     input logic clk,
     input logic rst_n,
 
-    input pkt_desc_t               head      [NUM_SRC],
-    input logic      [NUM_SRC-1:0] eligible,
-    input logic                    sel_valid,
-    input logic                    sel_wide,
-    input logic      [       31:0] sel_seq,
-    input logic                    sel_behind,
-    input logic      [       31:0] sel_ref
+    input pkt_desc_t               head    [NUM_SRC],
+    input logic      [NUM_SRC-1:0] eligible
 );
 
   logic same_cycle;
-  logic wrapped;
 
   // Find two lines offering one unit with headers complete in the same cycle
   always_comb begin
@@ -34,27 +28,16 @@ module pfh_seq_arb_cover
     end
   end
 
-  // A 32-bit winner at or ahead of the pointer but numerically below it has wrapped
-  assign wrapped = sel_valid && !sel_wide && !sel_behind && (sel_seq < sel_ref);
-
   c_same_cycle :
   cover property (@(posedge clk) rst_n && same_cycle);
-
-  c_wrap_32 :
-  cover property (@(posedge clk) rst_n && wrapped);
 
 endmodule
 
 bind pfh_seq_arb pfh_seq_arb_cover #(
     .NUM_SRC(NUM_SRC)
 ) u_cover (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .head      (head),
-    .eligible  (eligible),
-    .sel_valid (sel_valid),
-    .sel_wide  (sel_desc.seq_wide),
-    .sel_seq   (sel_desc.seq[31:0]),
-    .sel_behind(sel_delta[31]),
-    .sel_ref   (sel_ref[31:0])
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .head    (head),
+    .eligible(eligible)
 );

@@ -4,14 +4,17 @@ module pfh_seq_tracker_cover
   import pfh_pkg::*;
   import pfh_seq_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       packet_commit,
-    input numbering_e numbering,
-    input outcome_e   outcome,
-    input idx_t       run_first_idx,
-    input logic       new_valid,
-    input logic       list_valid
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    packet_commit,
+    input numbering_e              numbering,
+    input outcome_e                outcome,
+    input idx_t                    run_first_idx,
+    input logic                    new_valid,
+    input logic                    list_valid,
+    input logic                    enable,
+    input logic       [SEQ_W-1:28] pointer_top,
+    input logic       [SEQ_W-1:28] pointer_top_next
 );
 
   // Emit a packet from a later message than its first
@@ -23,15 +26,24 @@ module pfh_seq_tracker_cover
   c_session_change_held :
   cover property (@(posedge clk) rst_n && new_valid && list_valid);
 
+  // Advance the pointer across a multiple of 2^32
+  c_wrap_32 :
+  cover property (@(posedge clk) rst_n && enable &&
+      (pointer_top_next[SEQ_W-1:32] != pointer_top[SEQ_W-1:32]) &&
+      (pointer_top[31:28] == 4'hF) && (pointer_top_next[31:28] == 4'h0));
+
 endmodule
 
 bind pfh_seq_tracker pfh_seq_tracker_cover u_cover (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .packet_commit(packet_commit),
-    .numbering    (fcfg.numbering),
-    .outcome      (outcome),
-    .run_first_idx(run_first_idx),
-    .new_valid    (new_valid),
-    .list_valid   (list_valid)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .packet_commit   (packet_commit),
+    .numbering       (fcfg.numbering),
+    .outcome         (outcome),
+    .run_first_idx   (run_first_idx),
+    .new_valid       (new_valid),
+    .list_valid      (list_valid),
+    .enable          (fcfg.enable),
+    .pointer_top     (next_seq[pfh_pkg::SEQ_W-1:28]),
+    .pointer_top_next(next_seq_d[pfh_pkg::SEQ_W-1:28])
 );

@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-.PHONY: all lint elab test model mutants test-model test-unit-fx test-unit-store test-top clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test coverage model mutants test-model test-unit-fx test-unit-store test-top clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -46,9 +46,14 @@ $(addprefix model-,$(MODELS)): model-%: model/pfh_%.m
 	@grep -q "No error found" $(OUT)/model/$*.log || { tail -n 20 $(OUT)/model/$*.log; exit 1; }
 	@grep -A2 "State Space Explored" $(OUT)/model/$*.log | tail -n 1
 
-# Model self-check, unit testbenches and top-level tests, side by side
+# Model self-check, unit testbenches and top-level tests, side by side.
+# The RTL suites are built with line and user coverage, so coverage needs no second run.
 test:
-	dv/test_all.sh $(OUT)/test
+	COVERAGE=1 dv/test_all.sh $(OUT)/test
+
+# Line and branch coverage of the shipped RTL and the cover points, from the data of make test
+coverage: test
+	dv/coverage/run.sh $(OUT)/test
 
 # One suite at a time
 test-model:

@@ -830,50 +830,137 @@ Requirements and review findings
        records of four feeds against a stalled output. A burst of error
        records on one feed behind another feed's gap record is not yet written
 
+Code coverage
+-------------
+
+``make test`` builds the unit and top-level testbenches with Verilator's
+``--coverage-line --coverage-user`` (the runners do this when ``COVERAGE``
+is set), and every test writes its own data file into the ``coverage``
+folder beside its logs. ``make coverage`` runs ``make test`` and then
+``dv/coverage/run.sh``, which merges the files with ``verilator_coverage``
+and checks the figures below against 90% each, over the whole RTL. The
+figures per unit (folder of ``rtl/``) are printed for you to target the
+holes, and the annotated sources show the count of every point.
+
+.. list-table:: What is counted
+   :header-rows: 1
+
+   * - Figure
+     - Counted as
+   * - Lines
+     - The source lines that ``verilator_coverage`` gives a count in its lcov
+       output, which are the lines of procedural blocks. Verilator puts no
+       point on a continuous assignment, so those lines are not in the figure
+   * - Branch arms
+     - The points of ``if`` and ``else`` arms, ``else if`` arms, case items
+       (``default`` included) and the arms of the conditional operator. The
+       entry point of a block is not an arm
+
+Only the ``.sv`` files under ``rtl/`` are counted, apart from the checkers in
+``rtl/chk/``. A line or arm is reached when any instance in any build or
+testbench reached it. Code that neither build elaborates has no point and is
+not counted. ``dv/coverage/exclusions.txt`` gives the excluded lines of each
+file with a reason. Only code that cannot run may be listed there, which
+today means the constant functions that set the localparams of the RAM
+wrappers and of the ASCII converter at elaboration.
+
+A missing data file (from a test that crashed, timed out or did not run), a
+line of ``verilator_coverage`` output that the script cannot parse, or a
+failing ``verilator_coverage`` fails the target. Coverage adds to the cost of
+``make test``. Built side by side on a shared machine, the small top-level
+testbench took 875 s to build with coverage against 694 s without, and
+``full_rate`` on it took 19.1 s of CPU against 14.5 s. A second run of every suite for coverage alone
+would cost far more.
+
 Cover points
 ------------
 
-Every test prints a ``cover:`` line counting what its records reached (each
-record kind, each cause, each flag, recovery requests, recovered packets and
-resets), and the runner sums them over the whole run. A point that the sum
-shows at zero has not been reached. Verdicts and filter outcomes are seen
-through the counters, which every traffic test reads and compares with the
-model, but they are not summed as cover points.
+Every top-level test prints a ``cover:`` line counting what its records
+reached (each record kind, each cause, each flag, recovery requests,
+recovered packets and resets) and writes the same counts to the ``cover``
+folder of the runner, which sums them over the run. Points that no record
+shows are ``cover property`` statements in checker modules of their own in
+``rtl/chk`` (``pfh_top_cover``, ``pfh_ingress_filter_cover``,
+``pfh_seq_arb_cover``, ``pfh_seq_tracker_cover`` and
+``pfh_csr_banks_cover``), bound like the other checkers and counted by
+Verilator's user coverage. ``make coverage`` judges every point below over
+the whole of ``make test`` and fails a point that nothing reached, unless it
+is listed as a known miss (see Code coverage). ``dv/coverage/cover_points.txt``
+names the record counter or cover property behind each point. Verdicts and
+the other filter outcomes are seen through the counters, which every traffic
+test reads and compares with the model, but they are not cover points.
 
 .. list-table:: Cover points
    :header-rows: 1
 
    * - Point
+     - Counter or property
      - Meant to be reached by
    * - Record kinds message, gap and error
+     - ``kind_message``, ``kind_gap``, ``kind_error``
      - Every traffic test, ``recovery_publish``, ``malformed``
    * - Record kind session, cause session
+     - ``kind_session``, ``cause_5``
      - ``session_change``
    * - Record kind abandoned gap, cause abandon
+     - ``kind_abandon``, ``cause_2``
      - ``gap_table_publish``, ``inserted_backpressure``
    * - Cause hold expiry
+     - ``cause_1``
      - ``recovery_publish``
-   * - Cause quota
-     - ``over_quota_stall``, ``store_envelope``
+   * - Cause quota, the early gap declaration of a full feed quota
+     - ``cause_3``
+     - ``over_quota_stall``, ``store_envelope``. A full shared store is not
+       yet written
    * - Cause count mismatch
+     - ``cause_18``
      - ``malformed``
    * - Cause frame error, frame-error flag
+     - ``cause_22``, ``flag_frame_error``
      - ``frame_error_leading``
    * - Causes length past end, zero length, oversize and unknown type
+     - ``cause_16``, ``cause_17``, ``cause_19``, ``cause_20``
      - ``framing``
    * - Cause gap table full
+     - ``cause_4``
      - ``gap_table_stall``, ``gap_table_publish``
-   * - Causes step limit and unknown type, field-error flag
+   * - Cause step limit, field-error flag
+     - ``cause_21``, ``flag_field_error``
      - ``random_formats``
    * - Cause short packet
+     - ``cause_6``
      - Not reached yet
    * - Recovered and out-of-order flags
+     - ``flag_recovered``, ``flag_out_of_order``
      - ``recovery_stall``, ``recovery_publish``
-   * - Both lines present one unit in the same cycle
+   * - Recovery requests and recovered packets
+     - ``recovery_requests``, ``recovered_packets``
+     - ``recovery_stall``, ``recovery_publish``
+   * - Both lines present one unit in the same cycle (two eligible heads of
+       one feed, one from each side, with one session, one sequence and one
+       header stamp)
+     - ``c_same_cycle``
      - ``same_cycle``
-   * - Zero, one and two VLAN tags
+   * - Zero, one and two VLAN tags at the filter decision
+     - ``c_vlan_none``, ``c_vlan_one``, ``c_vlan_two``
      - ``match``
    * - Filter outcomes checksum and no match
-     - ``malformed``, ``match``. The other filter checks are not reached yet
+     - ``c_checksum_bad``, ``c_no_match``
+     - ``malformed``, ``match``
    * - Reset with a frame in progress, with an AXI4-Lite access in progress
+     - ``c_reset_mid_frame``, ``c_reset_mid_access``
      - ``reset_traffic``, ``reset_axil``
+   * - A packet emitted from a later message than its first (B covers 100
+       to 109 after A delivered 100 to 104)
+     - ``c_trimmed_packet``
+     - ``trim``
+   * - A new session seen while the old session still holds packets
+     - ``c_session_change_held``
+     - ``session_change``
+   * - A bank swap of the slot that a packet in a framer is using
+     - ``c_swap_busy_feed``
+     - ``bank_swap``
+   * - A 32-bit sequence wrap (the tracker pointer advances from the top
+       sixteenth of a 2^32 span into the bottom sixteenth of the next)
+     - ``c_wrap_32``
+     - ``wrap``

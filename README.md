@@ -54,13 +54,14 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, g++,
 Python 3 with scapy, and tshark. The test command is:
 
 ```
-make lint test elab mutants
+make lint test elab mutants coverage
 ```
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each build |
-| `make test` | The model's self-check, both unit testbenches and the top-level tests of both builds |
+| `make test` | The model's self-check, both unit testbenches and the top-level tests of both builds, with the RTL built for coverage |
+| `make coverage` | `make test`, then the merged line and branch coverage of the shipped RTL and the test plan's cover points |
 | `make elab` | Yosys structural checks of each build, with the hierarchy kept as synthesis keeps it and then flattened (no latch, loop, undriven net, or net driven by two instances) |
 | `make mutants` | The mutants of the table whose unit's own tests pass (today the engine's), each against its test |
 | `make model` | The Murphi protocol models (Debian package `rumur`), outside CI |
@@ -72,6 +73,19 @@ counted, but its failure does not fail the run. The lists are
 `dv/tests/known_issues.txt`, `dv/unit/fx/known_issues.txt` and
 `dv/unit/store/known_issues.txt`. The CI script `.ci/run` installs tshark
 and scapy, then runs the test command above.
+
+### Coverage
+
+`make coverage` runs `make test`, whose unit and top-level testbenches are
+built with Verilator's line and user coverage, and then `dv/coverage/run.sh`.
+The script merges the data file of every test with `verilator_coverage`
+into `build/test/coverage` (`merged.dat`, the lcov file `merged.info` and
+annotated sources in `annotated/`). It prints the lines and branch arms
+reached in each unit, the files with the most unreached lines and arms, and
+a `PASS` or `FAIL` line for each figure and for each cover point of the test
+plan. A missed figure or cover point fails the target unless it is listed
+with its reason in `dv/coverage/known_issues.txt`. What is counted, and the
+exclusions, are given in the test plan under Code coverage.
 
 ## Features
 
@@ -173,7 +187,7 @@ Open design work:
 - `pfh_seq_tracker.sv` and `pfh_seq_commit.sv` are longer than the
   600-line guide.
 
-Not built or not run yet: the coverage and formal targets, the gate-level
+Not built or not run yet: the formal target, the gate-level
 test of a synthesized netlist, layout of any unit but the ingress filter,
 and the mutants of units other than the engine in CI. The table has their
 rows, but each top-level mutant rebuilds the top-level testbench and runs

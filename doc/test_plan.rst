@@ -860,17 +860,22 @@ Only the ``.sv`` files under ``rtl/`` are counted, apart from the checkers in
 ``rtl/chk/``. A line or arm is reached when any instance in any build or
 testbench reached it. Code that neither build elaborates has no point and is
 not counted. ``dv/coverage/exclusions.txt`` gives the excluded lines of each
-file with a reason. Only code that cannot run may be listed there, which
-today means the constant functions that set the localparams of the RAM
-wrappers and of the ASCII converter at elaboration.
+file with a reason and an anchor, a piece of text that the first excluded
+line must still hold, so that an edit that moves the lines fails the check.
+Only code that cannot run may be listed there, which
+today means the constant functions that set localparams at elaboration
+and two state-machine defaults that no state encoding reaches.
 
-A missing data file (from a test that crashed, timed out or did not run), a
-line of ``verilator_coverage`` output that the script cannot parse, or a
-failing ``verilator_coverage`` fails the target. Coverage adds to the cost of
-``make test``. Built side by side on a shared machine, the small top-level
-testbench took 875 s to build with coverage against 694 s without, and
-``full_rate`` on it took 19.1 s of CPU against 14.5 s. A second run of every suite for coverage alone
-would cost far more.
+A figure or cover point that misses fails the target unless
+``dv/coverage/known_issues.txt`` lists it with a reason. A missing data file
+(from a test that crashed, timed out or did not run), a line of
+``verilator_coverage`` output that the script cannot parse, or a failing
+``verilator_coverage`` always fails it.
+
+Coverage adds to the cost of ``make test``. Built side by side on a shared
+machine, the small top-level testbench took 875 s to build with coverage
+against 694 s without, and ``full_rate`` on it took 19.1 s of CPU against
+14.5 s. A second run of every suite for coverage alone would cost far more.
 
 Cover points
 ------------
@@ -884,8 +889,8 @@ shows are ``cover property`` statements in checker modules of their own in
 ``pfh_seq_arb_cover``, ``pfh_seq_tracker_cover`` and
 ``pfh_csr_banks_cover``), bound like the other checkers and counted by
 Verilator's user coverage. ``make coverage`` judges every point below over
-the whole of ``make test`` and fails a point that nothing reached, unless it
-is listed as a known miss (see Code coverage). ``dv/coverage/cover_points.txt``
+the whole of ``make test``, and a point that nothing reached is a miss as a
+figure is (see Code coverage). ``dv/coverage/cover_points.txt``
 names the record counter or cover property behind each point. Verdicts and
 the other filter outcomes are seen through the counters, which every traffic
 test reads and compares with the model, but they are not cover points.

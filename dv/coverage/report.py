@@ -26,18 +26,23 @@ def fail(message):
     sys.exit(1)
 
 
-# Read the exclusions, one file, line or range and reason each
+# Read the exclusions, one file, line or range, anchor text and reason each.
+# The anchor must still start the range, so that an edit that moves the lines
+# fails the check rather than excluding other code.
 def read_exclusions(path):
     ranges = collections.defaultdict(list)
     for number, text in enumerate(open(path), 1):
         text = text.strip()
         if not text or text.startswith("#"):
             continue
-        match = re.fullmatch(r"(\S+)\s+(\d+)(?:-(\d+))?\s+(\S.*)", text)
+        match = re.fullmatch(r"(\S+)\s+(\d+)(?:-(\d+))?\s+(\S+)\s+(\S.*)", text)
         if not match or not os.path.isfile(match.group(1)):
-            fail(f"{path}:{number}: needs a file, a line or range and a reason")
+            fail(f"{path}:{number}: needs a file, a line or range, an anchor and a reason")
         first = int(match.group(2))
         last = int(match.group(3) or first)
+        source = open(match.group(1)).read().split("\n")
+        if last > len(source) or match.group(4) not in source[first - 1]:
+            fail(f"{path}:{number}: line {first} of {match.group(1)} no longer holds '{match.group(4)}'")
         ranges[match.group(1)].append((first, last))
     return ranges
 

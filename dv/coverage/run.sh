@@ -12,12 +12,16 @@ mkdir -p "$out"
 
 command -v "$tool" > /dev/null || { echo "coverage: $tool is missing"; echo "coverage: FAIL"; exit 1; }
 
-# List the data file every test of the three RTL suites must have written
+# List the data file every test of the three RTL suites must have written,
+# and the record counters of every top-level test
 expected=()
+counters=()
 while read -r test builds _; do
   [[ -z "$test" || "$test" == \#* ]] && continue
   for build in large small; do
-    [[ "$builds" == both || "$builds" == "$build" ]] && expected+=("$runs/top/coverage/$build.$test.dat")
+    [[ "$builds" == both || "$builds" == "$build" ]] || continue
+    expected+=("$runs/top/coverage/$build.$test.dat")
+    counters+=("$runs/top/cover/$build.$test.txt")
   done
 done < "$root/dv/tests/tests.list"
 while read -r test seed _; do
@@ -32,11 +36,11 @@ while read -r test sizes seed _; do
 done < "$root/dv/unit/store/tests.list"
 
 missing=0
-for file in "${expected[@]}"; do
-  [ -s "$file" ] || { echo "coverage: missing data file ${file#"$runs"/}"; missing=$((missing + 1)); }
+for file in "${expected[@]}" "${counters[@]}"; do
+  [ -s "$file" ] || { echo "coverage: missing ${file#"$runs"/}"; missing=$((missing + 1)); }
 done
 if [ "$missing" -ne 0 ]; then
-  echo "coverage: $missing of ${#expected[@]} data files are missing"
+  echo "coverage: $missing of $((${#expected[@]} + ${#counters[@]})) files are missing"
   echo "coverage: FAIL"
   exit 1
 fi

@@ -83,9 +83,8 @@ into `build/test/coverage` (`merged.dat`, the lcov file `merged.info` and
 annotated sources in `annotated/`). It prints the lines and branch arms
 reached in each unit, the files with the most unreached lines and arms, and
 a `PASS` or `FAIL` line for each figure and for each cover point of the test
-plan. A missed figure or cover point fails the target unless it is listed
-with its reason in `dv/coverage/known_issues.txt`. What is counted, and the
-exclusions, are given in the test plan under Code coverage.
+plan. What is counted, the exclusions and the known misses are described in
+the test plan under Code coverage.
 
 ## Features
 

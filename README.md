@@ -140,6 +140,21 @@ printed by the tests themselves in `make test`.
 
 The synthesis figures of units and the top are in `syn/README.rst`.
 
+Coverage merges both builds and both unit testbenches, so it has one
+figure for each count.
+
+| Figure | Measured | Target | Measured by |
+| --- | --- | --- | --- |
+| Lines of the shipped RTL reached | 97.9% (3,704 of 3,784) | 90% | `make coverage` |
+| Branch arms of the shipped RTL reached | 95.9% (1,509 of 1,574) | 90% | `make coverage` |
+| Test plan cover points reached | 37 of 38 | all | `make coverage` |
+
+The least covered unit is `rtl/seq`, the tracker and gap controller (94.9% of
+its lines and 91.7% of its arms). Most of its unreached lines are in
+`pfh_seq_commit.sv`, and the next largest holes are in
+`pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and `pfh_gap_ctrl.sv`.
+`make coverage` lists their unreached lines and arms.
+
 ## Known issues
 
 Failing tests, each kept in its suite with this reason (the lists are the
@@ -155,6 +170,11 @@ reference):
 - `skew_loss_edge` (large): line 6 drops one frame for lack of FIFO room
   although the record output is always ready, so two counters differ from
   the model by one. Every delivered unit is emitted once with no gap record.
+
+A cover point that no test reaches, listed in `dv/coverage/known_issues.txt`:
+
+- Cause 6 (short packet in the store) is in the specification's list of
+  causes, but neither the RTL nor the model ever writes it.
 
 Faults found by reasoning or by a test that still passes:
 

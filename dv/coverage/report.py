@@ -98,8 +98,8 @@ def read_points(data):
             properties[keys["o"]] += count
         elif kind in ("line", "branch") and keys["o"] in ARM_COMMENTS:
             arms[(keys["f"], int(keys["l"]), keys.get("n", ""), keys["o"])] += count
-        elif kind not in ("line", "branch"):
-            fail(f"{data}:{number}: point of unknown type '{kind}'")
+        elif kind != "line" or keys["o"] != "block":
+            fail(f"{data}:{number}: point of unknown kind '{kind} {keys.get('o', '')}'")
     return arms, properties
 
 

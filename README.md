@@ -56,13 +56,14 @@ Python 3 with scapy, tshark, SymbiYosys 0.68 with bitwuzla and `yosys-abc`,
 and eqy and ccache for the mutants. The test command is:
 
 ```
-make lint test elab formal mutants
+make lint test elab formal mutants coverage
 ```
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each build |
-| `make test` | The model's self-check, both unit testbenches and the top-level tests of both builds |
+| `make test` | The model's self-check, both unit testbenches and the top-level tests of both builds, with the RTL built for coverage |
+| `make coverage` | `make test`, then the merged line and branch coverage of the shipped RTL and the test plan's cover points |
 | `make elab` | Yosys structural checks of each build, with the hierarchy kept as synthesis keeps it and then flattened (no latch, loop, undriven net, or net driven by two instances) |
 | `make formal` | SymbiYosys proofs of the store free list, the record sequencer and the round-robin arbiter at small sizes (see the test plan) |
 | `make mutants` | Every row of the mutant table, each fault on its own copy of the tree against its named tests, or proved equivalent with eqy (see the test plan) |
@@ -76,6 +77,18 @@ counted, but its failure does not fail the run. The lists are
 `dv/unit/store/known_issues.txt`. The CI script `.ci/run` installs tshark,
 ccache and scapy, checks that the proof tools are present, then runs the
 test command above.
+
+### Coverage
+
+`make coverage` runs `make test`, whose unit and top-level testbenches are
+built with Verilator's line and user coverage, and then `dv/coverage/run.sh`.
+The script merges the data file of every test with `verilator_coverage`
+into `build/test/coverage` (`merged.dat`, the lcov file `merged.info` and
+annotated sources in `annotated/`). It prints the lines and branch arms
+reached in each unit, the files with the most unreached lines and arms, and
+a `PASS` or `FAIL` line for each figure and for each cover point of the test
+plan. What is counted, the exclusions and the known misses are described in
+the test plan under Code coverage.
 
 ## Features
 
@@ -138,6 +151,21 @@ printed by the tests themselves in `make test`.
 
 The synthesis figures of units and the top are in `syn/README.rst`.
 
+Coverage merges both builds and both unit testbenches, so it has one
+figure for each count.
+
+| Figure | Measured | Target | Measured by |
+| --- | --- | --- | --- |
+| Lines of the shipped RTL reached | 97.9% (3,704 of 3,784) | 90% | `make coverage` |
+| Branch arms of the shipped RTL reached | 95.9% (1,509 of 1,574) | 90% | `make coverage` |
+| Test plan cover points reached | 37 of 38 | all | `make coverage` |
+
+The least covered unit is `rtl/seq`, the tracker and gap controller (94.9% of
+its lines and 91.7% of its arms). Most of its unreached lines are in
+`pfh_seq_commit.sv`, and the next largest holes are in
+`pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and `pfh_gap_ctrl.sv`.
+`make coverage` lists their unreached lines and arms.
+
 ## Known issues
 
 Failing tests, each kept in its suite with this reason (the lists are the
@@ -154,6 +182,11 @@ reference):
   feeds leave, and once the held run falls below `DRAIN_THRESHOLD` the
   packets already waiting in the FIFO are emitted behind the drain instead
   of being copied to the store.
+
+A cover point that no test reaches, listed in `dv/coverage/known_issues.txt`:
+
+- Cause 6 (short packet in the store) is in the specification's list of
+  causes, but neither the RTL nor the model ever writes it.
 
 Faults found by reasoning or by a test that still passes:
 
@@ -185,9 +218,8 @@ Open design work:
   read only where the older beat is not a last beat with a frame error, so
   it is never true (mutant row 11 is equivalent for this reason).
 
-Not built or not run yet: the coverage target, the gate-level
-test of a synthesized netlist, and layout of any unit but the ingress
-filter.
+Not built or not run yet: the gate-level test of a synthesized netlist,
+and layout of any unit but the ingress filter.
 
 The formal proofs leave out the line FIFO and the store's block and packet
 links.

@@ -31,6 +31,18 @@ module pfh_record_seq_formal
       .NUM_FEEDS(NUM_FEEDS)
   ) cnt_bus ();
 
+  pfh_cfg_if #(.NUM_FEEDS(NUM_FEEDS)) cfg_bus ();
+  pfh_flush_if flush_bus[NUM_FEEDS] ();
+
+  // Keep every feed enabled
+  // The drop of a disabled feed's records is left to the feed_disable test.
+  always_comb begin
+    for (int f = 0; f < NUM_FEEDS; f++) begin
+      cfg_bus.feed[f] = feed_cfg_t'('0);
+      cfg_bus.feed[f].enable = 1'b1;
+    end
+  end
+
   logic [REC_W-1:0] m_tdata;
   logic             m_tvalid;
 
@@ -40,12 +52,14 @@ module pfh_record_seq_formal
   ) u_dut (
       .clk     (clk),
       .rst_n   (rst_n),
+      .cfg     (cfg_bus),
       .res     (res_bus),
       .ins     (ins_bus),
       .m_tdata (m_tdata),
       .m_tvalid(m_tvalid),
       .m_tready(m_tready),
-      .cnt     (cnt_bus)
+      .cnt     (cnt_bus),
+      .flush   (flush_bus)
   );
 
   // Start in reset

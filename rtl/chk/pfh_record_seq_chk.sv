@@ -69,35 +69,49 @@ module pfh_record_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n) take |-> take_ticket == sent_ticket[take_feed]);
 
   // Follow taken records through the output register and skid, in order
+  // A dropped take of a disabled feed skips its ticket at the output. Each entry keeps the
+  // number of tickets of its feed dropped since the feed's previous record went out.
   logic [REC_W-1:0] taken_record[2];
   ticket_t taken_ticket[2];
+  ticket_t taken_skip[2];
   logic [FEED_IDX_W-1:0] taken_feed[2];
   logic [1:0] taken_count;
   ticket_t emitted_ticket[NUM_FEEDS];
+  ticket_t dropped_run[NUM_FEEDS];
+  logic take_out;
   logic out_fire;
 
+  assign take_out = take && !take_drop;
   assign out_fire = m_tvalid && m_tready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       taken_count <= '0;
-      for (int feed = 0; feed < NUM_FEEDS; feed++) emitted_ticket[feed] <= '0;
+      for (int feed = 0; feed < NUM_FEEDS; feed++) begin
+        emitted_ticket[feed] <= '0;
+        dropped_run[feed] <= '0;
+      end
     end else begin
-      taken_count <= taken_count + 2'(take) - 2'(out_fire);
+      taken_count <= taken_count + 2'(take_out) - 2'(out_fire);
+      if (take && take_drop) dropped_run[take_feed] <= dropped_run[take_feed] + 1'b1;
+      if (take_out) dropped_run[take_feed] <= '0;
       if (out_fire) begin
         taken_record[0] <= taken_record[1];
         taken_ticket[0] <= taken_ticket[1];
+        taken_skip[0] <= taken_skip[1];
         taken_feed[0] <= taken_feed[1];
-        emitted_ticket[taken_feed[0]] <= emitted_ticket[taken_feed[0]] + 1'b1;
+        emitted_ticket[taken_feed[0]] <= taken_ticket[0] + 1'b1;
       end
-      if (take) begin
+      if (take_out) begin
         if (taken_count == 2'd0 || (taken_count == 2'd1 && out_fire)) begin
           taken_record[0] <= take_record;
           taken_ticket[0] <= take_ticket;
+          taken_skip[0]   <= dropped_run[take_feed];
           taken_feed[0]   <= take_feed;
         end else begin
           taken_record[1] <= take_record;
           taken_ticket[1] <= take_ticket;
+          taken_skip[1]   <= dropped_run[take_feed];
           taken_feed[1]   <= take_feed;
         end
       end
@@ -108,11 +122,11 @@ module pfh_record_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       taken_count <= 2'd2 && m_tvalid == (taken_count != 2'd0));
 
-  // Emit each feed's records in ticket order, none twice and none skipped
+  // Emit each feed's records in ticket order, none twice and none skipped but the dropped ones
   a_out_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_fire |-> m_tdata == taken_record[0] &&
-      taken_ticket[0] == emitted_ticket[taken_feed[0]]);
+      taken_ticket[0] == ticket_t'(emitted_ticket[taken_feed[0]] + taken_skip[0]));
 
   // Take an eligible head before NUM_CAND takes of others
   for (genvar cand = 0; cand < NUM_CAND; cand++) begin : g_progress

@@ -321,9 +321,7 @@ checked again in the pipeline model.
      - A head is held back while a source popped in the last four cycles
        shows an older head of the feed, because its next head is never
        older than the one it shows.
-     - Top-level test ``skew_loss_none`` (large), whose records now agree
-       with the model on every feed but the one whose lagging line drops
-       frames.
+     - Top-level test ``skew_loss_none`` (large), which passes.
    * - Both lines deliver the same packet with different beat pacing. The
        decoder stamped a header when the realigned payload beat holding
        its last byte reached the FIFO, which is one port beat late when
@@ -333,9 +331,7 @@ checked again in the pipeline model.
      - The realigner passes the port cycles of both beats that a payload
        beat was cut from, and the decoder stamps the cycle of the beat that
        held the last header byte.
-     - Top-level test ``skew_loss_none`` (large), whose records now agree
-       with the model on every feed but the one whose lagging line drops
-       frames.
+     - Top-level test ``skew_loss_none`` (large), which passes.
    * - A deferred copy turns eligible again in the cycle its emitted packet
        ends, while the registered pick of the other line's younger head
        starts. The younger head was decided first, ahead of the deferred
@@ -343,6 +339,15 @@ checked again in the pipeline model.
      - Minor
      - A registered pick does not start while an eligible head is older
        than it, so the next cycle picks the older head.
-     - Top-level test ``skew_loss_none`` (large), whose records now agree
-       with the model on every feed but the one whose lagging line drops
-       frames.
+     - Top-level test ``skew_loss_none`` (large), which passes.
+   * - A feed is disabled in held mode while a drain of its held run is
+       under way and the record output is stalled. The drain went on, 131
+       records of the feed left after the disable, and blocks stayed held
+       once the feed was idle, so the store could not be given back.
+     - Major
+     - The specification defines the disable point at the write response.
+       From then on the feed's held packets drain through the store's
+       reader with no record, its queued commands, records and requests
+       are discarded uncounted, and ``FLUSHING`` in ``STATE`` reads 1 until
+       the feed holds nothing. An enable is refused while it reads 1.
+     - Top-level test ``feed_disable`` (both builds).

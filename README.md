@@ -103,8 +103,9 @@ These work today and are exercised by the tests named in the test plan:
 - Gaps with hold and abandon timers under the stall and publish-through
   policies, recovery requests and recovered packets, the 17th gap, the
   store quota with early declaration, and a session change. Held mode under
-  loss at full line rate still drops frames in the large build (see the
-  known issues). Deadlines act
+  loss at full line rate drops no frame with no skew and at half the hold
+  window, and still drops one frame just under the window in the large
+  build (see the known issues). Deadlines act
   within the bound the specification gives, which `drain_deadline` and
   `short_fills` check behind a long drain and against fills that keep
   ending short.
@@ -137,7 +138,7 @@ printed by the tests themselves in `make test`.
 | Records a cycle at full line rate, no frame dropped | 0.859 | 0.086 | four feeds at 25 GbE (large), one pair at 10 GbE (small) | `make test` (`full_rate`) |
 | Engines' busy fraction at full line rate, from the model's microword count | 0.349 | 0.171 | | `make test` (`full_rate`) |
 | Other feeds' worst latency while one catches up | 38 cycles | | 40 | `make test` (`catch_up`) |
-| Skew and 1% loss per line, no gap record on delivered units (skew 0, half and just under the hold window) | passes at half the window, fails with no skew and just under the window | passes at all three | all three | `make test` (`skew_loss_none`, `skew_loss_half`, `skew_loss_edge`) |
+| Skew and 1% loss per line, no gap record on delivered units (skew 0, half and just under the hold window) | passes with no skew and at half the window, fails just under the window (one frame dropped) | passes at all three | all three | `make test` (`skew_loss_none`, `skew_loss_half`, `skew_loss_edge`) |
 | Random formats agreeing with the model | 40 of 40 | 200 of 200 | 95% | `make test` (`random_formats`) |
 | Engine, three microwords a message | 3.0 cycles a message | | 4.6 | `make test-unit-fx` (`performance`) |
 | Engine latency, isolated message and at full load | 10 and 12 cycles | | 12 | `make test-unit-fx` (`performance`) |
@@ -171,10 +172,6 @@ its lines and 91.7% of its arms). Most of its unreached lines are in
 Failing tests, each kept in its suite with this reason (the lists are the
 reference):
 
-- `skew_loss_none` (large): no frame is dropped and every delivered unit is
-  emitted once, but after a loss on one line the block takes the next
-  packet from the other line, so record sources and the per-line duplicate
-  counters differ from the model.
 - `skew_loss_edge` (large): line 6 drops one frame for lack of FIFO room
   although the record output is always ready, so two counters differ from
   the model by one. Every delivered unit is emitted once with no gap record.

@@ -932,12 +932,18 @@ module pfh_seq_tracker
   assign table_clear = (!fcfg.enable && !flush_capture && !flush_active) || flush_done;
 
   // Held blocks, kept across a disable because drained blocks still come back
+  // Both sums are formed ahead of take_handle, which arrives late from the commit stage.
+  logic [QUOTA_W-1:0] held_kept;
+  logic [QUOTA_W-1:0] held_taken;
+
+  assign held_kept  = held_blocks - (store.handback_valid ? store.handback_blocks : '0);
+  assign held_taken = held_kept + cur_blocks;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_blocks <= '0;
     end else begin
-      held_blocks <= held_blocks + (take_handle ? cur_blocks : '0) -
-          (store.handback_valid ? store.handback_blocks : '0);
+      held_blocks <= take_handle ? held_taken : held_kept;
     end
   end
 

@@ -77,6 +77,7 @@ module pfh_ram_1r1w
     logic [    ROWS-1:0] row_ren;
     logic [   PAD_W-1:0] pad_wdata;
     logic [   PAD_W-1:0] pad_wmask;
+    logic [   PAD_W-1:0] row_wmask     [ROWS];
     logic [   PAD_W-1:0] word_rdata;
     /* verilator lint_off UNUSEDSIGNAL */
     // Padding columns of the last macro are never read
@@ -129,6 +130,15 @@ module pfh_ram_1r1w
       row_ren[rd_row] = rd_en;
     end
 
+    // Gate the lane mask with each row's own select
+    // One shared lane select would drive the mask pins of every row, which dominates the write
+    // path until placement buffers it.
+    always_comb begin
+      for (int unsigned r = 0; r < ROWS; r++) begin
+        row_wmask[r] = (wr_row == ROW_W'(r)) ? pad_wmask : '0;
+      end
+    end
+
     // Remember the row of the last read
     if (ROWS > 1) begin : g_read_row
       always_ff @(posedge clk) begin
@@ -151,7 +161,7 @@ module pfh_ram_1r1w
               .wen_in   (row_wen[r]),
               .waddr_in (wr_macro_addr),
               .wdata_in (pad_wdata[c*MACRO_W+:MACRO_W]),
-              .wmask_in (pad_wmask[c*MACRO_W+:MACRO_W]),
+              .wmask_in (row_wmask[r][c*MACRO_W+:MACRO_W]),
               .rclk     (clk),
               .ren_in   (row_ren[r]),
               .raddr_in (rd_macro_addr),
@@ -163,7 +173,7 @@ module pfh_ram_1r1w
               .wen_in   (row_wen[r]),
               .waddr_in (wr_macro_addr),
               .wdata_in (pad_wdata[c*MACRO_W+:MACRO_W]),
-              .wmask_in (pad_wmask[c*MACRO_W+:MACRO_W]),
+              .wmask_in (row_wmask[r][c*MACRO_W+:MACRO_W]),
               .rclk     (clk),
               .ren_in   (row_ren[r]),
               .raddr_in (rd_macro_addr),
@@ -175,7 +185,7 @@ module pfh_ram_1r1w
               .wen_in   (row_wen[r]),
               .waddr_in (wr_macro_addr),
               .wdata_in (pad_wdata[c*MACRO_W+:MACRO_W]),
-              .wmask_in (pad_wmask[c*MACRO_W+:MACRO_W]),
+              .wmask_in (row_wmask[r][c*MACRO_W+:MACRO_W]),
               .rclk     (clk),
               .ren_in   (row_ren[r]),
               .raddr_in (rd_macro_addr),

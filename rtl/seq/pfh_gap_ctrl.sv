@@ -87,6 +87,16 @@ module pfh_gap_ctrl
     end
   end
 
+  // Copy the deadlines of the written entry
+  // A write only changes deadlines when it is fresh, so the late write index selects among the
+  // table registers rather than among the written entries.
+  cyc_t copy_hold;
+  cyc_t copy_abandon;
+
+  assign copy_hold = (gap.wr_valid && gap.wr_fresh) ? fresh_hold : table_q[gap.wr_index].hold_at;
+  assign copy_abandon = (gap.wr_valid && gap.wr_fresh) ? fresh_abandon :
+      table_q[gap.wr_index].abandon_at;
+
   // Build the inserted entry
   always_comb begin
     new_entry            = '0;
@@ -100,8 +110,8 @@ module pfh_gap_ctrl
     new_entry.next_valid = gap.ins_next_valid;
     new_entry.next       = gap.ins_next;
     if (gap.ins_copy) begin
-      new_entry.hold_at    = written[gap.wr_index].hold_at;
-      new_entry.abandon_at = written[gap.wr_index].abandon_at;
+      new_entry.hold_at    = copy_hold;
+      new_entry.abandon_at = copy_abandon;
     end else begin
       new_entry.hold_at    = fresh_hold;
       new_entry.abandon_at = fresh_abandon;

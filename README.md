@@ -166,10 +166,11 @@ Open design work:
   against 4 in the latency budget, although the end-to-end latency meets
   its target. The tracker takes 5 of them.
 - Records of held data drained after a feed is disabled still leave.
-- The small build's whole top misses 425 MHz after synthesis by 41 ps on
-  577 paths from the gap table through the tracker's decision and commit
-  back into the gap table (`make synth SYN_BUILD=small`, see
-  `syn/README.rst`). The large top has not been synthesized to the end.
+- The small build's whole top missed 425 MHz after synthesis by up to 65 ps
+  on 580 paths from the gap table through the tracker's decision and commit
+  (`make synth SYN_BUILD=small`, see `syn/README.rst`). The RTL of those
+  paths has been changed since and not synthesized again, and the large top
+  has not been synthesized to the end.
 - `pfh_seq_tracker.sv` and `pfh_seq_commit.sv` are longer than the
   600-line guide.
 

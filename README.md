@@ -207,8 +207,11 @@ Open design work:
 - A verdict reaches the line FIFO 6 cycles after its header completes,
   against 4 in the latency budget, although the end-to-end latency meets
   its target. The tracker takes 5 of them.
-- The whole top has not been synthesized to the end in either build (see
-  `syn/README.rst`), so its paths are timed only unit by unit.
+- The small build's whole top missed 425 MHz after synthesis by up to 65 ps
+  on 580 paths from the gap table through the tracker's decision and commit
+  (`make synth SYN_BUILD=small`, see `syn/README.rst`). The RTL of those
+  paths has been changed since and not synthesized again, and the large top
+  has not been synthesized to the end.
 - `pfh_seq_tracker.sv` and `pfh_seq_commit.sv` are longer than the
   600-line guide.
 - In `pfh_msg_framer.sv` the older-beat term of `fault_in_bad_beat` is

@@ -1223,7 +1223,12 @@ set-up it reported row 10 as equivalent.
 Results
 ~~~~~~~
 
-The last run of the whole table by ``make mutants`` passed, with 27 rows
+In a CI run from a clean clone with an empty compiler cache, on 8 cores
+shared with a synthesis run, ``make mutants`` took 13 min 50 s, of which the
+reference runs took 4 min 41 s. It gave the same results, and ccache answered
+82% of its compiles.
+
+An earlier run of the whole table by ``make mutants`` passed, with 27 rows
 killed, 2 proved equivalent and 1 waived. It took 16 min 30 s on a shared
 8-core machine at a load average of 18 to 33, with 15 min 17 s of user and
 1 min 51 s of system time. Every one of its 2,988 compiles was answered by

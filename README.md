@@ -148,7 +148,8 @@ printed by the tests themselves in `make test`.
 | Protocol model states (messages, pipeline) | 20,035, 77,792 | | no error | `make model` |
 | Formal proofs, ten tasks, each unbounded or by k-induction | 10 passed | | no failure or undecided result | `make formal` |
 | Mutant rows killed, proved equivalent and waived (top-level rows on the small build) | | 27, 2 and 1 of 30 | every row, at most two waived | `make mutants` |
-| Whole mutant run on a shared 8-core machine, every compile already cached (load 18 to 33) and only the unchanged small testbench cached (load 30 to 47) | | 16 min 30 s and 45 min 52 s | about 10 min | `make mutants` |
+| Whole mutant run from an empty compiler cache, on 8 cores shared with a synthesis run | | 13 min 50 s (4 min 41 s of reference runs) | | `make mutants` |
+| Whole CI command from a clean clone with an empty HOME, on the same machine, both builds | 27 min | 27 min | about half an hour | `.ci/run` |
 
 The synthesis figures of units and the top are in `syn/README.rst`.
 

@@ -63,7 +63,7 @@ module pfh_seq_tracker_chk
     input logic      [NUM_SRC-1:0] tail_done,
     // Only the stamps are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input pkt_desc_t               head        [NUM_SRC],
+    input pkt_desc_t               head            [NUM_SRC],
     /* verilator lint_on UNUSEDSIGNAL */
     input seq_t                    cut_top,
     input logic                    cut_busy,
@@ -255,7 +255,7 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .link_other(link0_valid || link1_pending),
     .packet_start(start_packet),
     .packet_src(sel_src),
-    .wait_tail(wait_tail),
+    .wait_tail(u_order.wait_tail),
     .tail_done(desc.tail_done),
     .head(desc.head),
     .cut_top(cut_top),

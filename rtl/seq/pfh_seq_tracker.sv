@@ -26,7 +26,6 @@ module pfh_seq_tracker
 
   localparam int unsigned GAPS = GAPS_PER_FEED;
   localparam int unsigned QUEUE_DEPTH = 8;
-  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   // Two entries for a decision's pushes and two kept for end reports
   localparam int unsigned DECIDE_LEVEL = QUEUE_DEPTH - 4;
@@ -86,57 +85,19 @@ module pfh_seq_tracker
   logic quota_pending;
   logic table_full_pending;
   logic session_ending;
-  logic [ABANDONED_RANGES-1:0] abandoned_valid;
-  seq_t abandoned_first[ABANDONED_RANGES];
-  seq_t abandoned_stop[ABANDONED_RANGES];
+  seq_t abandoned_first;
+  seq_t abandoned_stop;
 
   // Per-source state
-  logic [NUM_SRC-1:0] defer_wait;
-  logic [NUM_SRC-1:0] wait_tail;
   logic [NUM_SRC-1:0] cont_valid;
   idx_t cont_idx[NUM_SRC];
-  logic [$clog2(RECENT_CYCLES+1)-1:0] recent[NUM_SRC];
-  logic [NUM_SRC-1:0] head_seen;
   logic [NUM_SRC-1:0] eligible;
   logic [NUM_SRC-1:0] older[NUM_SRC];
-  logic [NUM_SRC-1:0] holds_order;
-  logic [NUM_SRC-1:0] held_back;
+  logic sel_overtaken;
 
   // Decision pipeline
   stage_e stage;
   job_e job;
-
-  // Keep header order across sources. A head is held back behind an older packet that waits for its
-  // tail to be stored, and behind a source popped in the last few cycles whose shown head is older.
-  // The decoder shows a popped source's next head only after that delay, and the next head is never
-  // older than the popped one, so the shown head is a safe bound.
-  always_comb begin
-    for (int t = 0; t < NUM_SRC; t++) begin
-      holds_order[t] = (wait_tail[t] && !desc.tail_done[t]) ||
-          ((recent[t] != '0) && desc.head_valid[t] && (desc.head[t].feed == feed_t'(FEED_INDEX)));
-    end
-    for (int s = 0; s < NUM_SRC; s++) begin
-      held_back[s] = 1'b0;
-      for (int t = 0; t < NUM_SRC; t++) begin
-        if ((t != s) && holds_order[t] && older[t][s]) held_back[s] = 1'b1;
-      end
-    end
-  end
-
-  // Source eligibility and selection
-  always_comb begin
-    for (int s = 0; s < NUM_SRC; s++) begin
-      eligible[s] = desc.head_valid[s] && head_seen[s] &&
-          (desc.head[s].feed == feed_t'(FEED_INDEX)) && !defer_wait[s] &&
-          (!wait_tail[s] || desc.tail_done[s]) && !held_back[s] && verdict.room[s] &&
-          (recent[s] == '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) head_seen <= '0;
-    else head_seen <= desc.head_valid;
-  end
 
   logic sel_valid;
   src_t sel_src;
@@ -308,10 +269,7 @@ module pfh_seq_tracker
     end
   end
 
-  // Command queue, up to two pushes a cycle
-  cmd_t queue[QUEUE_DEPTH];
-  logic [QUEUE_PTR_W-1:0] queue_wr;
-  logic [QUEUE_PTR_W-1:0] queue_rd;
+  // Command queue and flush
   logic [QUEUE_CNT_W-1:0] queue_count;
   logic push0;
   logic push1;
@@ -320,16 +278,11 @@ module pfh_seq_tracker
   logic queue_room;
   logic end_room;
   logic end_may_push;
-  logic queue_pop;
-  logic queue_push0;
-  logic queue_push1;
-  cmd_t queue_cmd0;
-  cmd_t queue_cmd1;
   logic queue_extend;
-  logic [QUEUE_PTR_W-1:0] queue_last;
-
-  assign queue_room = (queue_count <= QUEUE_CNT_W'(DECIDE_LEVEL));
-  assign queue_pop = cmd.valid && cmd.ready;
+  blk_t queue_last_tail;
+  logic flush_capture;
+  logic flush_active;
+  logic flush_done;
 
   // An end report pushes at most one command, a fence after a short end or the drain behind a
   // closed fill. The framer holds the feed path until its report is taken, and a drain command
@@ -338,146 +291,6 @@ module pfh_seq_tracker
   // report that cannot push is taken even when the queue is full.
   assign end_may_push = !end_rep.report.fence && !fencing &&
       (end_rep.report.short_end || (head_valid && (gap.state[head_index] == GAP_FILLING)));
-  assign end_room = (queue_count < QUEUE_CNT_W'(QUEUE_DEPTH)) || !end_may_push;
-  assign cmd.valid = (queue_count != '0);
-  assign cmd.cmd = queue[queue_rd];
-  assign queue_last = queue_wr - 1'b1;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queue_wr    <= '0;
-      queue_rd    <= '0;
-      queue_count <= '0;
-    end else begin
-      queue_wr <= queue_wr + QUEUE_PTR_W'(queue_push0) + QUEUE_PTR_W'(queue_push1);
-      queue_rd <= queue_rd + QUEUE_PTR_W'(queue_pop);
-      queue_count <= queue_count + QUEUE_CNT_W'(queue_push0) + QUEUE_CNT_W'(queue_push1) -
-          QUEUE_CNT_W'(queue_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (queue_push0) queue[queue_wr] <= queue_cmd0;
-    if (queue_push1) queue[queue_push0?queue_wr+1'b1 : queue_wr] <= queue_cmd1;
-    if (queue_extend) queue[queue_last].tail <= store.handle;
-  end
-
-  // Held runs handed to the drain reader on a disable, one run a cycle
-  logic enable_q;
-  logic flush_capture;
-  logic flush_active;
-  logic flush_go;
-  logic flush_done;
-  logic [GAPS-1:0] flush_mask;
-  logic flush_lead;
-  blk_t flush_lead_tail;
-  blk_t flush_list_tail;
-  blk_t flush_new_head;
-  blk_t flush_new_tail;
-  logic [GAPS-1:0] run_behind;
-  logic new_gap_valid;
-  logic [3:0] new_gap_index;
-  logic flush_pick_valid;
-  logic [3:0] flush_pick;
-  logic [3:0] flush_pick_next;
-  logic flush_cmd_valid;
-  blk_t flush_cmd_head;
-  blk_t flush_cmd_tail;
-
-  // Find the gaps with held data behind them and the first gap of a pending session
-  always_comb begin
-    new_gap_valid = 1'b0;
-    new_gap_index = '0;
-    for (int i = GAPS - 1; i >= 0; i--) begin
-      run_behind[i] = (is_unpub[i] || gap.newer[i]) && gap.next_valid[i];
-      if (gap.newer[i]) begin
-        new_gap_valid = 1'b1;
-        new_gap_index = 4'(i);
-      end
-    end
-  end
-
-  assign flush_capture = enable_q && !fcfg.enable && !flush_active;
-
-  // Pick the lowest run left to drain
-  always_comb begin
-    flush_pick_valid = 1'b0;
-    flush_pick = '0;
-    for (int i = GAPS - 1; i >= 0; i--) begin
-      if (flush_mask[i]) begin
-        flush_pick_valid = 1'b1;
-        flush_pick = 4'(i);
-      end
-    end
-    flush_pick_next = flush_pick + 1'b1;
-    flush_cmd_valid = flush_lead || flush_pick_valid;
-    flush_cmd_head  = flush_lead ? flush_new_head : gap.next[flush_pick];
-    if (flush_lead) begin
-      flush_cmd_tail = flush_lead_tail;
-    end else if ((flush_pick != 4'(GAPS - 1)) && gap.valid[flush_pick_next] &&
-                 (gap.newer[flush_pick_next] == gap.newer[flush_pick])) begin
-      flush_cmd_tail = gap.prev[flush_pick_next];
-    end else begin
-      flush_cmd_tail = gap.newer[flush_pick] ? flush_new_tail : flush_list_tail;
-    end
-  end
-
-  // Capture in the first disabled cycle, while the feed state is still intact. The gap table is
-  // kept until the last run is queued, and no decision starts meanwhile.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      enable_q     <= 1'b0;
-      flush_active <= 1'b0;
-      flush_mask   <= '0;
-      flush_lead   <= 1'b0;
-    end else begin
-      enable_q <= fcfg.enable;
-      if (flush_capture) begin
-        flush_mask <= run_behind & (list_valid ? '1 : gap.newer);
-        flush_lead   <= pending && new_list_valid && (!new_gap_valid || gap.prev_valid[new_gap_index]);
-        flush_active <= 1'b1;
-      end else if (flush_active) begin
-        if (!flush_cmd_valid) flush_active <= 1'b0;
-        if (flush_go && flush_lead) flush_lead <= 1'b0;
-        else if (flush_go) flush_mask[flush_pick] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (flush_capture) begin
-      flush_lead_tail <= new_gap_valid ? gap.prev[new_gap_index] : new_tail;
-      flush_list_tail <= list_tail;
-      flush_new_head  <= new_head;
-      flush_new_tail  <= new_tail;
-    end
-  end
-
-  // Merge the flush into the queue writes
-  always_comb begin
-    queue_push0 = push0 && !queue_extend;
-    queue_push1 = push1;
-    queue_cmd0  = push0_cmd;
-    queue_cmd1  = push1_cmd;
-    if (flush_go) begin
-      queue_push0     = 1'b1;
-      queue_cmd0      = '0;
-      queue_cmd0.kind = CMD_DRAIN;
-      queue_cmd0.head = flush_cmd_head;
-      queue_cmd0.tail = flush_cmd_tail;
-    end
-  end
-
-  // Skip a registered pick that a head made eligible since is older than, such as a deferred copy
-  // whose packet has just ended
-  logic sel_overtaken;
-
-  always_comb begin
-    sel_overtaken = 1'b0;
-    for (int t = 0; t < NUM_SRC; t++) begin
-      if ((SRC_POS_W'(t) != sel_pos) && eligible[t] && older[t][sel_pos]) sel_overtaken = 1'b1;
-    end
-  end
 
   // Job selection in the load stage
   logic start_end;
@@ -502,10 +315,6 @@ module pfh_seq_tracker
   end
 
   assign end_rep.ready = start_end;
-
-  assign flush_go = flush_active && flush_cmd_valid && (stage == STAGE_LOAD) && !start_end &&
-      queue_room;
-  assign flush_done = flush_active && !flush_cmd_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -617,16 +426,6 @@ module pfh_seq_tracker
 
   assign after_store = (QUOTA_W + 1)'(held_blocks) + (QUOTA_W + 1)'(cur_blocks);
 
-  // Find abandoned ranges that share a unit with the packet
-  logic [ABANDONED_RANGES-1:0] abandoned_hit;
-
-  always_comb begin
-    for (int i = 0; i < ABANDONED_RANGES; i++) begin
-      abandoned_hit[i] = abandoned_valid[i] && seq_before(cur_a, abandoned_stop[i]) &&
-          seq_before(abandoned_first[i], cur_b);
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (stage == STAGE_COMPARE) begin
       for (int i = 0; i < GAPS; i++) begin
@@ -644,7 +443,6 @@ module pfh_seq_tracker
           flight_lo, cur_b
       ) && (flight_lo != next_seq);
       cut_busy <= seq_before(flight_lo, cut_top);
-      in_abandoned <= abandoned_hit != '0;
       a_lt_new <= seq_before(cur_a, new_next);
       new_lt_a <= seq_before(new_next, cur_a);
       new_lt_b <= seq_before(new_next, cur_b);
@@ -792,8 +590,8 @@ module pfh_seq_tracker
   pfh_seq_commit u_commit (
       .gap(gap),
       .table_clear(table_clear),
-      .abandoned_first(abandoned_first[0]),
-      .abandoned_stop(abandoned_stop[0]),
+      .abandoned_first(abandoned_first),
+      .abandoned_stop(abandoned_stop),
       .act_count(act_count),
       .cur(cur),
       .cur_blocks(cur_blocks),
@@ -926,11 +724,6 @@ module pfh_seq_tracker
       quota_pending <= 1'b0;
       table_full_pending <= 1'b0;
       session_ending <= 1'b0;
-      abandoned_valid <= '0;
-      for (int i = 0; i < ABANDONED_RANGES; i++) begin
-        abandoned_first[i] <= '0;
-        abandoned_stop[i]  <= '0;
-      end
     end else begin
       next_seq <= next_seq_d;
       top_seq <= top_seq_d;
@@ -951,16 +744,6 @@ module pfh_seq_tracker
       quota_pending <= quota_pending_d;
       table_full_pending <= table_full_pending_d;
       session_ending <= session_ending_d;
-      // Push the newest abandoned range, forgetting the oldest
-      if (abandon_set) begin
-        abandoned_valid <= {abandoned_valid[ABANDONED_RANGES-2:0], 1'b1};
-        abandoned_first[0] <= abandon_first_d;
-        abandoned_stop[0] <= abandon_stop_d;
-        for (int i = 1; i < ABANDONED_RANGES; i++) begin
-          abandoned_first[i] <= abandoned_first[i-1];
-          abandoned_stop[i]  <= abandoned_stop[i-1];
-        end
-      end
 
       if (session_open) begin
         session <= cur.session;
@@ -995,10 +778,67 @@ module pfh_seq_tracker
         pending <= 1'b0;
         new_valid <= 1'b0;
         new_list_valid <= 1'b0;
-        abandoned_valid <= '0;
       end
     end
   end
+
+  pfh_seq_abandoned #(
+      .RANGES(ABANDONED_RANGES)
+  ) u_abandoned (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (fcfg.enable),
+      .set         (abandon_set),
+      .set_first   (abandon_first_d),
+      .set_stop    (abandon_stop_d),
+      .clear       (session_switch),
+      .compare     (stage == STAGE_COMPARE),
+      .cur_a       (cur_a),
+      .cur_b       (cur_b),
+      .newest_first(abandoned_first),
+      .newest_stop (abandoned_stop),
+      .hit         (in_abandoned)
+  );
+
+  pfh_seq_queue #(
+      .QUEUE_DEPTH (QUEUE_DEPTH),
+      .DECIDE_LEVEL(DECIDE_LEVEL)
+  ) u_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (fcfg.enable),
+      .cmd           (cmd),
+      .push0         (push0),
+      .push1         (push1),
+      .push0_cmd     (push0_cmd),
+      .push1_cmd     (push1_cmd),
+      .extend_request(packet_commit && (outcome == OUT_STORE) && (run == RUN_IN_ORDER)),
+      .handle        (store.handle),
+      .end_may_push  (end_may_push),
+      .load_stage    (stage == STAGE_LOAD),
+      .start_end     (start_end),
+      .gap_valid     (gap.valid),
+      .gap_newer     (gap.newer),
+      .gap_next_valid(gap.next_valid),
+      .gap_prev_valid(gap.prev_valid),
+      .gap_next      (gap.next),
+      .gap_prev      (gap.prev),
+      .is_unpub      (is_unpub),
+      .list_valid    (list_valid),
+      .list_tail     (list_tail),
+      .pending       (pending),
+      .new_list_valid(new_list_valid),
+      .new_head      (new_head),
+      .new_tail      (new_tail),
+      .queue_count   (queue_count),
+      .queue_room    (queue_room),
+      .end_room      (end_room),
+      .queue_extend  (queue_extend),
+      .last_tail     (queue_last_tail),
+      .flush_capture (flush_capture),
+      .flush_active  (flush_active),
+      .flush_done    (flush_done)
+  );
 
   assign table_clear = (!fcfg.enable && !flush_capture && !flush_active) || flush_done;
 
@@ -1018,35 +858,32 @@ module pfh_seq_tracker
     end
   end
 
-  // Per-source decision state
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      defer_wait <= '0;
-      wait_tail  <= '0;
-      cont_valid <= '0;
-      for (int s = 0; s < NUM_SRC; s++) begin
-        cont_idx[s] <= '0;
-        recent[s]   <= '0;
-      end
-    end else begin
-      for (int s = 0; s < NUM_SRC; s++) begin
-        if (recent[s] != '0) recent[s] <= recent[s] - 1'b1;
-      end
-      // A disabled feed frames nothing more, so no end report will release a deferred source
-      if (clear_defer || !fcfg.enable) defer_wait <= '0;
-      if (set_defer) defer_wait[cur_pos] <= 1'b1;
-      if (set_wait) wait_tail[cur_pos] <= 1'b1;
-      if (set_cont) begin
-        cont_valid[cur_pos] <= 1'b1;
-        cont_idx[cur_pos]   <= run_last_idx + 1'b1;
-      end
-      if (pop) begin
-        wait_tail[cur_pos] <= 1'b0;
-        cont_valid[cur_pos] <= 1'b0;
-        recent[cur_pos] <= ($clog2(RECENT_CYCLES + 1))'(RECENT_CYCLES);
-      end
-    end
-  end
+  pfh_seq_order #(
+      .NUM_SRC      (NUM_SRC),
+      .FEED_INDEX   (FEED_INDEX),
+      .RECENT_CYCLES(RECENT_CYCLES)
+  ) u_order (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (fcfg.enable),
+      .head_valid   (desc.head_valid),
+      .head         (desc.head),
+      .tail_done    (desc.tail_done),
+      .room         (verdict.room),
+      .older        (older),
+      .sel_pos      (sel_pos),
+      .cur_pos      (cur_pos),
+      .set_defer    (set_defer),
+      .set_wait     (set_wait),
+      .set_cont     (set_cont),
+      .clear_defer  (clear_defer),
+      .pop          (pop),
+      .run_last_idx (run_last_idx),
+      .eligible     (eligible),
+      .sel_overtaken(sel_overtaken),
+      .cont_valid   (cont_valid),
+      .cont_idx     (cont_idx)
+  );
 
   // Outputs
   logic pop_q;
@@ -1104,20 +941,13 @@ module pfh_seq_tracker
   assign feed_verdict.src = verdict_src_q;
   assign feed_verdict.verdict = verdict_data_q;
 
-  // Append an in-order store to the newest queued drain instead of queueing a drain of its own.
-  // Behind a long drain one command per packet fills the queue and stops every decision of the
-  // feed until the drain ends, so its line FIFOs overflow. An entry behind the head never leaves
-  // in this cycle, so its tail can still change.
-  assign queue_extend = packet_commit && (outcome == OUT_STORE) && (run == RUN_IN_ORDER) &&
-      (queue_count >= QUEUE_CNT_W'(2)) && (queue[queue_last].kind == CMD_DRAIN);
-
   // Second link write goes out one cycle after the first
   assign store.handle_take = take_handle;
   assign store.link_valid = link0_valid || link1_pending || queue_extend;
 
   always_comb begin
     if (queue_extend) begin
-      store.link_from = queue[queue_last].tail;
+      store.link_from = queue_last_tail;
       store.link_to   = store.handle;
     end else begin
       store.link_from = link0_valid ? link0_from : link1_from_q;

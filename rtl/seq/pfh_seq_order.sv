@@ -1,0 +1,118 @@
+// Tracker source order and eligibility
+
+module pfh_seq_order
+  import pfh_pkg::*;
+#(
+    parameter  int unsigned NUM_SRC       = 9,
+    parameter  int unsigned FEED_INDEX    = 0,
+    parameter  int unsigned RECENT_CYCLES = 4,
+    localparam int unsigned SRC_POS_W     = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+
+    input logic      [  NUM_SRC-1:0] head_valid,
+    // Only the feed is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pkt_desc_t                 head      [NUM_SRC],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [  NUM_SRC-1:0] tail_done,
+    input logic      [  NUM_SRC-1:0] room,
+    input logic      [  NUM_SRC-1:0] older     [NUM_SRC],
+    input logic      [SRC_POS_W-1:0] sel_pos,
+
+    input logic [SRC_POS_W-1:0] cur_pos,
+    input logic                 set_defer,
+    input logic                 set_wait,
+    input logic                 set_cont,
+    input logic                 clear_defer,
+    input logic                 pop,
+    input idx_t                 run_last_idx,
+
+    output logic [NUM_SRC-1:0] eligible,
+    output logic               sel_overtaken,
+    output logic [NUM_SRC-1:0] cont_valid,
+    output idx_t               cont_idx     [NUM_SRC]
+);
+
+  localparam int unsigned RECENT_W = $clog2(RECENT_CYCLES + 1);
+
+  logic [NUM_SRC-1:0] defer_wait;
+  logic [NUM_SRC-1:0] wait_tail;
+  logic [RECENT_W-1:0] recent[NUM_SRC];
+  logic [NUM_SRC-1:0] head_seen;
+  logic [NUM_SRC-1:0] holds_order;
+  logic [NUM_SRC-1:0] held_back;
+
+  // Keep header order across sources. A head is held back behind an older packet that waits for its
+  // tail to be stored, and behind a source popped in the last few cycles whose shown head is older.
+  // The decoder shows a popped source's next head only after that delay, and the next head is never
+  // older than the popped one, so the shown head is a safe bound.
+  always_comb begin
+    for (int t = 0; t < NUM_SRC; t++) begin
+      holds_order[t] = (wait_tail[t] && !tail_done[t]) ||
+          ((recent[t] != '0) && head_valid[t] && (head[t].feed == feed_t'(FEED_INDEX)));
+    end
+    for (int s = 0; s < NUM_SRC; s++) begin
+      held_back[s] = 1'b0;
+      for (int t = 0; t < NUM_SRC; t++) begin
+        if ((t != s) && holds_order[t] && older[t][s]) held_back[s] = 1'b1;
+      end
+    end
+  end
+
+  // Source eligibility
+  always_comb begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      eligible[s] = head_valid[s] && head_seen[s] && (head[s].feed == feed_t'(FEED_INDEX)) &&
+          !defer_wait[s] && (!wait_tail[s] || tail_done[s]) && !held_back[s] && room[s] &&
+          (recent[s] == '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) head_seen <= '0;
+    else head_seen <= head_valid;
+  end
+
+  // Skip a registered pick that a head made eligible since is older than, such as a deferred copy
+  // whose packet has just ended
+  always_comb begin
+    sel_overtaken = 1'b0;
+    for (int t = 0; t < NUM_SRC; t++) begin
+      if ((SRC_POS_W'(t) != sel_pos) && eligible[t] && older[t][sel_pos]) sel_overtaken = 1'b1;
+    end
+  end
+
+  // Per-source decision state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      defer_wait <= '0;
+      wait_tail  <= '0;
+      cont_valid <= '0;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        cont_idx[s] <= '0;
+        recent[s]   <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (recent[s] != '0) recent[s] <= recent[s] - 1'b1;
+      end
+      // A disabled feed frames nothing more, so no end report will release a deferred source
+      if (clear_defer || !enable) defer_wait <= '0;
+      if (set_defer) defer_wait[cur_pos] <= 1'b1;
+      if (set_wait) wait_tail[cur_pos] <= 1'b1;
+      if (set_cont) begin
+        cont_valid[cur_pos] <= 1'b1;
+        cont_idx[cur_pos]   <= run_last_idx + 1'b1;
+      end
+      if (pop) begin
+        wait_tail[cur_pos] <= 1'b0;
+        cont_valid[cur_pos] <= 1'b0;
+        recent[cur_pos] <= RECENT_W'(RECENT_CYCLES);
+      end
+    end
+  end
+
+endmodule

@@ -50,6 +50,7 @@ rtl/seq/pfh_req_out.sv
 rtl/seq/pfh_seq_arb.sv
 rtl/seq/pfh_seq_commit.sv
 rtl/seq/pfh_seq_decide.sv
+rtl/seq/pfh_seq_event.sv
 rtl/seq/pfh_seq_order.sv
 rtl/seq/pfh_seq_abandoned.sv
 rtl/seq/pfh_seq_queue.sv

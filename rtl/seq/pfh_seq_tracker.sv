@@ -166,108 +166,43 @@ module pfh_seq_tracker
     table_full  = (gap.count == 5'(GAPS));
   end
 
-  // Event candidate, dropped in the cycle after a commit because the table moves
-  event_e ev_next;
-  logic [3:0] ev_next_index;
+  // Gap events
   logic window_empty;
-
-  assign window_empty = (flight_lo == next_seq);
   event_e ev_q;
   logic [3:0] ev_index_q;
-
-  always_comb begin
-    logic pub_found;
-    logic [3:0] pub_index;
-    logic req_found;
-    logic [3:0] req_index;
-    pub_found = 1'b0;
-    pub_index = '0;
-    req_found = 1'b0;
-    req_index = '0;
-    for (int i = GAPS - 1; i >= 0; i--) begin
-      if (is_current[i] && (gap.state[i] == GAP_PUBLISHED) && gap.abandon_due[i]) begin
-        pub_found = 1'b1;
-        pub_index = 4'(i);
-      end
-      if (is_current[i] && (gap.state[i] == GAP_OPEN) && gap.hold_due[i]) begin
-        req_found = 1'b1;
-        req_index = 4'(i);
-      end
-    end
-
-    ev_next = EV_NONE;
-    ev_next_index = '0;
-    if (fcfg.enable && give_back) begin
-      ev_next = EV_GIVE_BACK;
-      ev_next_index = head_index;
-    end else if (!fcfg.enable || fencing || !session_valid) begin
-      ev_next = EV_NONE;
-    end else if (pub_found) begin
-      ev_next = EV_PUB_ABANDON;
-      ev_next_index = pub_index;
-    end else if (req_found && gap.req_room) begin
-      // A hold deadline that falls due with the abandon deadline still sends its request first
-      ev_next = EV_REQUEST;
-      ev_next_index = req_index;
-    end else if (!window_empty) begin
-      // Declare only with no emitted unit in flight, so a later give-back never holds units
-      // that already have a gap record
-      ev_next = EV_NONE;
-    end else if (session_ending || (pending && (gap.boundary_due || (old_count == '0)))) begin
-      if ((old_count == '0) || (gap.state[0] != GAP_FILLING)) ev_next = EV_SESSION_END;
-    end else if (table_full_pending) begin
-      ev_next = EV_TABLE_FULL;
-    end else if ((fcfg.policy == POLICY_STALL) && head_valid &&
-                 (gap.state[head_index] != GAP_FILLING) && gap.abandon_due[head_index]) begin
-      ev_next = EV_HEAD_ABANDON;
-      ev_next_index = head_index;
-    end else if ((fcfg.policy == POLICY_PUBLISH) && head_valid && gap.hold_due[head_index] &&
-                 ((gap.state[head_index] == GAP_REQUESTED) ||
-                  ((gap.state[head_index] == GAP_OPEN) && gap.req_room))) begin
-      ev_next = EV_HEAD_PUBLISH;
-      ev_next_index = head_index;
-    end else if (quota_pending) begin
-      ev_next = EV_QUOTA;
-      ev_next_index = head_index;
-    end
-  end
-
-  // A declaration is due. It acts once no emitted unit is in flight, and until then no packet is
-  // emitted and no gap is filled, so that the feed's records come out as if it had acted at once
-  // and new emissions cannot keep it waiting.
+  logic ev_hold;
   logic declare_due;
 
-  always_comb begin
-    declare_due = 1'b0;
-    if (fcfg.enable && !give_back && !fencing && session_valid) begin
-      if (session_ending || (pending && (gap.boundary_due || (old_count == '0)))) begin
-        declare_due = (old_count == '0) || (gap.state[0] != GAP_FILLING);
-      end else begin
-        declare_due = table_full_pending || quota_pending ||
-            ((fcfg.policy == POLICY_STALL) && head_valid &&
-             (gap.state[head_index] != GAP_FILLING) && gap.abandon_due[head_index]) ||
-            ((fcfg.policy == POLICY_PUBLISH) && head_valid && gap.hold_due[head_index] &&
-             ((gap.state[head_index] == GAP_REQUESTED) ||
-              ((gap.state[head_index] == GAP_OPEN) && gap.req_room)));
-      end
-    end
-  end
+  assign window_empty = (flight_lo == next_seq);
 
-  // Hold packets back for one cycle after a commit when an event was waiting, to avoid
-  // starving the events under back-to-back decisions
-  logic ev_hold;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ev_q       <= EV_NONE;
-      ev_index_q <= '0;
-      ev_hold    <= 1'b0;
-    end else begin
-      ev_q       <= (stage == STAGE_COMMIT) ? EV_NONE : ev_next;
-      ev_index_q <= ev_next_index;
-      ev_hold    <= (stage == STAGE_COMMIT) && (ev_next != EV_NONE);
-    end
-  end
+  pfh_seq_event u_event (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .enable            (fcfg.enable),
+      .policy            (fcfg.policy),
+      .give_back         (give_back),
+      .fencing           (fencing),
+      .session_valid     (session_valid),
+      .session_ending    (session_ending),
+      .pending           (pending),
+      .table_full_pending(table_full_pending),
+      .quota_pending     (quota_pending),
+      .window_empty      (window_empty),
+      .commit_stage      (stage == STAGE_COMMIT),
+      .is_current        (is_current),
+      .old_count         (old_count),
+      .head_valid        (head_valid),
+      .head_index        (head_index),
+      .gap_state         (gap.state),
+      .gap_abandon_due   (gap.abandon_due),
+      .gap_hold_due      (gap.hold_due),
+      .gap_req_room      (gap.req_room),
+      .gap_boundary_due  (gap.boundary_due),
+      .ev_q              (ev_q),
+      .ev_index_q        (ev_index_q),
+      .ev_hold           (ev_hold),
+      .declare_due       (declare_due)
+  );
 
   // Command queue and flush
   logic [QUEUE_CNT_W-1:0] queue_count;

@@ -218,8 +218,7 @@ Open design work:
   (`make synth SYN_BUILD=small`, see `syn/README.rst`). The RTL of those
   paths has been changed since and not synthesized again, and the large top
   has not been synthesized to the end.
-- `pfh_seq_commit.sv` is longer than the 600-line guide, and
-  `pfh_seq_tracker.sv` still holds about 600 lines of logic.
+- `pfh_seq_commit.sv` is longer than the 600-line guide.
 - In `pfh_msg_framer.sv` the older-beat term of `fault_in_bad_beat` is
   read only where the older beat is not a last beat with a frame error, so
   it is never true (mutant row 11 is equivalent for this reason).

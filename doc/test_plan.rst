@@ -1224,8 +1224,8 @@ Results
 ~~~~~~~
 
 In a CI run from a clean clone with an empty compiler cache, on 8 cores
-shared with a synthesis run, ``make mutants`` took 13 min 50 s, of which the
-reference runs took 4 min 41 s. It gave the same results, and ccache answered
+shared with a synthesis run, ``make mutants`` took 10 min 38 s, of which the
+reference runs took 4 min 51 s. It gave the same results, and ccache answered
 82% of its compiles.
 
 An earlier run of the whole table by ``make mutants`` passed, with 27 rows

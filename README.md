@@ -148,8 +148,8 @@ printed by the tests themselves in `make test`.
 | Protocol model states (messages, pipeline) | 20,035, 77,792 | | no error | `make model` |
 | Formal proofs, ten tasks, each unbounded or by k-induction | 10 passed | | no failure or undecided result | `make formal` |
 | Mutant rows killed, proved equivalent and waived (top-level rows on the small build) | | 27, 2 and 1 of 30 | every row, at most two waived | `make mutants` |
-| Whole mutant run from an empty compiler cache, on 8 cores shared with a synthesis run | | 13 min 50 s (4 min 41 s of reference runs) | | `make mutants` |
-| Whole CI command from a clean clone with an empty HOME, on the same machine, both builds | 27 min | 27 min | about half an hour | `.ci/run` |
+| Whole mutant run from an empty compiler cache, on 8 cores shared with a synthesis run | | 10 min 38 s (4 min 51 s of reference runs) | | `make mutants` |
+| Whole CI command from a clean clone with an empty HOME, on the same machine, both builds | 23 min 21 s | 23 min 21 s | about half an hour | `.ci/run` |
 
 The synthesis figures of units and the top are in `syn/README.rst`.
 
@@ -158,12 +158,12 @@ figure for each count.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
-| Lines of the shipped RTL reached | 97.9% (3,704 of 3,784) | 90% | `make coverage` |
-| Branch arms of the shipped RTL reached | 95.9% (1,509 of 1,574) | 90% | `make coverage` |
+| Lines of the shipped RTL reached | 98.1% (3,803 of 3,877) | 90% | `make coverage` |
+| Branch arms of the shipped RTL reached | 96.2% (1,562 of 1,624) | 90% | `make coverage` |
 | Test plan cover points reached | 37 of 38 | all | `make coverage` |
 
-The least covered unit is `rtl/seq`, the tracker and gap controller (94.9% of
-its lines and 91.7% of its arms). Most of its unreached lines are in
+The least covered unit is `rtl/seq`, the tracker and gap controller (95.6% of
+its lines and 92.8% of its arms). Most of its unreached lines are in
 `pfh_seq_commit.sv`, and the next largest holes are in
 `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and `pfh_gap_ctrl.sv`.
 `make coverage` lists their unreached lines and arms.

@@ -37,6 +37,20 @@ module pfh_seq_event
 
   localparam int unsigned GAPS = GAPS_PER_FEED;
 
+  // Name the declarations that wait for an empty flight window
+  logic session_end_due;
+  logic session_end_ready;
+  logic head_abandon_due;
+  logic head_publish_due;
+
+  assign session_end_due = session_ending || (pending && (gap_boundary_due || (old_count == '0)));
+  assign session_end_ready = (old_count == '0) || (gap_state[0] != GAP_FILLING);
+  assign head_abandon_due = (policy == POLICY_STALL) && head_valid &&
+      (gap_state[head_index] != GAP_FILLING) && gap_abandon_due[head_index];
+  assign head_publish_due = (policy == POLICY_PUBLISH) && head_valid && gap_hold_due[head_index] &&
+      ((gap_state[head_index] == GAP_REQUESTED) ||
+       ((gap_state[head_index] == GAP_OPEN) && gap_req_room));
+
   // Event candidate, dropped in the cycle after a commit because the table moves
   event_e ev_next;
   logic [3:0] ev_next_index;
@@ -79,17 +93,14 @@ module pfh_seq_event
       // Declare only with no emitted unit in flight, so a later give-back never holds units
       // that already have a gap record
       ev_next = EV_NONE;
-    end else if (session_ending || (pending && (gap_boundary_due || (old_count == '0)))) begin
-      if ((old_count == '0) || (gap_state[0] != GAP_FILLING)) ev_next = EV_SESSION_END;
+    end else if (session_end_due) begin
+      if (session_end_ready) ev_next = EV_SESSION_END;
     end else if (table_full_pending) begin
       ev_next = EV_TABLE_FULL;
-    end else if ((policy == POLICY_STALL) && head_valid &&
-                 (gap_state[head_index] != GAP_FILLING) && gap_abandon_due[head_index]) begin
+    end else if (head_abandon_due) begin
       ev_next = EV_HEAD_ABANDON;
       ev_next_index = head_index;
-    end else if ((policy == POLICY_PUBLISH) && head_valid && gap_hold_due[head_index] &&
-                 ((gap_state[head_index] == GAP_REQUESTED) ||
-                  ((gap_state[head_index] == GAP_OPEN) && gap_req_room))) begin
+    end else if (head_publish_due) begin
       ev_next = EV_HEAD_PUBLISH;
       ev_next_index = head_index;
     end else if (quota_pending) begin
@@ -104,15 +115,10 @@ module pfh_seq_event
   always_comb begin
     declare_due = 1'b0;
     if (enable && !give_back && !fencing && session_valid) begin
-      if (session_ending || (pending && (gap_boundary_due || (old_count == '0)))) begin
-        declare_due = (old_count == '0) || (gap_state[0] != GAP_FILLING);
+      if (session_end_due) begin
+        declare_due = session_end_ready;
       end else begin
-        declare_due = table_full_pending || quota_pending ||
-            ((policy == POLICY_STALL) && head_valid &&
-             (gap_state[head_index] != GAP_FILLING) && gap_abandon_due[head_index]) ||
-            ((policy == POLICY_PUBLISH) && head_valid && gap_hold_due[head_index] &&
-             ((gap_state[head_index] == GAP_REQUESTED) ||
-              ((gap_state[head_index] == GAP_OPEN) && gap_req_room)));
+        declare_due = table_full_pending || quota_pending || head_abandon_due || head_publish_due;
       end
     end
   end

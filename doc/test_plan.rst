@@ -1337,27 +1337,27 @@ minutes for the mutants is not shown.
      - killed by ``small/empty 1``
    * - 21
      - seq
-     - ``pfh_seq_commit.sv:344``
+     - ``pfh_seq_packet.sv:251``
      - killed by ``small/give_back_fill``
    * - 22
      - seq
-     - ``pfh_seq_commit.sv:410``
+     - ``pfh_seq_packet.sv:317``
      - killed by ``small/defer_head``
    * - 23
      - seq
-     - ``pfh_seq_commit.sv:355``
+     - ``pfh_seq_packet.sv:262``
      - killed by ``small/two_ranges``
    * - 24
      - seq
-     - ``pfh_seq_commit.sv:214``
+     - ``pfh_seq_packet.sv:129``
      - killed by ``small/recovery_publish``
    * - 25
      - seq
-     - ``pfh_seq_commit.sv:212``
+     - ``pfh_seq_packet.sv:127``
      - waived
    * - 26
      - seq
-     - ``pfh_seq_commit.sv:216``
+     - ``pfh_seq_packet.sv:131``
      - killed by ``small/recovery_publish``
    * - 27
      - store

@@ -48,6 +48,7 @@ rtl/ingress/pfh_rcv_ingress.sv
 rtl/seq/pfh_gap_ctrl.sv
 rtl/seq/pfh_req_out.sv
 rtl/seq/pfh_seq_arb.sv
+rtl/seq/pfh_seq_packet.sv
 rtl/seq/pfh_seq_commit.sv
 rtl/seq/pfh_seq_decide.sv
 rtl/seq/pfh_seq_event.sv

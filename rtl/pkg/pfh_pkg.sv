@@ -301,6 +301,16 @@ package pfh_pkg;
     ins_rec_t  ins;
   } cmd_t;
 
+  // Drain command for a held run
+  function automatic cmd_t drain_command(blk_t head, blk_t tail);
+    cmd_t c;
+    c = '0;
+    c.kind = CMD_DRAIN;
+    c.head = head;
+    c.tail = tail;
+    return c;
+  endfunction
+
   // Packet header on the feed path, valid with its first beat
   typedef struct packed {
     logic     fence;

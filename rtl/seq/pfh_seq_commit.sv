@@ -128,6 +128,118 @@ module pfh_seq_commit
   assign gap.clear = table_clear;
   assign gap.boundary_start = session_start;
 
+  // Packet decision
+  seq_t packet_next_seq;
+  seq_t packet_top_seq;
+  logic packet_list_valid;
+  blk_t packet_list_tail;
+  logic packet_quota_pending;
+  logic packet_table_full_pending;
+  logic packet_session_ending;
+  logic packet_push0;
+  cmd_t packet_push0_cmd;
+
+  pfh_gap_if packet_gap ();
+
+  assign packet_gap.state = gap.state;
+  assign packet_gap.first = gap.first;
+  assign packet_gap.stop = gap.stop;
+  assign packet_gap.prev_valid = gap.prev_valid;
+  assign packet_gap.prev = gap.prev;
+  assign packet_gap.next_valid = gap.next_valid;
+  assign packet_gap.next = gap.next;
+  assign packet_gap.newer = gap.newer;
+  assign packet_gap.count = gap.count;
+
+  pfh_seq_packet u_packet (
+      .gap(packet_gap),
+      .packet_commit(packet_commit),
+      .outcome(outcome),
+      .run(run),
+      .drop_kind(drop_kind),
+      .cur(cur),
+      .fcfg(fcfg),
+      .cur_blocks(cur_blocks),
+      .cur_first_decision(cur_first_decision),
+      .cur_src(cur_src),
+      .cur_room(cur_room),
+      .fill_start(fill_start),
+      .fill_stop(fill_stop),
+      .head_index(head_index),
+      .head_valid(head_valid),
+      .hit_index(hit_index),
+      .last_index(last_index),
+      .last_open(last_open),
+      .old_count(old_count[3:0]),
+      .list_tail(list_tail),
+      .list_valid(list_valid),
+      .need_insert(need_insert),
+      .new_list_valid(new_list_valid),
+      .new_next(new_next),
+      .new_session_hit(new_session_hit),
+      .new_tail(new_tail),
+      .next_seq(next_seq),
+      .over_high_water(over_high_water),
+      .quota_pending(quota_pending),
+      .run_first(run_first),
+      .run_first_idx(run_first_idx),
+      .run_flags(run_flags),
+      .run_last_idx(run_last_idx),
+      .run_more(run_more),
+      .run_seq(run_seq),
+      .run_stop(run_stop),
+      .session_ending(session_ending),
+      .session_valid(session_valid),
+      .store_handle(store_handle),
+      .table_full(table_full),
+      .table_full_pending(table_full_pending),
+      .top_seq(top_seq),
+      .next_seq_d(packet_next_seq),
+      .top_seq_d(packet_top_seq),
+      .list_valid_d(packet_list_valid),
+      .list_tail_d(packet_list_tail),
+      .quota_pending_d(packet_quota_pending),
+      .table_full_pending_d(packet_table_full_pending),
+      .session_ending_d(packet_session_ending),
+      .session_open(session_open),
+      .session_start(session_start),
+      .new_open(new_open),
+      .new_append(new_append),
+      .new_head_set(new_head_set),
+      .new_next_d(new_next_d),
+      .pop(pop),
+      .verdict_push(verdict_push),
+      .verdict_d(verdict_d),
+      .take_handle(take_handle),
+      .link0_valid(link0_valid),
+      .link0_from(link0_from),
+      .link0_to(link0_to),
+      .link1_valid(link1_valid),
+      .link1_from(link1_from),
+      .link1_to(link1_to),
+      .set_defer(set_defer),
+      .set_wait(set_wait),
+      .set_cont(set_cont),
+      .feed_event(feed_event),
+      .push0(packet_push0),
+      .push0_cmd(packet_push0_cmd)
+  );
+
+  // Pass through the table writes that only a packet makes
+  assign gap.wr_fresh = packet_gap.wr_fresh;
+  assign gap.nprev_valid = packet_gap.nprev_valid;
+  assign gap.nprev_index = packet_gap.nprev_index;
+  assign gap.nprev = packet_gap.nprev;
+  assign gap.pnext_valid = packet_gap.pnext_valid;
+  assign gap.pnext_index = packet_gap.pnext_index;
+  assign gap.pnext = packet_gap.pnext;
+  assign gap.ins_copy = packet_gap.ins_copy;
+  assign gap.ins_prev_valid = packet_gap.ins_prev_valid;
+  assign gap.ins_prev = packet_gap.ins_prev;
+  assign gap.ins_next_valid = packet_gap.ins_next_valid;
+  assign gap.ins_next = packet_gap.ins_next;
+  assign gap.ins_newer = packet_gap.ins_newer;
+
   // Insert record command
   function automatic cmd_t insert_cmd(rec_kind_e kind, cause_e cause, seq_t first,
                                       logic [63:0] count, logic [63:0] aux);
@@ -143,95 +255,51 @@ module pfh_seq_commit
     return c;
   endfunction
 
-  // Drain command for a held run
-  function automatic cmd_t drain_cmd(blk_t head, blk_t tail);
-    cmd_t c;
-    c = '0;
-    c.kind = CMD_DRAIN;
-    c.head = head;
-    c.tail = tail;
-    return c;
-  endfunction
-
+  // End reports and gap events start from the packet decision's values
   always_comb begin
-    logic declare;
-    logic publish;
+    logic   declare;
+    logic   publish;
     cause_e cause;
-    logic [3:0] k;
 
-    next_seq_d = next_seq;
-    top_seq_d = top_seq;
+    next_seq_d = packet_next_seq;
+    top_seq_d = packet_top_seq;
     flight_lo_d = flight_lo;
-    list_valid_d = list_valid;
-    list_tail_d = list_tail;
+    list_valid_d = packet_list_valid;
+    list_tail_d = packet_list_tail;
     fencing_d = fencing;
     give_back_d = give_back;
-    quota_pending_d = quota_pending;
-    table_full_pending_d = table_full_pending;
-    session_ending_d = session_ending;
+    quota_pending_d = packet_quota_pending;
+    table_full_pending_d = packet_table_full_pending;
+    session_ending_d = packet_session_ending;
     abandon_set = 1'b0;
     abandon_first_d = abandoned_first;
     abandon_stop_d = abandoned_stop;
-    session_open = 1'b0;
-    session_start = 1'b0;
-    new_open = 1'b0;
     session_switch = 1'b0;
-    new_append = 1'b0;
-    new_head_set = 1'b0;
-    new_next_d = new_next;
-
-    pop = 1'b0;
-    verdict_push = 1'b0;
-    verdict_d = '0;
-    take_handle = 1'b0;
-    link0_valid = 1'b0;
-    link0_from = '0;
-    link0_to = '0;
-    link1_valid = 1'b0;
-    link1_from = '0;
-    link1_to = '0;
-    set_defer = 1'b0;
-    set_wait = 1'b0;
-    set_cont = 1'b0;
     clear_defer = 1'b0;
-    feed_event = '0;
     src_event = '0;
 
-    push0 = 1'b0;
+    push0 = packet_push0;
+    push0_cmd = packet_push0_cmd;
     push1 = 1'b0;
-    push0_cmd = '0;
     push1_cmd = '0;
 
-    gap.wr_valid = 1'b0;
-    gap.wr_index = '0;
-    gap.wr_state = '0;
-    gap.wr_first = '0;
-    gap.wr_stop = '0;
-    gap.wr_prev_valid = 1'b0;
-    gap.wr_prev = '0;
-    gap.wr_next_valid = 1'b0;
-    gap.wr_next = '0;
-    gap.wr_fresh = 1'b0;
-    gap.nprev_valid = 1'b0;
-    gap.pnext_valid = 1'b0;
-    gap.pnext_index = '0;
-    gap.pnext = '0;
-    gap.nprev_index = '0;
-    gap.nprev = '0;
-    gap.ins_valid = 1'b0;
-    gap.ins_index = '0;
-    gap.ins_copy = 1'b0;
-    gap.ins_state = '0;
-    gap.ins_first = '0;
-    gap.ins_stop = '0;
-    gap.ins_prev_valid = 1'b0;
-    gap.ins_prev = '0;
-    gap.ins_next_valid = 1'b0;
-    gap.ins_next = '0;
-    gap.ins_newer = 1'b0;
+    gap.wr_valid = packet_gap.wr_valid;
+    gap.wr_index = packet_gap.wr_index;
+    gap.wr_state = packet_gap.wr_state;
+    gap.wr_first = packet_gap.wr_first;
+    gap.wr_stop = packet_gap.wr_stop;
+    gap.wr_prev_valid = packet_gap.wr_prev_valid;
+    gap.wr_prev = packet_gap.wr_prev;
+    gap.wr_next_valid = packet_gap.wr_next_valid;
+    gap.wr_next = packet_gap.wr_next;
+    gap.ins_valid = packet_gap.ins_valid;
+    gap.ins_index = packet_gap.ins_index;
+    gap.ins_state = packet_gap.ins_state;
+    gap.ins_first = packet_gap.ins_first;
+    gap.ins_stop = packet_gap.ins_stop;
+    gap.rm_valid = packet_gap.rm_valid;
+    gap.rm_index = packet_gap.rm_index;
     gap.promote = 1'b0;
-    gap.rm_valid = 1'b0;
-    gap.rm_index = '0;
     gap.req_push = 1'b0;
     gap.req_session = session;
     gap.req_first = '0;
@@ -240,233 +308,6 @@ module pfh_seq_commit
     declare = 1'b0;
     publish = 1'b0;
     cause = CAUSE_NONE;
-    k = hit_index;
-
-    // Packet decision
-    if (packet_commit) begin
-      unique case (outcome)
-        OUT_DROP: begin
-          pop = 1'b1;
-          verdict_push = 1'b1;
-          verdict_d.action = ACT_DROP;
-          verdict_d.last = 1'b1;
-          if (fcfg.enable) feed_event[CNT_PACKETS] = 1'b1;
-          unique case (drop_kind)
-            DROP_DUPLICATE: feed_event[CNT_DUPLICATES] = cur_first_decision;
-            DROP_LATE: feed_event[CNT_LATE] = cur_first_decision;
-            DROP_NO_ROOM: feed_event[CNT_DROPPED] = 1'b1;
-            DROP_MALFORMED: feed_event[CNT_MALFORMED] = 1'b1;
-            default: ;
-          endcase
-          if ((drop_kind == DROP_NO_ROOM) && over_high_water) begin
-            if (head_valid) quota_pending_d = 1'b1;
-            else if (new_session_hit) session_ending_d = 1'b1;
-          end
-        end
-
-        OUT_DEFER: set_defer = 1'b1;
-
-        OUT_WAIT: set_wait = 1'b1;
-
-        OUT_STATE: begin
-          if (!session_valid) session_open = 1'b1;
-          else if (new_session_hit) new_open = 1'b1;
-          else session_start = 1'b1;
-        end
-
-        OUT_EMIT, OUT_STORE: begin
-          verdict_push = 1'b1;
-          verdict_d.last = !run_more;
-          verdict_d.desc.seq = run_seq;
-          verdict_d.desc.ingress_time = cur.ingress_time;
-          verdict_d.desc.first_idx = run_first_idx;
-          verdict_d.desc.last_idx = run_last_idx;
-          verdict_d.desc.pay_len = cur.pay_len;
-          verdict_d.desc.count = cur.count;
-          verdict_d.desc.src = cur_src;
-          verdict_d.desc.flags = run_flags;
-          if (run_more) set_cont = 1'b1;
-          else pop = 1'b1;
-          if (!run_more) feed_event[CNT_PACKETS] = 1'b1;
-          if (cur.recovery && cur_first_decision) feed_event[CNT_RECOVERED] = 1'b1;
-
-          if (outcome == OUT_EMIT) begin
-            verdict_d.action = ACT_FEED;
-            push0 = 1'b1;
-            push0_cmd.kind = CMD_EMIT;
-            push0_cmd.src = cur_src;
-            push0_cmd.first_idx = run_first_idx;
-            push0_cmd.last_idx = run_last_idx;
-            push0_cmd.seq = run_seq;
-            push0_cmd.count = cur.count;
-            push0_cmd.ingress_time = cur.ingress_time;
-            push0_cmd.flags = run_flags;
-          end else begin
-            verdict_d.action = ACT_STORE;
-            verdict_d.handle = store_handle;
-            verdict_d.blocks = cur_blocks;
-            take_handle = 1'b1;
-            if (over_high_water) begin
-              if (head_valid) quota_pending_d = 1'b1;
-              else if (new_session_hit) session_ending_d = 1'b1;
-            end
-          end
-
-          unique case (run)
-            RUN_DIRECT: begin
-              next_seq_d = run_stop;
-              top_seq_d  = run_stop;
-            end
-
-            RUN_HEAD_FILL: begin
-              next_seq_d = run_stop;
-              gap.wr_valid = 1'b1;
-              gap.wr_index = k;
-              gap.wr_state = fill_stop ? GAP_FILLING : gap.state[k];
-              gap.wr_first = fill_stop ? gap.first[k] : run_stop;
-              gap.wr_stop = gap.stop[k];
-              gap.wr_prev_valid = gap.prev_valid[k];
-              gap.wr_prev = gap.prev[k];
-              gap.wr_next_valid = gap.next_valid[k];
-              gap.wr_next = gap.next[k];
-            end
-
-            RUN_PUBLISHED, RUN_FILL: begin
-              // Link the new packet at the gap position
-              if (run == RUN_FILL) begin
-                // Without a packet behind the gap the new one closes the run
-                if (!gap.next_valid[k] && (k == last_index)) begin
-                  list_valid_d = 1'b1;
-                  list_tail_d  = store_handle;
-                end
-                // The first pending-session packet behind the boundary becomes the list head
-                if (gap.newer[k] && !gap.prev_valid[k] && fill_start) new_head_set = 1'b1;
-                if (!gap.prev_valid[k] && (k != '0) && fill_start &&
-                    (gap.newer[k-1'b1] == gap.newer[k])) begin
-                  gap.pnext_valid = 1'b1;
-                  gap.pnext_index = k - 1'b1;
-                  gap.pnext = store_handle;
-                end
-                if (!gap.next_valid[k] && (k != last_index) && fill_stop) begin
-                  gap.nprev_valid = 1'b1;
-                  gap.nprev_index = k + 1'b1;
-                  gap.nprev = store_handle;
-                end
-                link0_valid = gap.prev_valid[k] && !(head_valid && (k == head_index));
-                link0_from = gap.prev[k];
-                link0_to = store_handle;
-                link1_valid = gap.next_valid[k];
-                link1_from = store_handle;
-                link1_to = gap.next[k];
-              end
-              if (fill_start && fill_stop) begin
-                gap.rm_valid = 1'b1;
-                gap.rm_index = k;
-              end else begin
-                gap.wr_valid = 1'b1;
-                gap.wr_index = k;
-                gap.wr_state = gap.state[k];
-                gap.wr_first = fill_start ? run_stop : gap.first[k];
-                gap.wr_stop = fill_start ? gap.stop[k] : run_first;
-                gap.wr_prev_valid = gap.prev_valid[k];
-                gap.wr_prev = gap.prev[k];
-                gap.wr_next_valid = gap.next_valid[k];
-                gap.wr_next = gap.next[k];
-                if (run == RUN_FILL) begin
-                  if (fill_start) begin
-                    gap.wr_prev_valid = 1'b1;
-                    gap.wr_prev = store_handle;
-                  end else begin
-                    gap.wr_next_valid = 1'b1;
-                    gap.wr_next = store_handle;
-                  end
-                end
-                if (!fill_start && !fill_stop) begin
-                  gap.ins_valid = 1'b1;
-                  gap.ins_index = k + 1'b1;
-                  gap.ins_copy = 1'b1;
-                  gap.ins_newer = gap.newer[k];
-                  gap.ins_state = gap.state[k];
-                  gap.ins_first = run_stop;
-                  gap.ins_stop = gap.stop[k];
-                  gap.ins_prev_valid = (run == RUN_FILL);
-                  gap.ins_prev = store_handle;
-                  gap.ins_next_valid = gap.next_valid[k];
-                  gap.ins_next = gap.next[k];
-                end
-              end
-            end
-
-            RUN_NEW_GAP, RUN_APPEND: begin
-              link0_valid = list_valid;
-              link0_from = list_tail;
-              link0_to = store_handle;
-              list_valid_d = 1'b1;
-              list_tail_d = store_handle;
-              top_seq_d = run_stop;
-              // A gap left by a give-back has nothing behind it yet
-              if (last_open) begin
-                link0_valid = 1'b0;
-                if (run == RUN_APPEND) begin
-                  gap.wr_valid = 1'b1;
-                  gap.wr_index = last_index;
-                  gap.wr_state = gap.state[last_index];
-                  gap.wr_first = gap.first[last_index];
-                  gap.wr_stop = gap.stop[last_index];
-                  gap.wr_prev_valid = gap.prev_valid[last_index];
-                  gap.wr_prev = gap.prev[last_index];
-                  gap.wr_next_valid = 1'b1;
-                  gap.wr_next = store_handle;
-                end
-              end
-              if (run == RUN_NEW_GAP) begin
-                gap.ins_valid = 1'b1;
-                gap.ins_index = old_count[3:0];
-                gap.ins_state = GAP_OPEN;
-                gap.ins_first = top_seq;
-                gap.ins_stop = run_first;
-                gap.ins_prev_valid = list_valid && !last_open;
-                gap.ins_prev = list_tail;
-                gap.ins_next_valid = 1'b1;
-                gap.ins_next = store_handle;
-              end
-            end
-
-            RUN_IN_ORDER: begin
-              push0 = 1'b1;
-              push0_cmd = drain_cmd(store_handle, store_handle);
-              next_seq_d = run_stop;
-              top_seq_d = run_stop;
-            end
-
-            default: begin
-              new_append = 1'b1;
-              new_next_d = run_stop;
-              link0_valid = new_list_valid;
-              link0_from = new_tail;
-              link0_to = store_handle;
-              // Open a gap of the pending session in front of a packet ahead of its pointer
-              if (run == RUN_NEW_AHEAD) begin
-                gap.ins_valid = 1'b1;
-                gap.ins_index = gap.count[3:0];
-                gap.ins_newer = 1'b1;
-                gap.ins_state = GAP_OPEN;
-                gap.ins_first = new_next;
-                gap.ins_stop = run_first;
-                gap.ins_prev_valid = new_list_valid;
-                gap.ins_prev = new_tail;
-                gap.ins_next_valid = 1'b1;
-                gap.ins_next = store_handle;
-              end
-            end
-          endcase
-        end
-
-        default: begin
-          if (need_insert && table_full && cur_room) table_full_pending_d = 1'b1;
-        end
-      endcase
-    end
 
     // End report
     if (end_commit) begin
@@ -625,7 +466,7 @@ module pfh_seq_commit
           (head2_valid ? gap.prev_valid[head2_index] : list_valid)) begin
         push1 = 1'b1;
         push1_cmd =
-            drain_cmd(gap.next[head_index], head2_valid ? gap.prev[head2_index] : list_tail);
+            drain_command(gap.next[head_index], head2_valid ? gap.prev[head2_index] : list_tail);
       end
       if (publish) begin
         gap.wr_valid = 1'b1;
@@ -665,7 +506,7 @@ module pfh_seq_commit
       if (gap.count != '0) begin
         if (gap.prev_valid[0]) begin
           push1 = 1'b1;
-          push1_cmd = drain_cmd(new_head, gap.prev[0]);
+          push1_cmd = drain_command(new_head, gap.prev[0]);
         end
         next_seq_d   = gap.first[0];
         list_valid_d = 1'b1;
@@ -673,7 +514,7 @@ module pfh_seq_commit
       end else begin
         if (new_list_valid) begin
           push1 = 1'b1;
-          push1_cmd = drain_cmd(new_head, new_tail);
+          push1_cmd = drain_command(new_head, new_tail);
         end
         next_seq_d   = new_valid ? new_next : fcfg.first_seq;
         list_valid_d = 1'b0;

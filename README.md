@@ -163,8 +163,9 @@ figure for each count.
 | Test plan cover points reached | 37 of 38 | all | `make coverage` |
 
 The least covered unit is `rtl/seq`, the tracker and gap controller (95.6% of
-its lines and 92.8% of its arms). Most of its unreached lines are in
-`pfh_seq_commit.sv`, and the next largest holes are in
+its lines and 92.8% of its arms). Most of its unreached lines were in the
+tracker's commit stage, which has since been split into `pfh_seq_commit.sv`
+and `pfh_seq_packet.sv`, and the next largest holes are in
 `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and `pfh_gap_ctrl.sv`.
 `make coverage` lists their unreached lines and arms.
 
@@ -219,7 +220,8 @@ Open design work:
   (`make synth SYN_BUILD=small`, see `syn/README.rst`). The RTL of those
   paths has been changed since and not synthesized again, and the large top
   has not been synthesized to the end.
-- `pfh_seq_commit.sv` is longer than the 600-line guide.
+- `pfh_seq_tracker.sv` holds about 800 lines of logic, past the 600-line
+  guide.
 - In `pfh_msg_framer.sv` the older-beat term of `fault_in_bad_beat` is
   read only where the older beat is not a last beat with a frame error, so
   it is never true (mutant row 11 is equivalent for this reason).

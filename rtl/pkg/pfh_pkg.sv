@@ -463,15 +463,6 @@ package pfh_pkg;
     return diff[SEQ_W-1];
   endfunction
 
-  // Extension of a 32-bit wire sequence against a 64-bit reference
-  function automatic seq_t seq_extend32(logic [31:0] wire_seq, seq_t ref_seq);
-    logic [31:0] delta;
-    seq_t        ext;
-    delta = wire_seq - ref_seq[31:0];
-    ext = ref_seq + {{32{delta[31]}}, delta};
-    return ext;
-  endfunction
-
   // Ingress filter header fields passed from the parser to the checks
   localparam int unsigned INGRESS_BEAT_W = 4;
   localparam int unsigned INGRESS_WIDX_W = INGRESS_BEAT_W + 2;

@@ -10,10 +10,7 @@ module pfh_seq_commit
     input seq_t abandoned_first,
     input seq_t abandoned_stop,
     input seq_t act_count,
-    // Only some fields of the packet, the configuration and the report are used
-    /* verilator lint_off UNUSEDSIGNAL */
     input pkt_desc_t cur,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic [QUOTA_W-1:0] cur_blocks,
     input event_e cur_ev,
     input seq_t cur_ext,
@@ -23,9 +20,7 @@ module pfh_seq_commit
     input drop_e drop_kind,
     input logic end_commit,
     input logic event_commit,
-    /* verilator lint_off UNUSEDSIGNAL */
     input feed_cfg_t fcfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic fencing,
     input logic fill_start,
     input logic fill_stop,
@@ -57,6 +52,7 @@ module pfh_seq_commit
     input logic packet_commit,
     input logic pending,
     input logic quota_pending,
+    // Only the fence and short-end flags of the report are used
     /* verilator lint_off UNUSEDSIGNAL */
     input end_report_t rep,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -282,13 +282,18 @@ checked again in the pipeline model.
        other line's copy of the same packet carries the same fault.
      - Not covered. The pipeline model has no framing faults.
    * - A feed catching up after a gap gets only the output capacity left by
-       the other feeds. Once its held run falls below ``DRAIN_THRESHOLD``,
-       the in-order packets already waiting in the leading line's FIFO are
-       emitted behind the drain and leave the FIFO at that rate, so the FIFO
-       fills and drops a frame at full line rate.
+       the other feeds. An in-order packet that waited for its last byte as
+       a store was emitted behind the drain once the held run fell below
+       ``DRAIN_THRESHOLD``, with its whole frame already in the FIFO. It
+       and the next packet kept 2,792 bytes of the leading line's FIFO
+       until the drain ended, and the frame after them found no room.
      - Major
-     - None yet. The test stays on the known-issue list.
-     - Top-level test ``skew_loss_edge`` (large), failing.
+     - While any block of the feed is held, an in-order packet that has
+       fully arrived when it is decided is stored, so the store writer
+       empties it from the FIFO at 16 bytes a cycle. Only a packet decided
+       before its last byte is emitted behind the drain.
+     - Top-level test ``skew_loss_edge`` (large), which no longer drops a
+       frame.
    * - Stall policy with the lagging line a quarter past the quota fill
        time. Quota declarations give up two ranges before the lagging
        copy of the first arrives, and the tracker kept only the newest

@@ -422,9 +422,15 @@ does not hold the feed, so units beyond it are emitted in cut-through.
 
 When the oldest gap closes, the held run behind it up to the next gap is
 emitted in sequence order. Once the blocks left to drain fall below
-``DRAIN_THRESHOLD``, newly arriving in-order packets are emitted behind the
-drain, so the feed returns to cut-through and to direct mode within a few
-packets.
+``DRAIN_THRESHOLD``, an in-order packet that is decided before its last byte
+has arrived is emitted behind the drain, so the feed returns to cut-through
+and to direct mode within a few packets. An in-order packet that has fully
+arrived when it is decided is stored instead while any block of the feed is
+held, unless it does not fit in the quota. This is the case for a packet
+that first waited for its last byte to be stored. The store writer empties
+it from the line FIFO at 16 bytes a cycle, whereas behind the drain it would
+keep its FIFO space until the drain ended, and the next frames of its line
+would find no room.
 
 When a store decision brings the feed's held blocks to within
 ``HIGH_WATER`` blocks of its quota, the oldest gap that has held data

@@ -753,17 +753,13 @@ the last byte of its message.
      - Large build
      - Small build
    * - ``skew_loss_none``
-     - Fails, listed. No frame is dropped and every delivered unit is
-       emitted once, but after a loss on one line record sources and the
-       per-line duplicate counters differ from the model
+     - Passes
      - Passes
    * - ``skew_loss_half``
      - Passes
      - Passes
    * - ``skew_loss_edge``
-     - Fails, listed. Line 6 drops one frame at a full FIFO while its
-       in-order packets wait behind the end of a drain, and every
-       delivered unit is emitted once with no gap record
+     - Passes
      - Passes
    * - ``store_envelope``
      - Passes, 22 quota gap records and 22 late copies

@@ -171,7 +171,10 @@ module pfh_seq_decide
       end
     end else if (top_lt_b) begin
       if (!head_valid && !top_lt_a) begin
-        if (held_blocks < fcfg.drain_threshold) begin
+        // Store a packet that has fully arrived while a drain is under way. Behind the drain it
+        // would hold its line FIFO for the whole drain, while the store writer empties it at once.
+        if ((held_blocks < fcfg.drain_threshold) &&
+            ((held_blocks == '0) || !cur_tail_done || !fits)) begin
           outcome = OUT_EMIT;
           run     = RUN_DIRECT;
         end else begin

@@ -138,7 +138,7 @@ printed by the tests themselves in `make test`.
 | Records a cycle at full line rate, no frame dropped | 0.859 | 0.086 | four feeds at 25 GbE (large), one pair at 10 GbE (small) | `make test` (`full_rate`) |
 | Engines' busy fraction at full line rate, from the model's microword count | 0.349 | 0.171 | | `make test` (`full_rate`) |
 | Other feeds' worst latency while one catches up | 38 cycles | | 40 | `make test` (`catch_up`) |
-| Skew and 1% loss per line, no gap record on delivered units (skew 0, half and just under the hold window) | passes with no skew and at half the window, fails just under the window (one frame dropped) | passes at all three | all three | `make test` (`skew_loss_none`, `skew_loss_half`, `skew_loss_edge`) |
+| Skew and 1% loss per line, no gap record on delivered units (skew 0, half and just under the hold window) | passes at all three | passes at all three | all three | `make test` (`skew_loss_none`, `skew_loss_half`, `skew_loss_edge`) |
 | Random formats agreeing with the model | 40 of 40 | 200 of 200 | 95% | `make test` (`random_formats`) |
 | Engine, three microwords a message | 3.0 cycles a message | | 4.6 | `make test-unit-fx` (`performance`) |
 | Engine latency, isolated message and at full load | 10 and 12 cycles | | 12 | `make test-unit-fx` (`performance`) |
@@ -170,16 +170,8 @@ its lines and 92.8% of its arms). Most of its unreached lines are in
 
 ## Known issues
 
-Failing tests, each kept in its suite with this reason (the lists are the
-reference):
-
-- `skew_loss_edge` (large): line 6 drops one frame for lack of FIFO room
-  although the record output is always ready, so two counters differ from
-  the model by one. Every delivered unit is emitted once with no gap record.
-  The feed catches up after its gap with only the output capacity the other
-  feeds leave, and once the held run falls below `DRAIN_THRESHOLD` the
-  packets already waiting in the FIFO are emitted behind the drain instead
-  of being copied to the store.
+No test is on the known-issue list of the top-level suite or of either unit
+testbench.
 
 A cover point that no test reaches, listed in `dv/coverage/known_issues.txt`:
 

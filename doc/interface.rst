@@ -393,6 +393,15 @@ to drain at full rate, far longer than a line FIFO can wait. The condition
 covers every in-order cut-through packet of the feed in flight, so a copy
 is also deferred when the only one in flight was emitted behind the drain.
 
+Outside the deadline and last-byte waits described under `Gaps, timers and
+policies`_, a deferred copy is decided again at most 64 cycles after the
+packet it waits for has ended. A packet emitted behind a drain starts only
+when the drain ahead of it has ended, and fewer than ``DRAIN_THRESHOLD``
+blocks were left to drain when it was decided (see `Held mode and the
+reorder store`_). A copy deferred behind it therefore waits at most until
+the records of those blocks and of the packets in flight that hold its units
+have left, and then for at most 64 cycles.
+
 A packet to be stored or emitted out of order is decided when its last byte
 has arrived. If it carries the frame-error flag, it is treated as lost: it
 is dropped and nothing about it changes. While it waits for its last byte it

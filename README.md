@@ -180,10 +180,15 @@ A cover point that no test reaches, listed in `dv/coverage/known_issues.txt`:
 
 Faults found by reasoning or by a test that still passes:
 
-- A copy is deferred while an in-order cut-through packet of its feed is in
-  flight, which includes one emitted behind a drain. Its wait is then bounded
-  by the drain left under `DRAIN_THRESHOLD`, but the specification states no
-  figure for it.
+- An in-order packet decided before its last byte, with fewer than
+  `DRAIN_THRESHOLD` blocks left to drain, is still emitted behind the drain
+  and keeps its line FIFO space until the drain and the packet have left.
+  Whether the next frames of its line find room then depends on the output
+  capacity the other feeds leave. The skew tests pass at full line rate, but
+  no test drives a feed whose output share is smaller while it catches up.
+- A copy deferred behind such a packet waits for the records of the blocks
+  left to drain. The specification bounds the wait in those records plus 64
+  cycles, and no test checks the bound at its edge yet.
 - A drained packet or an out-of-order emit that ends short in a framing
   error turns the units of the packets queued behind it into a gap, because
   their copies were already dropped as duplicates. No test covers it.

@@ -348,7 +348,11 @@ accepted. Packets of one source are decided in the order they arrived, and a
 packet is never decided while an earlier packet of the same source is still
 undecided. Among sources, a feed's tracker takes packets in the order their
 headers completed. When headers of several sources complete in the same
-cycle, the lower line index goes first and the recovery input last.
+cycle, the lower line index goes first and the recovery input last. The
+header of a recovered packet counts as complete only in the cycle its last
+beat is accepted at ``s_rcv``, because the block learns the packet's length
+there. A line packet whose header completes while a recovered packet of the
+same feed is still arriving is therefore decided first.
 
 A decision looks at the units the packet covers and accepts the lowest
 contiguous run of useful units, that is units that are neither emitted nor

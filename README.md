@@ -195,10 +195,6 @@ Faults found by reasoning or by a test that still passes:
 - The bound output checker keys records by unit and message index, so
   under per-message numbering it misses a repeated unit that carries a
   higher index. The harness checks that case.
-- The recovered-packet decoder stamps a header at the packet's last beat,
-  while a line's header is stamped at the beat that holds its last header
-  byte, so a recovered packet can be taken after a line packet whose header
-  completed later.
 
 Open design work:
 

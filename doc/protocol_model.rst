@@ -115,6 +115,12 @@ still in flight. The model therefore shows that dropping copies of drained
 units loses nothing in the cases it reaches, but it does not exercise the
 give-back of a drained packet.
 
+The pipeline model returns a feed to cut-through only once nothing is held,
+so it never emits a packet behind a drain under ``DRAIN_THRESHOLD``. Copies
+deferred behind such a packet, and the rule that stores an in-order packet
+that has fully arrived while blocks are held, are exercised only by the
+top-level skew and drain tests.
+
 The models use unit indices and a 16-value sequence space, so the 64-bit
 extension of 32-bit sequences is not modeled. Message framing, the engines,
 records other than gap records, counters and the record sequencer are out

@@ -348,7 +348,11 @@ accepted. Packets of one source are decided in the order they arrived, and a
 packet is never decided while an earlier packet of the same source is still
 undecided. Among sources, a feed's tracker takes packets in the order their
 headers completed. When headers of several sources complete in the same
-cycle, the lower line index goes first and the recovery input last.
+cycle, the lower line index goes first and the recovery input last. The
+header of a recovered packet counts as complete only in the cycle its last
+beat is accepted at ``s_rcv``, because the block learns the packet's length
+there. A line packet whose header completes while a recovered packet of the
+same feed is still arriving is therefore decided first.
 
 A decision looks at the units the packet covers and accepts the lowest
 contiguous run of useful units, that is units that are neither emitted nor
@@ -393,6 +397,15 @@ to drain at full rate, far longer than a line FIFO can wait. The condition
 covers every in-order cut-through packet of the feed in flight, so a copy
 is also deferred when the only one in flight was emitted behind the drain.
 
+Outside the deadline and last-byte waits described under `Gaps, timers and
+policies`_, a deferred copy is decided again at most 64 cycles after the
+packet it waits for has ended. A packet emitted behind a drain starts only
+when the drain ahead of it has ended, and fewer than ``DRAIN_THRESHOLD``
+blocks were left to drain when it was decided (see `Held mode and the
+reorder store`_). A copy deferred behind it therefore waits at most until
+the records of those blocks and of the packets in flight that hold its units
+have left, and then for at most 64 cycles.
+
 A packet to be stored or emitted out of order is decided when its last byte
 has arrived. If it carries the frame-error flag, it is treated as lost: it
 is dropped and nothing about it changes. While it waits for its last byte it
@@ -422,9 +435,15 @@ does not hold the feed, so units beyond it are emitted in cut-through.
 
 When the oldest gap closes, the held run behind it up to the next gap is
 emitted in sequence order. Once the blocks left to drain fall below
-``DRAIN_THRESHOLD``, newly arriving in-order packets are emitted behind the
-drain, so the feed returns to cut-through and to direct mode within a few
-packets.
+``DRAIN_THRESHOLD``, an in-order packet that is decided before its last byte
+has arrived is emitted behind the drain, so the feed returns to cut-through
+and to direct mode within a few packets. An in-order packet that has fully
+arrived when it is decided is stored instead while any block of the feed is
+held, unless it does not fit in the quota. This is the case for a packet
+that first waited for its last byte to be stored. The store writer empties
+it from the line FIFO at 16 bytes a cycle, whereas behind the drain it would
+keep its FIFO space until the drain ended, and the next frames of its line
+would find no room.
 
 When a store decision brings the feed's held blocks to within
 ``HIGH_WATER`` blocks of its quota, the oldest gap that has held data

@@ -138,7 +138,7 @@ printed by the tests themselves in `make test`.
 | Records a cycle at full line rate, no frame dropped | 0.859 | 0.086 | four feeds at 25 GbE (large), one pair at 10 GbE (small) | `make test` (`full_rate`) |
 | Engines' busy fraction at full line rate, from the model's microword count | 0.349 | 0.171 | | `make test` (`full_rate`) |
 | Other feeds' worst latency while one catches up | 38 cycles | | 40 | `make test` (`catch_up`) |
-| Skew and 1% loss per line, no gap record on delivered units (skew 0, half and just under the hold window) | passes with no skew and at half the window, fails just under the window (one frame dropped) | passes at all three | all three | `make test` (`skew_loss_none`, `skew_loss_half`, `skew_loss_edge`) |
+| Skew and 1% loss per line, no gap record on delivered units (skew 0, half and just under the hold window) | passes at all three | passes at all three | all three | `make test` (`skew_loss_none`, `skew_loss_half`, `skew_loss_edge`) |
 | Random formats agreeing with the model | 40 of 40 | 200 of 200 | 95% | `make test` (`random_formats`) |
 | Engine, three microwords a message | 3.0 cycles a message | | 4.6 | `make test-unit-fx` (`performance`) |
 | Engine latency, isolated message and at full load | 10 and 12 cycles | | 12 | `make test-unit-fx` (`performance`) |
@@ -171,16 +171,8 @@ and `pfh_seq_packet.sv`, and the next largest holes are in
 
 ## Known issues
 
-Failing tests, each kept in its suite with this reason (the lists are the
-reference):
-
-- `skew_loss_edge` (large): line 6 drops one frame for lack of FIFO room
-  although the record output is always ready, so two counters differ from
-  the model by one. Every delivered unit is emitted once with no gap record.
-  The feed catches up after its gap with only the output capacity the other
-  feeds leave, and once the held run falls below `DRAIN_THRESHOLD` the
-  packets already waiting in the FIFO are emitted behind the drain instead
-  of being copied to the store.
+No test is on the known-issue list of the top-level suite or of either unit
+testbench.
 
 A cover point that no test reaches, listed in `dv/coverage/known_issues.txt`:
 
@@ -189,20 +181,27 @@ A cover point that no test reaches, listed in `dv/coverage/known_issues.txt`:
 
 Faults found by reasoning or by a test that still passes:
 
-- A copy is deferred while an in-order cut-through packet of its feed is in
-  flight, which includes one emitted behind a drain. Its wait is then bounded
-  by the drain left under `DRAIN_THRESHOLD`, but the specification states no
-  figure for it.
+- An in-order packet decided before its last byte, with fewer than
+  `DRAIN_THRESHOLD` blocks left to drain, is still emitted behind the drain
+  and keeps its line FIFO space until the drain and the packet have left.
+  Whether the next frames of its line find room then depends on the output
+  capacity the other feeds leave. The skew tests pass at full line rate, but
+  no test drives a feed whose output share is smaller while it catches up.
+- A copy deferred behind such a packet waits for the records of the blocks
+  left to drain. The specification bounds the wait in those records plus 64
+  cycles, and no test checks the bound at its edge yet.
 - A drained packet or an out-of-order emit that ends short in a framing
   error turns the units of the packets queued behind it into a gap, because
   their copies were already dropped as duplicates. No test covers it.
+- An out-of-order emit that ends short in a framing error gives nothing
+  back. Its report lies outside the in-order flight window, so its
+  unreleased units never return to the gap table. A later copy of them is
+  counted as a duplicate, and no request or abandoned-gap record names
+  them, although the specification has them fill out of order or form a
+  gap.
 - The bound output checker keys records by unit and message index, so
   under per-message numbering it misses a repeated unit that carries a
   higher index. The harness checks that case.
-- The recovered-packet decoder stamps a header at the packet's last beat,
-  while a line's header is stamped at the beat that holds its last header
-  byte, so a recovered packet can be taken after a line packet whose header
-  completed later.
 
 Open design work:
 

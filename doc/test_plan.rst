@@ -1161,12 +1161,18 @@ pdr had not found its counterexample after a few minutes.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate one-line
+The mutant table ``dv/mutants/mutants.tsv`` holds 29 deliberate one-line
 faults in the RTL, drawn by ``dv/mutants/draw.py`` with ``shuf`` from a
-fixed list of operators, half of them in control logic. Each row gives the
-file, the line number, the old and new text, the tests that must catch the
-fault and a note. You run the whole table with ``make mutants``, which is part
-of the CI command.
+fixed list of operators. Each row gives the file, the line number, the old
+and new text, the tests that must catch the fault and a note. You run the
+whole table with ``make mutants``, which is part of the CI command.
+
+Thirty rows were drawn, half of them in control logic. Row 11 has left the
+table because its line is gone. It named the older-beat term of
+``fault_in_bad_beat`` in ``pfh_msg_framer.sv``, which is read only where the
+older beat is not a last beat with a frame error and so is never true. Its
+eqy proof showed the row equivalent, and the term was then removed. The
+runs under Results below were made with all 30 rows.
 
 For every row, ``dv/mutants/run.sh`` copies the tracked files into a folder
 of its own under ``build/mutants``, replaces the line in that copy and runs
@@ -1298,18 +1304,18 @@ minutes for the mutants is not shown.
    * - 11
      - out
      - ``pfh_msg_framer.sv:328``
-     - proved equivalent by eqy
+     - proved equivalent by eqy, then left the table with its line
    * - 12
      - out
-     - ``pfh_msg_framer.sv:513``
+     - ``pfh_msg_framer.sv:516``
      - killed by ``small/two_ranges``
    * - 13
      - out
-     - ``pfh_msg_framer.sv:164``
+     - ``pfh_msg_framer.sv:166``
      - killed by ``small/framing``
    * - 14
      - out
-     - ``pfh_msg_framer.sv:162``
+     - ``pfh_msg_framer.sv:164``
      - killed by ``small/framing``
    * - 15
      - csr
@@ -1333,7 +1339,7 @@ minutes for the mutants is not shown.
      - killed by ``small/empty 1``
    * - 20
      - common
-     - ``pfh_ram_1r1w.sv:146``
+     - ``pfh_ram_1r1w.sv:156``
      - killed by ``small/empty 1``
    * - 21
      - seq

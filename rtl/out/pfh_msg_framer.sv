@@ -326,8 +326,7 @@ module pfh_msg_framer
     fault_cause = CAUSE_LEN_PAST_END;
     release_old = 1'b0;
     head_ends_here = head_valid && !head_fault && (head_end <= old_end);
-    fault_in_bad_beat = (new_valid && new_last && new_error && (head_trigger == new_no))
-        || (old_valid && old_last && old_error && (head_trigger == old_no));
+    fault_in_bad_beat = new_valid && new_last && new_error && (head_trigger == new_no);
     second_ends_here = second_valid && !second_fault && (second_end <= old_end);
     if (old_valid) begin
       if (!ctx_data) begin

@@ -147,7 +147,7 @@ printed by the tests themselves in `make test`.
 | Ingress filter after routing, WC setup / BC hold slack, before its split | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
 | Protocol model states (messages, pipeline) | 20,035, 77,792 | | no error | `make model` |
 | Formal proofs, ten tasks, each unbounded or by k-induction | 10 passed | | no failure or undecided result | `make formal` |
-| Mutant rows killed, proved equivalent and waived (top-level rows on the small build) | | 27, 2 and 1 of 30 | every row, at most two waived | `make mutants` |
+| Mutant rows killed, proved equivalent and waived (top-level rows on the small build), before row 11 left the table with its line | | 27, 2 and 1 of 30 | every row, at most two waived | `make mutants` |
 | Whole mutant run from an empty compiler cache, on 8 cores shared with a synthesis run | | 10 min 38 s (4 min 51 s of reference runs) | | `make mutants` |
 | Whole CI command from a clean clone with an empty HOME, on the same machine, both builds | 23 min 21 s | 23 min 21 s | about half an hour | `.ci/run` |
 
@@ -222,9 +222,6 @@ Open design work:
   has not been synthesized to the end.
 - `pfh_seq_tracker.sv` holds about 800 lines of logic, past the 600-line
   guide.
-- In `pfh_msg_framer.sv` the older-beat term of `fault_in_bad_beat` is
-  read only where the older beat is not a last beat with a frame error, so
-  it is never true (mutant row 11 is equivalent for this reason).
 
 Not built or not run yet: the gate-level test of a synthesized netlist,
 and layout of any unit but the ingress filter.

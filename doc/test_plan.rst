@@ -915,6 +915,14 @@ A figure or cover point that misses fails the target unless
 ``verilator_coverage`` output that the script cannot parse, or a failing
 ``verilator_coverage`` always fails it.
 
+A test that a failed assertion stops writes its data file before it exits,
+and it still fails in ``make test``. Verilator ends such a run with
+``exit()`` from inside the model, past the testbench's destructor, so every
+testbench registers an exit callback that writes the file, and the
+top-level testbench writes its cover points there too. The cycle watchdog
+of the engine testbench writes the file in the same way. A test killed by
+the runner's wall-clock limit writes nothing.
+
 Coverage adds to the cost of ``make test``. Built side by side on a shared
 machine, the small top-level testbench took 875 s to build with coverage
 against 694 s without, and ``full_rate`` on it took 19.1 s of CPU against

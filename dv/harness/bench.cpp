@@ -26,6 +26,14 @@ BuildShape compiled_build() {
 
 const char *compiled_build_name() { return PFH_NUM_LINES == 8 ? "large" : "small"; }
 
+namespace {
+
+// Write the coverage files from Verilator's exit callback too. A failed assertion
+// ends the run through exit() from inside eval, which skips the Bench destructor.
+void write_coverage_on_exit(void *bench) { static_cast<Bench *>(bench)->save_coverage(); }
+
+}  // namespace
+
 // Bit access to Verilator port types
 namespace {
 
@@ -467,6 +475,7 @@ Bench::Bench(const std::string &test, uint64_t seed_value, int argc, char **argv
   context->commandArgs(argc, argv);
   context->randReset(2);
   top.reset(new Vpfh_top(context.get()));
+  Verilated::addExitCb(write_coverage_on_exit, this);
   for (unsigned line = 0; line < shape.lines; ++line) macs.emplace_back(new LineMac(line, random));
   axil.step = [this] { tick(); };
   const char *root = getenv("PFH_ROOT");
@@ -478,7 +487,16 @@ Bench::Bench(const std::string &test, uint64_t seed_value, int argc, char **argv
 }
 
 Bench::~Bench() {
+  Verilated::removeExitCb(write_coverage_on_exit, this);
   if (top) top->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
+}
+
+// Keep the cover points and coverage data of a run stopped by an assertion
+void Bench::save_coverage() {
+  write_cover();
 #if VM_COVERAGE
   context->coveragep()->write();
 #endif

@@ -315,6 +315,7 @@ class Bench {
   bool ok() const { return failures_ == 0; }
   int finish();
   void write_cover();
+  void save_coverage();
 
   BuildShape shape;
   std::string test_name;

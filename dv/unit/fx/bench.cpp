@@ -15,6 +15,16 @@ namespace fxtb {
 
 namespace {
 
+// Write the coverage data from Verilator's exit callback too. A failed assertion
+// ends the run through exit() from inside eval, which skips the Bench destructor.
+void write_coverage_on_exit(void* context) {
+#if VM_COVERAGE
+  static_cast<VerilatedContext*>(context)->coveragep()->write();
+#else
+  (void)context;
+#endif
+}
+
 constexpr uint64_t kWriteTimeout = 2000;
 // Longest test is about 160,000 cycles, so a run past this bound is hung
 constexpr uint64_t kWatchdogCycles = 2000000;
@@ -50,6 +60,7 @@ Bench::Bench(int argc, char** argv, uint64_t seed)
     : context_(new VerilatedContext), random_(seed) {
   context_->commandArgs(argc, argv);
   top_.reset(new Vpfh_fx_tb(context_.get()));
+  Verilated::addExitCb(write_coverage_on_exit, context_.get());
   top_->clk = 0;
   top_->rst_n = 0;
   top_->msg_valid = 0;
@@ -62,6 +73,7 @@ Bench::Bench(int argc, char** argv, uint64_t seed)
 }
 
 Bench::~Bench() {
+  Verilated::removeExitCb(write_coverage_on_exit, context_.get());
   top_->final();
 #if VM_COVERAGE
   context_->coveragep()->write();
@@ -100,6 +112,7 @@ void Bench::step() {
     std::printf("  error at cycle %llu: cycle watchdog of %llu cycles\n", (unsigned long long)cycle_,
                 (unsigned long long)kWatchdogCycles);
     std::fflush(stdout);
+    write_coverage_on_exit(context_.get());
     std::exit(1);
   }
 

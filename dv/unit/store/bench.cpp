@@ -18,6 +18,16 @@ namespace storetb {
 
 namespace {
 
+// Write the coverage data from Verilator's exit callback too. A failed assertion
+// ends the run through exit() from inside eval, which skips the Bench destructor.
+void write_coverage_on_exit(void* context) {
+#if VM_COVERAGE
+  static_cast<VerilatedContext*>(context)->coveragep()->write();
+#else
+  (void)context;
+#endif
+}
+
 constexpr unsigned kBlkW = 12;
 constexpr unsigned kNbW = 5;
 constexpr unsigned kQuotaW = 13;
@@ -110,6 +120,7 @@ Bench::Bench(uint64_t seed, int argc, char** argv)
   for (int i = 1; i < argc; ++i)
     if (!std::strcmp(argv[i], "+trace")) trace = true;
   top.reset(new Vpfh_store_tb(context.get()));
+  Verilated::addExitCb(write_coverage_on_exit, context.get());
   write_valid_prob.assign(sources, 1.0);
   drain_ready_prob.assign(feeds, 1.0);
   take_wanted.assign(feeds, 0);
@@ -135,6 +146,7 @@ Bench::Bench(uint64_t seed, int argc, char** argv)
 }
 
 Bench::~Bench() {
+  Verilated::removeExitCb(write_coverage_on_exit, context.get());
   top->final();
 #if VM_COVERAGE
   context->coveragep()->write();

@@ -911,6 +911,14 @@ A figure or cover point that misses fails the target unless
 ``verilator_coverage`` output that the script cannot parse, or a failing
 ``verilator_coverage`` always fails it.
 
+A test that a failed assertion stops writes its data file before it exits,
+and it still fails in ``make test``. Verilator ends such a run with
+``exit()`` from inside the model, past the testbench's destructor, so every
+testbench registers an exit callback that writes the file, and the
+top-level testbench writes its cover points there too. The cycle watchdog
+of the engine testbench writes the file in the same way. A test killed by
+the runner's wall-clock limit writes nothing.
+
 Coverage adds to the cost of ``make test``. Built side by side on a shared
 machine, the small top-level testbench took 875 s to build with coverage
 against 694 s without, and ``full_rate`` on it took 19.1 s of CPU against
@@ -1157,12 +1165,18 @@ pdr had not found its counterexample after a few minutes.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate one-line
+The mutant table ``dv/mutants/mutants.tsv`` holds 29 deliberate one-line
 faults in the RTL, drawn by ``dv/mutants/draw.py`` with ``shuf`` from a
-fixed list of operators, half of them in control logic. Each row gives the
-file, the line number, the old and new text, the tests that must catch the
-fault and a note. You run the whole table with ``make mutants``, which is part
-of the CI command.
+fixed list of operators. Each row gives the file, the line number, the old
+and new text, the tests that must catch the fault and a note. You run the
+whole table with ``make mutants``, which is part of the CI command.
+
+Thirty rows were drawn, half of them in control logic. Row 11 has left the
+table because its line is gone. It named the older-beat term of
+``fault_in_bad_beat`` in ``pfh_msg_framer.sv``, which is read only where the
+older beat is not a last beat with a frame error and so is never true. Its
+eqy proof showed the row equivalent, and the term was then removed. The
+runs under Results below were made with all 30 rows.
 
 For every row, ``dv/mutants/run.sh`` copies the tracked files into a folder
 of its own under ``build/mutants``, replaces the line in that copy and runs
@@ -1294,18 +1308,18 @@ minutes for the mutants is not shown.
    * - 11
      - out
      - ``pfh_msg_framer.sv:328``
-     - proved equivalent by eqy
+     - proved equivalent by eqy, then left the table with its line
    * - 12
      - out
-     - ``pfh_msg_framer.sv:513``
+     - ``pfh_msg_framer.sv:516``
      - killed by ``small/two_ranges``
    * - 13
      - out
-     - ``pfh_msg_framer.sv:164``
+     - ``pfh_msg_framer.sv:166``
      - killed by ``small/framing``
    * - 14
      - out
-     - ``pfh_msg_framer.sv:162``
+     - ``pfh_msg_framer.sv:164``
      - killed by ``small/framing``
    * - 15
      - csr
@@ -1329,7 +1343,7 @@ minutes for the mutants is not shown.
      - killed by ``small/empty 1``
    * - 20
      - common
-     - ``pfh_ram_1r1w.sv:146``
+     - ``pfh_ram_1r1w.sv:156``
      - killed by ``small/empty 1``
    * - 21
      - seq

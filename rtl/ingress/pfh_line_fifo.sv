@@ -8,7 +8,11 @@ module pfh_line_fifo
     parameter int unsigned NUM_SRC   = 9,
     /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned NUM_FEEDS = 4,
-    parameter int unsigned SRC_INDEX = 0
+    parameter int unsigned SRC_INDEX = 0,
+
+    // Payload words and packet slots, cut down only by the proofs
+    parameter int unsigned FIFO_WORDS = FIFO_BYTES / (LINE_DW / 8),
+    parameter int unsigned PKT_DEPTH  = 32
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -21,14 +25,12 @@ module pfh_line_fifo
 );
 
   localparam int unsigned WORD_BYTES = LINE_DW / 8;
-  localparam int unsigned FIFO_WORDS = FIFO_BYTES / WORD_BYTES;
   localparam int unsigned ROWS = FIFO_WORDS / 2;
   localparam int unsigned WADDR_W = $clog2(FIFO_WORDS);
   localparam int unsigned ROW_W = WADDR_W - 1;
   localparam int unsigned AVAIL_W = WADDR_W + 1;
   localparam int unsigned BYTES_W = LEN_W + 1;
   localparam int unsigned BEAT_W = BYTES_W - 4;
-  localparam int unsigned PKT_DEPTH = 32;
   localparam int unsigned PKT_W = $clog2(PKT_DEPTH);
   localparam int unsigned VQ_DEPTH = 4;
 

@@ -25,6 +25,7 @@ module pfh_reorder_store_chk
 
     // Free list
     input logic [NUM_FEEDS-1:0] free_grant,
+    input blk_t free_blk[NUM_FEEDS],
     input logic [NUM_SRC-1:0] alloc_req,
     input logic [NUM_SRC-1:0] alloc_grant,
     input blk_t alloc_blk,
@@ -347,6 +348,86 @@ module pfh_reorder_store_chk
         wr[s].valid && wr[s].last && wr[s].first |-> wr[s].meta.pay_len <= len_t'(PATH_BYTES));
   end
 
+  // Follow every block to the packet it belongs to, by the packet's first block
+  localparam int unsigned FEED_IDX_W = (NUM_FEEDS > 1) ? $clog2(NUM_FEEDS) : 1;
+
+  blk_t                  writing     [     NUM_SRC];
+  logic [    ADDR_W-1:0] packet_of   [STORE_BLOCKS];
+  logic [FEED_IDX_W-1:0] feed_of     [STORE_BLOCKS];
+  logic [     QUOTA_W:0] allocated_of[STORE_BLOCKS];
+  logic [     QUOTA_W:0] freed_of    [STORE_BLOCKS];
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_writing
+    always_ff @(posedge clk) begin
+      if (!rst_n) writing[s] <= '0;
+      else if (wr[s].valid && wr[s].ready && wr[s].first) writing[s] <= wr[s].meta.handle;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int f = 0; f < NUM_FEEDS; f++) begin
+        if (free_grant[f]) begin
+          freed_of[packet_of[free_blk[f][ADDR_W-1:0]]] <=
+              freed_of[packet_of[free_blk[f][ADDR_W-1:0]]] + 1'b1;
+        end
+      end
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (alloc_grant[s]) begin
+          packet_of[alloc_blk[ADDR_W-1:0]] <= writing[s][ADDR_W-1:0];
+          allocated_of[writing[s][ADDR_W-1:0]] <= allocated_of[writing[s][ADDR_W-1:0]] + 1'b1;
+        end
+      end
+      for (int f = 0; f < NUM_FEEDS; f++) begin
+        if (handle_take[f] && handle_valid[f]) begin
+          packet_of[handle[f][ADDR_W-1:0]] <= handle[f][ADDR_W-1:0];
+          feed_of[handle[f][ADDR_W-1:0]] <= FEED_IDX_W'(f);
+          allocated_of[handle[f][ADDR_W-1:0]] <= (QUOTA_W + 1)'(1);
+          freed_of[handle[f][ADDR_W-1:0]] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_links
+    logic [    ADDR_W-1:0] freed_packet;
+    logic [FEED_IDX_W-1:0] freed_feed;
+    logic [    ADDR_W-1:0] back;
+    logic [     QUOTA_W:0] back_allocated;
+    logic [     QUOTA_W:0] back_freed;
+    logic [FEED_IDX_W-1:0] back_feed;
+
+    always_comb begin
+      freed_packet = packet_of[free_blk[f][ADDR_W-1:0]];
+      freed_feed = feed_of[freed_packet];
+      back = back_handle[f][ADDR_W-1:0];
+      back_allocated = allocated_of[back];
+      back_freed = freed_of[back];
+      back_feed = feed_of[back];
+    end
+
+    // Offer as a first block only a block that no packet holds
+    a_handle_unheld :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        handle_valid[f] |-> !owned[handle[f][ADDR_W-1:0]]);
+
+    // Free only a held block of a packet that this feed holds, so each block comes back once
+    a_free_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        free_grant[f] |-> 32'(free_blk[f]) < STORE_BLOCKS && owned[free_blk[f][ADDR_W-1:0]]);
+
+    a_free_own_feed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        free_grant[f] |-> awaiting[freed_packet] && freed_feed == FEED_IDX_W'(f));
+
+    // Hand a packet back once every block it was given is free, with that count
+    a_handback_whole :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        back_valid[f] |-> awaiting[back] && back_feed == FEED_IDX_W'(f) &&
+        back_freed == back_allocated &&
+        (QUOTA_W + 1)'(ctl[f].handback_blocks) == back_allocated);
+  end
+
 endmodule
 
 bind pfh_reorder_store pfh_reorder_store_chk #(
@@ -365,6 +446,7 @@ bind pfh_reorder_store pfh_reorder_store_chk #(
     .handle_take   (handle_take),
     .plink_wr_valid(plink_wr_valid),
     .free_grant    (free_grant),
+    .free_blk      (free_blk),
     .alloc_req     (alloc_req),
     .alloc_grant   (alloc_grant),
     .alloc_blk     (alloc_blk),

@@ -33,18 +33,26 @@ setting() {
 passed=0
 failed=0
 
-# Run each proof file, every task of it, from the repository root
+# Start every proof file at once, from the repository root
 cd "$root"
+for sby_file in dv/formal/*.sby; do
+  name=$(basename "$sby_file" .sby)
+  echo "formal: starting $name"
+  rm -rf "$out/$name" "$out/$name"_* "$out/$name.time"
+  (
+    start=$SECONDS
+    sby -f "$sby_file" --prefix "$out/$name" > "$out/$name.log" 2>&1
+    echo $((SECONDS - start)) > "$out/$name.time"
+  ) &
+done
+wait
+
+# Report every task of every file
 for sby_file in dv/formal/*.sby; do
   name=$(basename "$sby_file" .sby)
   tasks=$(awk '/^\[/ { section = $0; next } section == "[tasks]" && NF { print $1 }' "$sby_file")
   [ -n "$tasks" ] || tasks=-
-
-  echo "formal: $name"
-  rm -rf "$out/$name" "$out/$name"_*
-  start=$SECONDS
-  sby -f "$sby_file" --prefix "$out/$name" > "$out/$name.log" 2>&1
-  elapsed=$((SECONDS - start))
+  elapsed=$(cat "$out/$name.time" 2> /dev/null || echo "?")
 
   for task in $tasks; do
     dir=$out/$name

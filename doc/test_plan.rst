@@ -1016,9 +1016,10 @@ test reads and compares with the model, but they are not cover points.
 Formal proofs
 -------------
 
-Three units are proved at small sizes with SymbiYosys, where simulation is
-least likely to reach the failing case: the free list of the reorder store,
-the record sequencer and the round-robin arbiter. Each proof instantiates
+Five parts of the block are proved at small sizes with SymbiYosys, where
+simulation is least likely to reach the failing case: the free list of the
+reorder store, the line FIFO, the block and packet links of the reorder
+store, the record sequencer and the round-robin arbiter. Each proof instantiates
 one unit in a wrapper under ``dv/formal`` that sets small parameters and
 drives the ports within the rules of the neighbouring units, stated as
 assumptions. The RAM wrappers fall to their flop form at these sizes.
@@ -1026,14 +1027,15 @@ assumptions. The RAM wrappers fall to their flop form at these sizes.
 Yosys reads only immediate assertions and a clocked ``assert property`` of
 one expression, so the wrappers write every property as one expression over
 registered history. The port properties are also written as concurrent SVA in
-the unit's bound checker (``pfh_reorder_store_chk``, ``pfh_record_seq_chk`` and
-``pfh_rr_arb_chk``), so they also run in the top-level tests, and the store
-and arbiter checkers in the store unit tests as well.
+the unit's bound checker (``pfh_reorder_store_chk``, ``pfh_line_fifo_chk``,
+``pfh_record_seq_chk`` and ``pfh_rr_arb_chk``), so they also run in the
+top-level tests, and the store and arbiter checkers in the store unit tests
+as well.
 
 You run the proofs with ``make formal``, which calls ``dv/formal/run.sh``.
-It runs every ``.sby`` file under ``dv/formal`` and every task in it, prints
-each task's result with its mode, depth and engine, and ends with a line such
-as ``10 passed, 0 failed``. A failed or undecided proof, a time-out (600 s a
+It starts every ``.sby`` file under ``dv/formal`` at once, runs every task
+in it, prints each task's result with its mode, depth and engine, and ends
+with a line such as ``13 passed, 0 failed``. A failed or undecided proof, a time-out (600 s a
 file) or a missing tool fails the target. Work folders go to
 ``build/formal``.
 
@@ -1057,6 +1059,37 @@ file) or a missing tool fails the target. Work folders go to
        (``a_held_plus_free``)
      - k-induction, depth 3, smtbmc with bitwuzla
      - Proved
+   * - ``line_fifo/order``
+     - ``pfh_line_fifo``, 4 payload words, 4 packet slots, 2 feeds
+     - A word picked freely from a packet picked freely leaves at its own
+       place in a read of that packet picked freely (``a_word_data``,
+       ``a_word_in_beat``), every read of a packet carries all of its bytes
+       and its error flag and no byte that is not yet written
+       (``a_read_whole``, ``a_read_written``), a read starts with its first
+       beat (``a_read_first``), a drop verdict reads nothing and a store or
+       feed verdict reads once (``a_read_owed``), only one read port is
+       driven (``a_one_port``), and the two properties of the space task
+     - Bounded, depth 9, smtbmc with bitwuzla
+     - No failure to depth 9
+   * - ``line_fifo/space``
+     - ``pfh_line_fifo``, 4 payload words, 4 packet slots, 2 feeds
+     - Every payload beat within the admitted length is taken at once
+       (``a_beat_ready``), and all space is back once no packet is held
+       (``a_space_back``)
+     - k-induction, depth 2, smtbmc with bitwuzla
+     - Proved
+   * - ``store_links``
+     - ``pfh_reorder_store``, 4 blocks in 2 banks, 2 feeds, 2 writers
+     - A first block is offered and a later block allocated only while no
+       packet holds it (``a_handle_unheld``, ``a_alloc_unheld``), a packet
+       gets exactly the blocks its length needs (``a_alloc_within``), a
+       reader frees only a held block of a packet that its own feed drains
+       (``a_free_held``, ``a_free_own_drain``), a packet is handed back only
+       once all of its blocks are free, with their count
+       (``a_handback_whole``), and held plus free blocks equal the store
+       (``a_held_plus_free``)
+     - Bounded, depth 13, smtbmc with bitwuzla
+     - No failure to depth 13
    * - ``record_seq/order``
      - ``pfh_record_seq``, 2 feeds, 2 engines
      - Each feed's records leave in ticket order, none twice and none
@@ -1082,10 +1115,12 @@ file) or a missing tool fails the target. Work folders go to
      - Unbounded, abc pdr
      - Proved
 
-One ``make formal`` run took 76 s: 30 s for the free list, 39 s for both
-sequencer tasks and 7 s for the seven arbiter tasks. On a machine busy with
-other builds, an earlier run with a bounded order check and three arbiter
-sizes took 4 min 36 s.
+One ``make formal`` run, with the five files started at once on 8 cores
+busy with other builds (load average about 26), took 3 min 14 s: 193 s for
+the free list, 183 s for both sequencer tasks, 169 s for the store links,
+95 s for both line FIFO tasks and 39 s for the seven arbiter tasks. The ten
+tasks that came before the line FIFO and store link proofs took 76 s one
+after another on a quieter machine.
 
 The free-list wrapper assumes that the drain readers free only held blocks,
 two readers never the same block in one cycle, that a tracker takes only an
@@ -1122,6 +1157,70 @@ at each take (``a_ticket_order``), and counts the records in flight over all
 feeds together (``a_conserved``), because it does not see the feed of an
 arriving record.
 
+The line FIFO wrapper stands for the filter, the recovery input, the
+trackers and the feed schedulers. A packet starts only while no packet is
+being written, and only with room for its length and a free packet slot, as
+the filter admits it. A packet of length zero takes words as they come, as
+the recovery input does, up to the bytes that were free at its start, and
+holds a beat that is not taken. Beats are full but for the last, and an
+empty last beat after payload comes only from the recovery input. Verdicts
+arrive one a cycle, only with room and only for started packets, with any
+action and feed and any number of them for a packet. Three free inputs pick
+a packet, one of its words and one of its store or feed reads, and the
+wrapper compares the word where that read carries it. Because the picks are
+free, the proof covers every word of every packet and read up to its depth,
+so a word that is lost, duplicated, taken from another packet or placed out
+of order fails ``a_word_data``. The wrapper counts packets, verdicts and
+read beats at the ports and reads only the packet count and the space
+registers, for ``a_space_back``. Both wraps of the FIFO are reached by step
+6, as cover statements in the wrapper show when you run the file in cover
+mode (``c_read_wraps`` for a read across the end of the payload RAM,
+``c_slot_reused`` for the fifth packet). The order task is bounded,
+because k-induction would need invariants that tie the picked word to the
+payload RAM and the verdict queue, which are not written, and an abc pdr
+run at 8 payload words was stopped undecided after about two minutes.
+Bounded runs slow down sharply past 9 cycles (depth 10 took 183 s). The
+space task keeps only the handshake and space properties and adds
+invariants over internal state: the packet count agrees with the slot
+pointers and stays below the slot count, only the packet being written is
+unfinished and its byte count is the bytes sent, free, reserved and held
+words add up to the FIFO, the reservation of the packet being written
+covers the rest of its length, a read beat belongs to a queued store or
+feed verdict of a held packet, and the verdict queue's pointers agree with
+its count. With them induction closes at depth 2. The bound checker
+``pfh_line_fifo_chk`` carries the same properties, with an LFSR in place of
+the free picks. It follows one packet at a time, one of its words and its
+first store or feed read, and lets the packet go once that read ends or its
+final verdict is a drop with no read pending.
+
+The store wrapper stands for the writers' sources, the trackers and the
+feed schedulers. A tracker takes an offered first block for a packet of 1 to
+96 bytes (one or two blocks), queues the packet at one of the two sources
+and, if its list is not empty, writes the packet link from the list tail in
+the same cycle. It takes a block only while the blocks promised to packets
+not yet handed back, plus one offered first block per feed, fit in the
+store, so a writer never waits for a block that is not there. Each source
+writes its packets in order and holds a beat until it is taken. A scheduler
+drains one to four packets from the head of its list and holds the request
+until it is taken, and the packets may still be waiting for their writer.
+The wrapper keeps a shadow of every block (held or not, and its packet), of
+each packet's feed, size and freed blocks, and of the lists, and reads the
+store's allocation and free grants by name. Blocks collide at 4 blocks in 2
+banks, the smallest store the unit builds. With two first blocks offered, a
+freed block is taken again, as a first block or as a later block of a
+packet, at step 12 (cover statements ``c_reuse_first`` and
+``c_reuse_next``), so depth 13 includes the first reuse but not the second
+free of a reused block. The proof leaves out insertion in the middle of a
+list (where the tracker writes two links), packets of three or more blocks,
+reset under traffic, the payload data and the emitted beats. The bound
+checker ``pfh_reorder_store_chk`` follows every block to its packet in the
+same way and asserts ``a_handle_unheld``, ``a_free_held`` and
+``a_handback_whole``, with the count of blocks given to the packet in place
+of the size from its length. In place of ``a_free_own_drain`` it asserts
+that the feed frees only blocks of its own packets that are not yet handed
+back (``a_free_own_feed``), because it does not see which packets a drain
+covers.
+
 Every proof was shown to fail on a fault planted in a copy of its unit, run
 once outside the product.
 
@@ -1153,6 +1252,26 @@ once outside the product.
    * - The sequencer's arbiter never advances
      - ``record_seq/progress``, run bounded to 16 cycles
      - ``a_eligible_taken`` at cycle 9
+   * - The even payload bank of ``pfh_line_fifo`` reads the same row as the
+       odd bank when a read starts on an odd word
+     - ``line_fifo/order``
+     - ``a_word_data`` at cycle 6
+   * - The line FIFO frees a packet's space on every verdict, not only the
+       last
+     - ``line_fifo/order`` and ``line_fifo/space``
+     - ``a_space_back`` at cycle 4, and the induction step of the space
+       task fails
+   * - The line FIFO is ready only while unreserved words are free
+     - ``line_fifo/order`` and ``line_fifo/space``
+     - ``a_beat_ready`` at cycle 3, and the induction step of the space task
+       fails at ``a_beat_ready``
+   * - A store writer links each new block from itself instead of from the
+       block before it
+     - ``store_links``
+     - ``a_free_held`` at cycle 12, a block freed that no packet holds
+   * - A drain reader hands a packet back with one block more than it freed
+     - ``store_links``
+     - ``a_handback_whole`` at cycle 9
 
 The free-list and sequencer-order faults end undecided in the k-induction
 runs, which fails the target as well, and the bounded runs give their

@@ -65,7 +65,7 @@ make lint test elab formal mutants coverage
 | `make test` | The model's self-check, both unit testbenches and the top-level tests of both builds, with the RTL built for coverage |
 | `make coverage` | `make test`, then the merged line and branch coverage of the shipped RTL and the test plan's cover points |
 | `make elab` | Yosys structural checks of each build, with the hierarchy kept as synthesis keeps it and then flattened (no latch, loop, undriven net, or net driven by two instances) |
-| `make formal` | SymbiYosys proofs of the store free list, the record sequencer and the round-robin arbiter at small sizes (see the test plan) |
+| `make formal` | SymbiYosys proofs of the store free list and links, the line FIFO, the record sequencer and the round-robin arbiter at small sizes (see the test plan) |
 | `make mutants` | Every row of the mutant table, each fault on its own copy of the tree against its named tests, or proved equivalent with eqy (see the test plan) |
 | `make model` | The Murphi protocol models (Debian package `rumur`), outside CI |
 | `make synth`, `make pnr` | ASAP7 synthesis of the top and layout unit by unit (see `syn/README.rst`), outside CI |
@@ -146,7 +146,7 @@ printed by the tests themselves in `make test`.
 | Microwords a message (formats 1, 2, 3) | 1.35, 1.27, 2.00 | | 3 | `make test` (`microcode`) |
 | Ingress filter after routing, WC setup / BC hold slack, before its split | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
 | Protocol model states (messages, pipeline) | 20,035, 77,792 | | no error | `make model` |
-| Formal proofs, ten tasks, each unbounded or by k-induction | 10 passed | | no failure or undecided result | `make formal` |
+| Formal proofs, thirteen tasks, eleven unbounded or by k-induction, the line FIFO order at depth 9 and the store links at depth 13 | 13 passed | | no failure or undecided result | `make formal` |
 | Mutant rows killed, proved equivalent and waived (top-level rows on the small build) | | 27, 2 and 1 of 30 | every row, at most two waived | `make mutants` |
 | Whole mutant run from an empty compiler cache, on 8 cores shared with a synthesis run | | 10 min 38 s (4 min 51 s of reference runs) | | `make mutants` |
 | Whole CI command from a clean clone with an empty HOME, on the same machine, both builds | 23 min 21 s | 23 min 21 s | about half an hour | `.ci/run` |
@@ -227,5 +227,7 @@ Open design work:
 Not built or not run yet: the gate-level test of a synthesized netlist,
 and layout of any unit but the ingress filter.
 
-The formal proofs leave out the line FIFO and the store's block and packet
-links.
+The formal proofs of the line FIFO's word order and of the store's block
+and packet links are bounded (depth 9 and 13), and the store proof leaves
+out insertion in the middle of a held list and packets of three or more
+blocks.

@@ -1277,6 +1277,14 @@ The free-list and sequencer-order faults end undecided in the k-induction
 runs, which fails the target as well, and the bounded runs give their
 counterexamples. The arbiter fault in the sequencer was run bounded because
 pdr had not found its counterexample after a few minutes.
+
+The checker forms of the new properties were run once on copies with the
+same kind of fault. With the even-bank fault, ``a_word_data`` fails in
+``overload``, ``full_rate`` and ``random_formats`` on the small build, while
+``le32_pair`` and ``trim`` pass, because no read in them starts on an odd
+word. With the writer link fault, ``a_free_held`` fails in the store unit
+test ``links`` on the small store.
+
 Mutants
 -------
 

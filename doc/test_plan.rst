@@ -1179,7 +1179,8 @@ mode (``c_read_wraps`` for a read across the end of the payload RAM,
 because k-induction would need invariants that tie the picked word to the
 payload RAM and the verdict queue, which are not written, and an abc pdr
 run at 8 payload words was stopped undecided after about two minutes.
-Bounded runs slow down sharply past 9 cycles (depth 10 took 183 s). The
+Bounded runs slow down sharply past 9 cycles (depth 10 took 183 s), and a
+run at depth 11 outside ``make formal`` also passed, in 168 s. The
 space task keeps only the handshake and space properties and adds
 invariants over internal state: the packet count agrees with the slot
 pointers and stays below the slot count, only the packet being written is
@@ -1209,8 +1210,10 @@ store's allocation and free grants by name. Blocks collide at 4 blocks in 2
 banks, the smallest store the unit builds. With two first blocks offered, a
 freed block is taken again, as a first block or as a later block of a
 packet, at step 12 (cover statements ``c_reuse_first`` and
-``c_reuse_next``), so depth 13 includes the first reuse but not the second
-free of a reused block. The proof leaves out insertion in the middle of a
+``c_reuse_next``), so depth 13 includes the first reuse. A reused block is
+freed again at step 18 (``c_free_again``), past the depth of
+``make formal``. A run at depth 16 outside ``make formal`` also passed, in
+238 s. The proof leaves out insertion in the middle of a
 list (where the tracker writes two links), packets of three or more blocks,
 reset under traffic, the payload data and the emitted beats. The bound
 checker ``pfh_reorder_store_chk`` follows every block to its packet in the

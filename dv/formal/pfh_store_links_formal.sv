@@ -442,4 +442,16 @@ module pfh_store_links_formal
   c_reuse_next :
   cover property (@(posedge clk) disable iff (!rst_n) alloc_any && recycled[alloc_blk[ADDR_W-1:0]]);
 
+  logic free_recycled;
+
+  always_comb begin
+    free_recycled = 1'b0;
+    for (int f = 0; f < NUM_FEEDS; f++) begin
+      if (free_grant[f] && recycled[free_blk[f][ADDR_W-1:0]]) free_recycled = 1'b1;
+    end
+  end
+
+  c_free_again :
+  cover property (@(posedge clk) disable iff (!rst_n) free_recycled);
+
 endmodule

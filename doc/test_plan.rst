@@ -1212,8 +1212,8 @@ freed block is taken again, as a first block or as a later block of a
 packet, at step 12 (cover statements ``c_reuse_first`` and
 ``c_reuse_next``), so depth 13 includes the first reuse. A reused block is
 freed again at step 18 (``c_free_again``), past the depth of
-``make formal``. A run at depth 16 outside ``make formal`` also passed, in
-238 s. The proof leaves out insertion in the middle of a
+``make formal``. Runs at depth 16 and 19 outside ``make formal`` also
+passed, in 238 s and 17 min. The proof leaves out insertion in the middle of a
 list (where the tracker writes two links), packets of three or more blocks,
 reset under traffic, the payload data and the emitted beats. The bound
 checker ``pfh_reorder_store_chk`` follows every block to its packet in the

@@ -506,12 +506,6 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        Each frame must add exactly one to one of them, and the frames counted
        as dropped are handed to the model as having found no FIFO room. Fails
        if no frame is dropped
-     - The ``targets`` frames sent in rounds, one frame per line at once, with
-       ``m_rec_tready`` high in 20% of cycles (large) or 3% (small). After each
-       round every line's packets and dropped counters are read. Each frame
-       must add exactly one to one of them, and the frames counted as dropped
-       are handed to the model as having found no FIFO room. Fails if no frame
-       is dropped
    * - ``drain_deadline``
      - Stall policy, no recovery answers, 100 idle cycles after every
        frame, B skewed by 4,000 cycles (5,000 in the small build), hold and

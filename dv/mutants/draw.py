@@ -127,7 +127,7 @@ def main():
     parser.add_argument("--relocate", action="store_true",
                         help="find each row's line again by its drawn text")
     parser.add_argument("--id", action="append", help="row to relocate, all rows if none")
-    parser.add_argument("--unit", action="append", help="name:test:file[,file...]")
+    parser.add_argument("--unit", action="append", help="name:test:file[,file...], where the test may contain colons")
     parser.add_argument("--count", type=int, help="mutants per unit")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
@@ -142,7 +142,9 @@ def main():
 
     added = []
     for spec in args.unit:
-        name, test, files = spec.split(":", 2)
+        # The test may hold colons itself (top:small:name), the file list never does
+        name, rest = spec.split(":", 1)
+        test, files = rest.rsplit(":", 1)
         pool = {}
         for path in files.split(","):
             for number, body, old, new, split in candidates(path):

@@ -1321,6 +1321,7 @@ struct Model::Impl {
     }
 
     OutItem rejoined;
+    uint64_t given_end = result.back_from;
     if (result.give_back) {
       std::vector<OutItem> returned;
       OutItem head = item;
@@ -1339,6 +1340,7 @@ struct Model::Impl {
           add_gap(f, back.first, back.end, true);
         else if (before(back.first, fs.next))
           fs.next = back.first;
+        if (!back.out_of_order) given_end = serial_max(given_end, back.end);
         if (back.fills_gap && !rejoined.fills_gap) rejoined = back;
       }
     }
@@ -1348,10 +1350,10 @@ struct Model::Impl {
     redecide_deferred(f);
     pump(f);
 
-    // Units given back and not refilled form a fresh gap below held data, or rejoin the gap that
-    // their given-back fill was closing and keep its deadlines
+    // Units given back and not refilled form a fresh gap, whether or not data is held beyond
+    // them, or rejoin the gap that their given-back fill was closing and keep its deadlines
     if (result.give_back) {
-      uint64_t frontier = fs.next;
+      uint64_t frontier = serial_max(fs.next, given_end);
       for (const auto& held : fs.held) frontier = serial_max(frontier, held.second.end);
       for (const Gap& gap : fs.gaps) {
         if (!gap.published) frontier = serial_max(frontier, gap.end);

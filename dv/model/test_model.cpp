@@ -1258,7 +1258,8 @@ void test_give_back() {
   send(model, 1, 105, 5, 1001);
   model.advance_to(1400);
   check_value(model.next_sequence(0), 103, "P back at the first unit given back");
-  check(model.direct_mode(0), "nothing held, so no gap");
+  check(!model.direct_mode(0), "given-back units form a gap although nothing is held");
+  check_value(model.open_gaps(0), 1, "one gap for the units given back");
   send(model, 1, 103, 7, 1500);
   model.advance_to(2000);
   std::vector<pfh::Record> expected;

@@ -559,6 +559,45 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        server, so the gap in front of packet 41 has no packet before it when
        B's copy of packet 41 fills its start. Every unit must still be
        emitted in order. Run on the small build only
+   * - ``reset_held``
+     - The pair case under the stall policy, reset seven times with packet 40
+       lost on both lines. The resets fall while the held run behind it waits,
+       in the drain that follows the recovered packet with ``m_rec_tready``
+       high in 5% of cycles, while the recovered packet is half taken on
+       ``s_rcv``, while line B's fill of packet 40 has records waiting at a
+       stalled output, while a recovery request waits with ``m_req_tready``
+       low, after two beats of a request, and while the feed, disabled with
+       its held run in the store, still reads ``FLUSHING``. Each reset comes
+       with the lines between frames.
+       For 200 cycles after it no record or request may be valid, and then
+       ``STORE_FREE`` must read the whole store, ``HELD``, ``STATE``,
+       ``NEXT_SEQ``, ``SESSION`` and ``FEED_CTRL`` of every feed must read
+       zero apart from the direct-mode bit, and every counter must read zero.
+       The feed is configured again and fresh traffic follows. After the last
+       reset the whole pair case runs with packets lost on one line and on
+       both, and must match the model record for record. No record or request
+       may leave after a reset before a feed is enabled again, and no record
+       may carry an ingress time from before the reset
+   * - ``drained_framing``
+     - Stall policy with the le32 format, a hold of 3,000 and an abandon time
+       of 6,000 cycles, recovery answers after 500 cycles. Twice, A loses one
+       packet of five messages and stores the three behind it, and the middle
+       one has a length past the end at its third message, while B's copies
+       are good. In the first round B copies the stored packets while they
+       are held and then fills the loss, so the drain gives back the rest of
+       the broken packet and the packet queued behind it. Those copies were
+       duplicates, so the given-back units must come from the recovery server.
+       In the second round B sends its copies after the give-back, and they
+       must fill the units
+   * - ``ooo_framing``
+     - Publish-through with the le32 format, a hold of 1,500 and an abandon
+       time of 4,000 cycles, no recovery answers. Twice, a packet lost on
+       both lines is published with a gap record, and A's late copy of it
+       then arrives with a length past the end at its third message, so it is
+       emitted out of order and gives its last three units back. In the first
+       round B's good copy follows and must fill them out of order. In the
+       second round nothing does, so they must be abandoned, and B's copy
+       after the abandon deadline is late
 
 Random formats
 --------------
@@ -834,6 +873,13 @@ Requirements and review findings
      - ``drain_copies``, ``drain_copies_stall``
    * - Feed disable with packets held, gaps open and a drain under way
      - ``feed_disable`` in both builds
+   * - Reset while the store holds data, in a drain, with a recovered packet
+       half taken, with the record output stalled, with a recovery request
+       waiting or partly sent, and while a disabled feed flushes
+     - ``reset_held`` in both builds
+   * - A drained packet or an out-of-order emit that ends short in a framing
+       error
+     - ``drained_framing``, ``ooo_framing`` in both builds
 
 .. list-table:: Coverage of design review findings
    :header-rows: 1

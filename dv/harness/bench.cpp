@@ -102,11 +102,13 @@ std::string Record::describe() const {
 
 LineMac::LineMac(unsigned line, std::mt19937_64 &random) : line_(line), random_(random) {}
 
-void LineMac::load(const std::vector<PcapFrame> &frames, const MacSettings &settings, uint64_t start_cycle) {
+void LineMac::load(const std::vector<PcapFrame> &frames, const MacSettings &settings, uint64_t start_cycle,
+                   unsigned first, unsigned end) {
   settings_ = settings;
-  if (frames.empty()) return;
-  uint64_t origin = frames.front().time_ns;
-  for (unsigned n = 0; n < frames.size(); ++n) {
+  end = std::min<unsigned>(end, unsigned(frames.size()));
+  if (first >= end) return;
+  uint64_t origin = frames[first].time_ns;
+  for (unsigned n = first; n < end; ++n) {
     LineFrame frame;
     frame.line = line_;
     frame.number = n;

@@ -121,9 +121,12 @@ struct MacSettings {
 class LineMac {
  public:
   LineMac(unsigned line, std::mt19937_64 &random);
-  void load(const std::vector<PcapFrame> &frames, const MacSettings &settings, uint64_t start_cycle);
+  // Queue frames [first, end) of a pcap, keeping their pcap numbers
+  void load(const std::vector<PcapFrame> &frames, const MacSettings &settings, uint64_t start_cycle,
+            unsigned first = 0, unsigned end = ~0u);
   void append(const std::vector<uint8_t> &bytes, uint64_t earliest_cycle, bool error);
   bool idle() const { return queue_.empty(); }
+  bool between_frames() const { return beat_ == 0 && !presenting_; }
   void abort();
   uint64_t overrun_cycles = 0;  // cycles a presented beat was not taken
 
@@ -162,6 +165,8 @@ class RecoveryServer {
   void clear() { pending_.clear(); sending_.reset(); request_beats_.clear(); }
   void queue_packet(unsigned feed, const std::vector<uint8_t> &payload, uint64_t cycle, bool error);
   bool idle() const { return pending_.empty() && !sending_; }
+  bool mid_packet() const { return sending_ && beat_ > 0; }
+  size_t request_beats() const { return request_beats_.size(); }
   ServerSettings settings;
 
   void drive(uint64_t cycle, bool in_reset, bool &req_ready, bool &valid, uint64_t &data, uint8_t &keep,

@@ -22,3 +22,4 @@ void final_checks(Bench &bench);
 void expect_model_reaches(Bench &bench, const std::function<bool(const Record &)> &match, const std::string &what);
 const std::vector<TestEntry> &timer_tests();
 const std::vector<TestEntry> &feed_tests();
+const std::vector<TestEntry> &held_tests();

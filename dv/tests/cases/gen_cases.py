@@ -142,6 +142,7 @@ class Case:
         self.feeds = {}
         self.params = {}
         self.match = []
+        self.nano = False
 
     def feed(self, feed, fmt):
         self.feeds[feed] = fmt
@@ -162,7 +163,7 @@ class Case:
             for feed, fmt in sorted(self.feeds.items()):
                 text.write(f"feed {feed} {fmt}\n")
             for line, frames in sorted(self.lines.items()):
-                wrpcap(os.path.join(self.dir, f"line{line}.pcap"), frames)
+                wrpcap(os.path.join(self.dir, f"line{line}.pcap"), frames, nano=self.nano)
                 text.write(f"line {line} line{line}.pcap\n")
             for feed, frames in sorted(self.copies.items()):
                 for index, item in enumerate(frames):
@@ -538,6 +539,74 @@ def feed_disable_case(out, build, seed):
     case.write()
 
 
+def short_packet(unit, messages, cut):
+    """A le32 packet whose message cut claims more bytes than are left."""
+    broken = [bytearray(m) for m in messages]
+    broken[cut][0] = 120
+    return le32_packet(7, unit, [bytes(m) for m in broken])
+
+
+def planned_lines(case, build, a_plan, b_plan):
+    """Place (cycle, payload) plans on lines A and B, B timed from its first frame."""
+    line_a, line_b = lines_of(build, 0)
+    start = b_plan[0][0]
+    case.nano = True
+    timed_line(case, line_a, [frame(0, "A", p) for _, p in a_plan], [t for t, _ in a_plan])
+    timed_line(case, line_b, [frame(0, "B", p) for _, p in b_plan], [t - start for t, _ in b_plan])
+    case.params["b_skew_cycles"] = start
+
+
+def drained_framing_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "drained_framing")
+    case.params["first_seq"] = 100
+    case.feed(0, "le32")
+    messages = [[le32_message("a", rng) for _ in range(5)] for _ in range(15)]
+    good = [le32_packet(7, 100 + 5 * n, messages[n]) for n in range(15)]
+    bad = {n: short_packet(100 + 5 * n, messages[n], 2) for n in (3, 8)}
+
+    # Round 1: A stores 2 to 4 behind the loss of 1, and packet 3 breaks at
+    # its third message. B copies 2 to 4 while they are held, then fills 1.
+    # Round 2: the same on 6 to 9, but B copies 8 and 9 after the drain.
+    a_plan = [(0, good[0]), (300, good[2]), (600, bad[3]), (900, good[4]),
+              (12000, good[5]), (12300, good[7]), (12600, bad[8]), (12900, good[9])]
+    b_plan = [(1100, good[2]), (1250, good[3]), (1400, good[4]), (1600, good[1]),
+              (13500, good[6]), (14500, good[8]), (14650, good[9])]
+    for n in range(10, 15):
+        a_plan.append((16000 + 300 * (n - 10), good[n]))
+        b_plan.append((16150 + 300 * (n - 10), good[n]))
+    planned_lines(case, build, a_plan, b_plan)
+    case.params["broken_units"] = "115,140"
+    case.copies[0] = [frame(0, "A", p) for p in good]
+    case.write()
+
+
+def ooo_framing_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "ooo_framing")
+    case.params["first_seq"] = 100
+    case.feed(0, "le32")
+    messages = [[le32_message("a", rng) for _ in range(5)] for _ in range(14)]
+    good = [le32_packet(7, 100 + 5 * n, messages[n]) for n in range(14)]
+    bad = {n: short_packet(100 + 5 * n, messages[n], 2) for n in (1, 6)}
+
+    # Round 1: both lines lose 1 until its gap is published, then A's late
+    # copy of 1 breaks at its third message and B's good copy follows.
+    # Round 2: the same on 6 with no good copy until after the abandon
+    # deadline.
+    a_plan = [(0, good[0]), (300, good[2]), (600, good[3]), (2400, bad[1]), (2800, good[4]), (3600, good[5]),
+              (8300, good[7]), (8600, good[8]), (10400, bad[6])]
+    b_plan = [(3200, good[1]), (3400, good[4]), (3900, good[5])]
+    for n in range(9, 14):
+        a_plan.append((15500 + 300 * (n - 9), good[n]))
+        b_plan.append((15650 + 300 * (n - 9), good[n]))
+    b_plan.append((17500, good[6]))
+    planned_lines(case, build, a_plan, b_plan)
+    case.params["broken_units"] = "105,130"
+    case.copies[0] = [frame(0, "A", p) for p in good]
+    case.write()
+
+
 def session_high_water_case(out, build, seed):
     rng = random.Random(seed)
     case = Case(out, build, "session_high_water")
@@ -629,6 +698,8 @@ def main():
         session_high_water_case(args.out, build, seed + 20)
         drain_copies_case(args.out, build, seed + 24)
         feed_disable_case(args.out, build, seed + 25)
+        drained_framing_case(args.out, build, seed + 26)
+        ooo_framing_case(args.out, build, seed + 27)
         full_load_case(args.out, build, seed + 21, 60 if build == "large" else 30)
         if build == "large":
             engine_order_case(args.out, build, seed + 22)

@@ -1,0 +1,416 @@
+// Held mode and reset tests
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <set>
+#include <sstream>
+
+#include "Vpfh_top.h"
+#include "tests.h"
+
+extern "C" {
+#include "pfh_regs.h"
+}
+
+namespace {
+
+constexpr unsigned kLineA = 0;
+constexpr unsigned kLineB = 1;
+
+uint64_t case_param(Bench &bench, const std::string &name) {
+  auto found = bench.case_params.find(name);
+  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
+  return strtoull(found->second.c_str(), nullptr, 0);
+}
+
+std::vector<uint64_t> case_list(Bench &bench, const std::string &name) {
+  auto found = bench.case_params.find(name);
+  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
+  std::vector<uint64_t> values;
+  std::istringstream stream(found->second);
+  std::string item;
+  while (std::getline(stream, item, ',')) values.push_back(strtoull(item.c_str(), nullptr, 0));
+  return values;
+}
+
+double line_gbps(const Bench &bench) { return bench.shape.lines == 8 ? 25.0 : 10.0; }
+
+// Whether a line has sent pcap frame number since the phase began
+bool logged(const Bench &bench, size_t phase_start, unsigned line, unsigned number) {
+  for (size_t i = phase_start; i < bench.log.frames.size(); ++i)
+    if (bench.log.frames[i].line == line && bench.log.frames[i].number == number) return true;
+  return false;
+}
+
+void expect_equal(Bench &bench, const std::string &what, uint64_t seen, uint64_t expected) {
+  if (seen == expected) return;
+  char text[80];
+  snprintf(text, sizeof text, " reads 0x%" PRIx64 ", expected 0x%" PRIx64, seen, expected);
+  bench.fail(what + text);
+}
+
+unsigned epoch_now(const Bench &bench) { return unsigned(bench.log.reset_low_cycles.size()); }
+
+// Configure the pair case with its feed disabled, then enable it with no frame waiting
+void configure_pair(Bench &bench, uint32_t hold, uint32_t abandon) {
+  for (auto &mac : bench.macs) mac->pause_until(UINT64_MAX);
+  if (!bench.standard_setup(0, hold, abandon)) bench.abort_test("configuration refused");
+  printf("  feed enabled at cycle %" PRIu64 ", hold %u, abandon %u\n", bench.cycle(), hold, abandon);
+}
+
+// Send pcap frames [0, end) of both lines, skipping the given frame numbers
+void send_pair(Bench &bench, unsigned end, const std::set<unsigned> &lose_a, const std::set<unsigned> &lose_b,
+               uint64_t b_skew) {
+  uint64_t start = bench.cycle() + 200;
+  for (auto &line : bench.case_lines) {
+    MacSettings mac;
+    mac.gbps = line_gbps(bench);
+    mac.lose = line.first % 2 ? lose_b : lose_a;
+    if (line.first % 2) mac.skew_cycles = b_skew;
+    bench.macs[line.first]->pause_until(0);
+    bench.macs[line.first]->load(line.second, mac, start, 0, end);
+  }
+}
+
+// Stop new frames, let the ones under way end, and return once every line is idle
+void pause_lines(Bench &bench) {
+  for (auto &mac : bench.macs) mac->pause_until(UINT64_MAX);
+  bench.run_until(
+      [&] {
+        for (auto &mac : bench.macs)
+          if (!mac->between_frames()) return false;
+        return true;
+      },
+      5000, "the frames under way to end");
+}
+
+// Read HELD of feed 0 and fail when the case did not reach held data
+void expect_held(Bench &bench, const std::string &what) {
+  uint32_t held = bench.read(PFH_REG_HELD(0)) & 0x1FFF;
+  printf("  feed 0 holds %u blocks %s\n", held, what.c_str());
+  if (held == 0) bench.fail("feed 0 holds no block " + what + ", so the case misses its scenario");
+}
+
+// Every output stays low and every register reads its reset value
+void check_after_reset(Bench &bench) {
+  const uint64_t quiet_end = bench.cycle() + 200;
+  unsigned records = 0, requests = 0;
+  bench.run_until(
+      [&] {
+        records += bench.top->m_rec_tvalid != 0;
+        requests += bench.top->m_req_tvalid != 0;
+        return bench.cycle() >= quiet_end;
+      },
+      1000, "200 cycles after reset");
+  if (records)
+    bench.fail("m_rec_tvalid high in " + std::to_string(records) + " cycles after reset with no feed enabled");
+  if (requests)
+    bench.fail("m_req_tvalid high in " + std::to_string(requests) + " cycles after reset with no feed enabled");
+
+  // Store and feed status
+  uint32_t free_blocks = bench.read(PFH_REG_STORE_FREE) & 0x1FFF;
+  printf("  after reset: STORE_FREE %u of %u blocks\n", free_blocks, bench.shape.store_blocks());
+  expect_equal(bench, "STORE_FREE after reset", free_blocks, bench.shape.store_blocks());
+  for (unsigned feed = 0; feed < bench.shape.feeds; ++feed) {
+    std::string name = "feed " + std::to_string(feed) + " ";
+    expect_equal(bench, name + "FEED_CTRL after reset", bench.read(PFH_REG_FEED_CTRL(feed)), 0);
+    expect_equal(bench, name + "HELD after reset", bench.read(PFH_REG_HELD(feed)) & 0x1FFF, 0);
+    uint32_t state = bench.read(PFH_REG_STATE(feed));
+    expect_equal(bench, name + "open gaps after reset", PFH_STATE_OPEN_GAPS(state), 0);
+    expect_equal(bench, name + "FLUSHING after reset", state & PFH_STATE_FLUSHING, 0);
+    expect_equal(bench, name + "NEXT_SEQ after reset", bench.read64(PFH_REG_NEXT_SEQ_LO(feed)), 0);
+    expect_equal(bench, name + "SESSION after reset", bench.read64(PFH_REG_SESSION_LO(feed)), 0);
+  }
+
+  // Counters
+  unsigned nonzero = 0;
+  for (unsigned source = 0; source <= PFH_SRC_RECOVERY; ++source) {
+    if (source >= bench.shape.lines && source != PFH_SRC_RECOVERY) continue;
+    for (unsigned k = 0; k < PFH_CNT_KINDS; ++k)
+      if (bench.read64(PFH_REG_SRC_CNT_LO(source, k)) && nonzero++ < 5)
+        bench.fail("source " + std::to_string(source) + " counter " + std::to_string(k) + " is not zero after reset");
+  }
+  for (unsigned feed = 0; feed < bench.shape.feeds; ++feed)
+    for (unsigned k = 0; k < PFH_CNT_KINDS; ++k)
+      if (bench.read64(PFH_REG_FEED_CNT_LO(feed, k)) && nonzero++ < 5)
+        bench.fail("feed " + std::to_string(feed) + " counter " + std::to_string(k) + " is not zero after reset");
+  printf("  after reset: %u counters not zero\n", nonzero);
+}
+
+// Reset with the lines between frames, drop the frames not yet sent and check the reset state
+void reset_between_frames(Bench &bench, const std::string &what) {
+  pause_lines(bench);
+  bench.sink_ready = 1.0;
+  printf("  reset at cycle %" PRIu64 " %s, m_rec_tvalid %u, m_req_tvalid %u, %zu records so far\n", bench.cycle(),
+         what.c_str(), unsigned(bench.top->m_rec_tvalid), unsigned(bench.top->m_req_tvalid), bench.records.size());
+  bench.reset(8);
+  for (auto &mac : bench.macs) mac->abort();
+  check_after_reset(bench);
+}
+
+// First cycle of each epoch in which a FEED_CTRL write enabled a feed
+std::vector<uint64_t> first_enables(const Bench &bench) {
+  std::vector<uint64_t> enables(bench.log.reset_low_cycles.size() + 1, UINT64_MAX);
+  for (auto &access : bench.log.accesses) {
+    if (!access.write || !(access.data & PFH_FEED_CTRL_ENABLE) || access.response != PFH_RESP_OKAY) continue;
+    bool feed_ctrl = false;
+    for (unsigned feed = 0; feed < bench.shape.feeds; ++feed) feed_ctrl |= access.address == PFH_REG_FEED_CTRL(feed);
+    if (!feed_ctrl) continue;
+    unsigned epoch = unsigned(std::upper_bound(bench.log.reset_low_cycles.begin(), bench.log.reset_low_cycles.end(),
+                                               access.response_valid_cycle) -
+                              bench.log.reset_low_cycles.begin());
+    enables[epoch] = std::min(enables[epoch], access.response_valid_cycle);
+  }
+  return enables;
+}
+
+// Nothing of the traffic before a reset may leave after it
+void check_no_old_output(Bench &bench) {
+  std::vector<uint64_t> enables = first_enables(bench);
+  unsigned reports = 0;
+  for (auto &record : bench.records) {
+    if (record.epoch == 0) continue;
+    uint64_t reset_end = bench.log.reset_high_cycles.at(record.epoch - 1);
+    bool stamped = record.kind() == PFH_KIND_MESSAGE || record.kind() == PFH_KIND_ERROR;
+    if (record.accept_cycle < enables[record.epoch] && reports++ < 5)
+      bench.fail("record left after reset " + std::to_string(record.epoch) + " before any feed was enabled: " +
+                 record.describe());
+    else if (stamped && record.time() < bench.tod_base + reset_end && reports++ < 5)
+      bench.fail("record after reset " + std::to_string(record.epoch) + " carries an ingress time from before it: " +
+                 record.describe());
+  }
+  for (auto &request : bench.log.requests)
+    if (request.epoch > 0 && request.cycle < enables[request.epoch] && reports++ < 5)
+      bench.fail("recovery request of feed " + std::to_string(request.feed) + " left after reset " +
+                 std::to_string(request.epoch) + " before any feed was enabled");
+  printf("  %zu records and %zu requests over %zu resets checked against the traffic before each reset\n",
+         bench.records.size(), bench.log.requests.size(), bench.log.reset_low_cycles.size());
+}
+
+// Resets around held data, a drain, a stalled output, a recovery under way and a flush
+void test_reset_held(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("pair")) return;
+  const unsigned lost = 40;
+
+  // Held data waiting behind a gap that no one fills
+  bench.note("phase 1: reset while held data waits");
+  bench.server.settings.enabled = false;
+  configure_pair(bench, 100000, 200000);
+  size_t phase_start = bench.log.frames.size();
+  send_pair(bench, 80, {lost}, {lost}, 150);
+  bench.run_until([&] { return logged(bench, phase_start, kLineA, 60); }, 200000, "line A frame 60");
+  bench.run(300);
+  expect_held(bench, "before the reset");
+  reset_between_frames(bench, "with held data waiting");
+
+  // Drain under way after the recovered packet, with a slow output
+  bench.note("phase 2: reset in the drain after the recovered packet");
+  bench.server.settings.enabled = true;
+  bench.server.settings.delay_cycles = 300;
+  configure_pair(bench, 3000, 100000);
+  phase_start = bench.log.frames.size();
+  send_pair(bench, 80, {lost}, {lost}, 150);
+  bench.run_until([&] { return logged(bench, phase_start, kLineA, 60); }, 200000, "line A frame 60");
+  pause_lines(bench);
+  size_t recovered_at = 0;
+  bench.run_until(
+      [&] {
+        for (size_t i = recovered_at; i < bench.records.size(); ++i)
+          if (bench.records[i].epoch == epoch_now(bench) && (bench.records[i].flags() & PFH_FLAG_RECOVERED)) {
+            recovered_at = i + 1;
+            return true;
+          }
+        recovered_at = bench.records.size();
+        return false;
+      },
+      200000, "the recovered packet's record");
+  bench.sink_ready = 0.05;
+  bench.run_until([&] { return bench.records.size() >= recovered_at + 6; }, 200000, "six records of the drain");
+  expect_held(bench, "in the drain");
+  reset_between_frames(bench, "in the drain");
+
+  // A recovered packet cut after its prefix beat, which host software abandons
+  bench.note("phase 3: reset with a recovered packet half taken");
+  bench.server.settings.valid = 0.1;
+  configure_pair(bench, 1000, 100000);
+  send_pair(bench, 80, {lost}, {lost}, 150);
+  bench.run_until([&] { return bench.server.mid_packet(); }, 200000, "a recovered packet under way");
+  bench.run(20);
+  if (!bench.server.mid_packet())
+    bench.fail("the recovered packet ended before the reset, so the case misses its scenario");
+  reset_between_frames(bench, "with a recovered packet half taken");
+  bench.server.settings.valid = 1.0;
+
+  // Records queued behind a stalled output while a fill drains the held run
+  bench.note("phase 4: reset with the record output stalled");
+  bench.server.settings.enabled = false;
+  configure_pair(bench, 100000, 200000);
+  phase_start = bench.log.frames.size();
+  send_pair(bench, 80, {lost}, {}, 3000);
+  bench.run_until([&] { return logged(bench, phase_start, kLineA, 60); }, 200000, "line A frame 60");
+  bench.sink_ready = 0.0;
+  bench.run(300);
+  expect_held(bench, "before the fill");
+  bench.run_until([&] { return logged(bench, phase_start, kLineB, lost + 1); }, 200000,
+                  "line B's fill and the frame after it");
+  pause_lines(bench);
+  bench.run(500);
+  if (!bench.top->m_rec_tvalid) bench.fail("no record waits at the stalled output, so the case misses its scenario");
+  reset_between_frames(bench, "with records queued at the stalled output");
+
+  // A recovery request waiting unaccepted on m_req
+  bench.note("phase 5: reset with a recovery request waiting");
+  bench.server.settings.enabled = true;
+  bench.server.settings.ready = 0.0;
+  configure_pair(bench, 1000, 100000);
+  send_pair(bench, 80, {lost}, {lost}, 150);
+  bench.run_until([&] { return bench.top->m_req_tvalid != 0; }, 200000, "a recovery request");
+  bench.run(300);
+  if (!bench.top->m_req_tvalid) bench.fail("the recovery request no longer waits, so the case misses its scenario");
+  reset_between_frames(bench, "with a recovery request waiting");
+
+  // A request cut after its first beats
+  bench.note("phase 6: reset with a recovery request partly sent");
+  configure_pair(bench, 1000, 100000);
+  send_pair(bench, 80, {lost}, {lost}, 150);
+  bench.run_until([&] { return bench.top->m_req_tvalid != 0; }, 200000, "a recovery request");
+  bench.server.settings.ready = 1.0;
+  bench.run_until([&] { return bench.server.request_beats() >= 2; }, 100, "two request beats");
+  bench.server.settings.ready = 0.0;
+  bench.run(20);
+  if (bench.server.request_beats() != 2 || !bench.top->m_req_tvalid)
+    bench.fail("the request is not held after two beats, so the case misses its scenario");
+  reset_between_frames(bench, "with a recovery request partly sent");
+  bench.server.settings.ready = 1.0;
+
+  // A disabled feed still returning its held blocks
+  bench.note("phase 7: reset while a disabled feed flushes");
+  bench.server.settings.enabled = false;
+  configure_pair(bench, 100000, 200000);
+  phase_start = bench.log.frames.size();
+  send_pair(bench, 80, {lost}, {lost}, 150);
+  bench.run_until([&] { return logged(bench, phase_start, kLineA, 60); }, 200000, "line A frame 60");
+  pause_lines(bench);
+  bench.run(300);
+  expect_held(bench, "before the disable");
+  FeedSetup &setup = bench.feeds[0];
+  if (bench.write(PFH_REG_FEED_CTRL(0), setup.ctrl) != PFH_RESP_OKAY) bench.fail("disable of feed 0 refused");
+  setup.enabled = false;
+  if (!(bench.read(PFH_REG_STATE(0)) & PFH_STATE_FLUSHING))
+    bench.fail("FLUSHING reads 0 right after the disable, so the case misses its scenario");
+  reset_between_frames(bench, "while feed 0 flushes");
+  bench.server.settings.enabled = true;
+
+  // Fresh traffic with losses on both lines, compared record for record
+  bench.note("phase 8: the whole pair case after the last reset");
+  bench.server.settings.delay_cycles = 1500;
+  configure_pair(bench, 4250, 42500);
+  send_pair(bench, ~0u, {lost, 90, 120}, {lost, 90, 151}, 150);
+  bench.run_until([&] { return bench.idle_inputs(); }, 400000, "the lines to finish");
+  bench.drain(20000, 400000);
+
+  check_no_old_output(bench);
+  final_checks(bench);
+}
+
+// Start a directed le32 case under the given policy, with its line B skew
+void run_planned(Bench &bench, const std::string &name, uint32_t policy, uint32_t hold, uint32_t abandon) {
+  bench.reset();
+  if (!bench.load_case(name)) bench.abort_test("no case " + name);
+  bench.note("configuring");
+  if (!bench.standard_setup(policy, hold, abandon)) bench.abort_test("configuration refused");
+  std::map<unsigned, MacSettings> settings;
+  for (auto &line : bench.case_lines) {
+    MacSettings mac;
+    mac.gbps = line_gbps(bench);
+    if (line.first == kLineB) mac.skew_cycles = case_param(bench, "b_skew_cycles");
+    settings[line.first] = mac;
+  }
+  bench.note("sending frames");
+  bench.start_lines(settings);
+  bench.run_until([&] { return bench.idle_inputs(); }, 400000, "the lines to finish");
+  bench.drain(2000, 400000);
+}
+
+bool model_has(Bench &bench, unsigned kind, uint64_t sequence, unsigned source, unsigned flags) {
+  for (auto &record : bench.model_records)
+    if (record.kind() == kind && record.sequence() == sequence && record.source() == source &&
+        (record.flags() & flags) == flags)
+      return true;
+  return false;
+}
+
+// A drained packet breaks at its third message while line B's copy is good
+void test_drained_framing(Bench &bench) {
+  bench.server.settings.delay_cycles = 500;
+  run_planned(bench, "drained_framing", 0, 3000, 6000);
+  bench.drain(8000, 200000);
+  final_checks(bench);
+  if (!bench.model_ran) return;
+
+  // Round 1 copies were duplicates, so the server fills. Round 2 copies come after the give-back.
+  std::vector<uint64_t> broken = case_list(bench, "broken_units");
+  for (unsigned round = 0; round < broken.size(); ++round) {
+    uint64_t cut = broken[round] + 2;
+    expect_model_reaches(
+        bench,
+        [&](const Record &r) {
+          return r.kind() == PFH_KIND_ERROR && r.index() == PFH_CAUSE_LEN_PAST_END && r.sequence() == cut &&
+                 r.source() == kLineA;
+        },
+        "length past end record at unit " + std::to_string(cut) + " from line A");
+    unsigned source = round == 0 ? PFH_SOURCE_RECOVERY : kLineB;
+    unsigned flags = round == 0 ? PFH_FLAG_RECOVERED : 0;
+    for (uint64_t unit = cut; unit < broken[round] + 10; ++unit)
+      if (!model_has(bench, PFH_KIND_MESSAGE, unit, source, flags))
+        bench.fail("the case does not reach its scenario in the model: unit " + std::to_string(unit) +
+                   " is not refilled from source " + std::to_string(source));
+  }
+}
+
+// An out-of-order emit breaks at its third message under publish-through
+void test_ooo_framing(Bench &bench) {
+  bench.server.settings.enabled = false;
+  run_planned(bench, "ooo_framing", PFH_FEED_CTRL_PUBLISH, 1500, 4000);
+  bench.drain(8000, 200000);
+  final_checks(bench);
+  if (!bench.model_ran) return;
+
+  // Round 1 is refilled by B out of order, round 2 is abandoned
+  std::vector<uint64_t> broken = case_list(bench, "broken_units");
+  for (uint64_t first : broken) {
+    uint64_t cut = first + 2;
+    expect_model_reaches(
+        bench,
+        [&](const Record &r) {
+          return r.kind() == PFH_KIND_ERROR && r.index() == PFH_CAUSE_LEN_PAST_END && r.sequence() == cut &&
+                 r.source() == kLineA;
+        },
+        "length past end record at unit " + std::to_string(cut) + " from line A");
+  }
+  for (uint64_t unit = broken[0] + 2; unit < broken[0] + 5; ++unit)
+    if (!model_has(bench, PFH_KIND_MESSAGE, unit, kLineB, PFH_FLAG_OUT_OF_ORDER))
+      bench.fail("the case does not reach its scenario in the model: unit " + std::to_string(unit) +
+                 " is not refilled out of order from line B");
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.kind() == PFH_KIND_ABANDON && r.field64(PFH_REC_BODY) == broken[1] + 2 &&
+               r.field64(PFH_REC_BODY + 8) == 3;
+      },
+      "abandoned-gap record of the three units given back in round 2");
+}
+
+}  // namespace
+
+const std::vector<TestEntry> &held_tests() {
+  static const std::vector<TestEntry> tests = {
+      {"reset_held", test_reset_held},
+      {"drained_framing", test_drained_framing},
+      {"ooo_framing", test_ooo_framing},
+  };
+  return tests;
+}

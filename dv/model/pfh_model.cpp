@@ -281,6 +281,8 @@ struct Model::Impl {
   bool follow_output = false;
   std::vector<std::deque<Departure>> departing;
   std::vector<uint64_t> departed_ahead;
+  // A deferred copy was decided again at a packet end whose records have not all left
+  std::vector<bool> early_redecision;
   std::array<Counters, kSources> source_counts{};
   std::vector<Counters> feed_counts;
   std::map<uint32_t, uint32_t> counter_latch;
@@ -302,6 +304,7 @@ struct Model::Impl {
         requests(b.feeds),
         departing(b.feeds),
         departed_ahead(b.feeds, 0),
+        early_redecision(b.feeds, false),
         feed_counts(b.feeds) {
     reset();
     reset_cycle = 0;
@@ -340,6 +343,7 @@ struct Model::Impl {
       flush_until[f] = 0;
       departing[f].clear();
       departed_ahead[f] = 0;
+      early_redecision[f] = false;
     }
     source_counts.fill(Counters{});
     counter_latch.clear();
@@ -391,6 +395,7 @@ struct Model::Impl {
       ++departed_ahead[f];
     else
       departing[f].pop_front();
+    if (departing[f].empty()) early_redecision[f] = false;
   }
 
   void flush(unsigned f) {
@@ -1132,6 +1137,10 @@ struct Model::Impl {
     FeedState& fs = feeds[f];
     std::vector<PacketPtr> waiting;
     waiting.swap(fs.deferred);
+
+    // The block ends the packet as late as its last record's departure, so the verdicts below
+    // are known only once those records have left
+    if (!waiting.empty() && follow_output && !departing[f].empty()) early_redecision[f] = true;
     for (const PacketPtr& packet : waiting) {
       packet->deferred = false;
       decide(f, packet, !before(now(), packet->last_cycle));
@@ -1695,6 +1704,7 @@ struct Model::Impl {
     // Records the block discards never leave, and the flush bound covers their banks
     departing[f].clear();
     departed_ahead[f] = 0;
+    early_redecision[f] = false;
 
     // Held blocks return at the drain rate, so the flush ends within a bound. Messages of the feed
     // still inside the engines keep their bank busy until then.
@@ -2035,7 +2045,7 @@ struct Model::Impl {
 
   // A feed's status follows only its own packets, decisions, deadlines and drains
   bool feed_status_in_flight(unsigned f) const {
-    if (feed_in_flight(f) || draining(f)) return true;
+    if (feed_in_flight(f) || draining(f) || early_redecision[f]) return true;
     auto queue = events;
     for (; !queue.empty(); queue.pop()) {
       if (queue.top().packet->feed == f) return true;
@@ -2063,6 +2073,9 @@ struct Model::Impl {
       }
       case Reg::source_counter:
       case Reg::feed_counter:
+        for (unsigned f = 0; f < build.feeds; ++f) {
+          if (early_redecision[f]) return false;
+        }
         return !in_flight();
       case Reg::feed:
         if (a.sub >= kNextSeqLo) return !feed_status_in_flight(a.index) && !flushing(a.index);

@@ -598,6 +598,17 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        round B's good copy follows and must fill them out of order. In the
        second round nothing does, so they must be abandoned, and B's copy
        after the abandon deadline is late
+   * - ``defer_drain``
+     - Stall policy with the le32 format, ``m_rec_tready`` high in 3% of
+       cycles. A loses one packet and stores eight packets behind it (32
+       blocks), B fills the loss, and once fewer than ``DRAIN_THRESHOLD``
+       blocks are left A sends a packet of 40 messages, which is emitted
+       behind the drain. B's copy of that packet completes its header while
+       the packet is still arriving, so it is deferred. Line B's duplicates
+       counter must still read 0 before the drain ends, and a read whose
+       address is accepted 64 cycles after the last record of the packet
+       behind the drain must already count the copy, which is the bound of a
+       deferred copy under Decision order
 
 Random formats
 --------------
@@ -870,7 +881,8 @@ Requirements and review findings
    * - Random formats from a generator, 95% agreement
      - ``random_formats``
    * - Copies of a held run that drains for a long time
-     - ``drain_copies``, ``drain_copies_stall``
+     - ``drain_copies``, ``drain_copies_stall``, and ``defer_drain`` for a
+       copy deferred behind a packet emitted behind the drain
    * - Feed disable with packets held, gaps open and a drain under way
      - ``feed_disable`` in both builds
    * - Reset while the store holds data, in a drain, with a recovered packet

@@ -4,10 +4,12 @@
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
+#include <map>
 #include <set>
 #include <sstream>
 
 #include "Vpfh_top.h"
+#include "frame_parse.h"
 #include "tests.h"
 
 extern "C" {
@@ -404,6 +406,98 @@ void test_ooo_framing(Bench &bench) {
       "abandoned-gap record of the three units given back in round 2");
 }
 
+// A copy deferred behind an in-order packet emitted behind a drain, read at the edge of its bound
+void test_defer_drain(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("defer_drain")) return;
+  bench.note("configuring");
+  if (!bench.standard_setup(0, 100000, 200000)) return;
+  bench.server.settings.enabled = false;
+  const uint64_t behind_first = case_param(bench, "behind_first");
+  const uint64_t behind_last = case_param(bench, "behind_last");
+  std::map<unsigned, MacSettings> settings;
+  for (auto &line : bench.case_lines) {
+    MacSettings mac;
+    mac.gbps = line_gbps(bench);
+    if (line.first == kLineB) mac.skew_cycles = case_param(bench, "b_skew_cycles");
+    settings[line.first] = mac;
+  }
+  bench.sink_ready = 0.03;
+  bench.note("sending frames with m_rec_tready high in 3% of cycles");
+  bench.start_lines(settings);
+
+  // Wait until line B's copy has its header
+  const FeedFormat &format = *bench.feeds.at(0).format;
+  uint64_t copy_header = 0;
+  bench.run_until(
+      [&] {
+        for (auto &frame : bench.log.frames) {
+          if (frame.line != kLineB || frame.number != 1) continue;
+          size_t byte = parse_frame(frame.bytes).payload_offset + format.hdr_len - 1;
+          copy_header = frame.beat_cycles.at(byte / 8);
+        }
+        return copy_header != 0;
+      },
+      200000, "line B's copy of the packet behind the drain");
+  auto behind_ended = [&] {
+    for (auto &record : bench.records)
+      if (record.kind() == PFH_KIND_MESSAGE && record.sequence() == behind_last && record.source() == kLineA)
+        return true;
+    return false;
+  };
+
+  // The packet behind the drain cannot start before the drain ends, so its copy still waits
+  bench.run(100);
+  if (behind_ended()) bench.abort_test("the packet behind the drain ended early, so the case misses its scenario");
+  uint64_t waiting = bench.read64(PFH_REG_SRC_CNT_LO(kLineB, PFH_CNT_DUPLICATES));
+  const uint64_t waiting_cycle = bench.cycle();
+  printf("  copy header at cycle %" PRIu64 ", line B duplicates %" PRIu64 " at cycle %" PRIu64 "\n", copy_header,
+         waiting, waiting_cycle);
+
+  // Read the copy's verdict 64 cycles after the last record of that packet is accepted
+  bench.run_until(behind_ended, 400000, "the last record of the packet behind the drain");
+  const uint64_t ended = bench.records.back().accept_cycle;
+  bench.axil.settings = AxilSettings{0, 0, 0};
+  bench.run_until([&] { return bench.cycle() >= ended + 64; }, 200, "64 cycles after the end");
+  uint64_t at_edge = bench.read64(PFH_REG_SRC_CNT_LO(kLineB, PFH_CNT_DUPLICATES));
+  uint64_t edge_cycle = 0;
+  for (auto &access : bench.log.accesses)
+    if (!access.write && access.address == PFH_REG_SRC_CNT_LO(kLineB, PFH_CNT_DUPLICATES))
+      edge_cycle = access.address_cycle;
+  bench.axil.settings = AxilSettings();
+  bench.sink_ready = 1.0;
+  printf("  packet behind the drain ended at cycle %" PRIu64 ", line B duplicates %" PRIu64
+         " read at cycle %" PRIu64 " (%" PRIu64 " cycles later)\n",
+         ended, at_edge, edge_cycle, edge_cycle - ended);
+  if (edge_cycle < ended + 64) bench.fail("the edge read was accepted before the bound ran out");
+
+  // Check that the copy waited behind the drain, not for any other reason
+  uint64_t drain_end = 0, behind_start = UINT64_MAX;
+  for (auto &record : bench.records) {
+    if (record.kind() != PFH_KIND_MESSAGE) continue;
+    if (record.sequence() < behind_first) drain_end = std::max(drain_end, record.accept_cycle);
+    else if (record.sequence() <= behind_last) behind_start = std::min(behind_start, record.valid_cycle);
+  }
+  printf("  held run drained until cycle %" PRIu64 ", packet behind it valid from cycle %" PRIu64 "\n", drain_end,
+         behind_start);
+  if (behind_start <= drain_end) bench.fail("the packet behind the drain started before the drain ended");
+  if (waiting_cycle >= drain_end)
+    bench.fail("line B's duplicates were read after the drain ended, so the case misses its scenario");
+  else if (waiting)
+    bench.fail("line B's copy was decided before the drain ended, so it did not wait for the packet behind the drain");
+
+  bench.run_until([&] { return bench.idle_inputs(); }, 400000, "the lines to finish");
+  bench.drain(2000, 400000);
+  uint64_t final_count = bench.read64(PFH_REG_SRC_CNT_LO(kLineB, PFH_CNT_DUPLICATES));
+  if (at_edge != final_count)
+    bench.fail("line B duplicates read " + std::to_string(at_edge) + " at the edge of the bound and " +
+               std::to_string(final_count) + " at the end, so the deferred copy was decided late");
+  final_checks(bench);
+  expect_model_reaches(
+      bench, [&](const Record &r) { return r.kind() == PFH_KIND_MESSAGE && r.sequence() == behind_last; },
+      "record of the packet behind the drain");
+}
+
 }  // namespace
 
 const std::vector<TestEntry> &held_tests() {
@@ -411,6 +505,7 @@ const std::vector<TestEntry> &held_tests() {
       {"reset_held", test_reset_held},
       {"drained_framing", test_drained_framing},
       {"ooo_framing", test_ooo_framing},
+      {"defer_drain", test_defer_drain},
   };
   return tests;
 }

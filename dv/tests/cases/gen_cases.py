@@ -607,6 +607,28 @@ def ooo_framing_case(out, build, seed):
     case.write()
 
 
+def defer_drain_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "defer_drain")
+    case.params["first_seq"] = 100
+    case.feed(0, "le32")
+    good = [le32_packet(7, 100 + 5 * n, [le32_message("a", rng) for _ in range(5)]) for n in range(10)]
+    long_messages = [le32_message("a", rng) for _ in range(40)]
+    behind = le32_packet(7, 150, long_messages)
+    tail = stream("le32", rng, 5, 190, kinds="a")
+
+    # A stores 2 to 9 (32 blocks) behind the loss of 1, B fills 1, and A's
+    # long packet arrives in the drain. B's copy of it follows at once.
+    a_plan = [(0, good[0])] + [(300 * n, good[n]) for n in range(2, 10)] + [(3900, behind)]
+    a_plan += [(12000 + 300 * n, p) for n, (_, p) in enumerate(tail)]
+    b_plan = [(3000, good[1]), (4000, behind)]
+    planned_lines(case, build, a_plan, b_plan)
+    case.params["behind_first"] = 150
+    case.params["behind_last"] = 189
+    case.copies[0] = [frame(0, "A", p) for p in good + [behind]] + [frame(0, "A", p) for _, p in tail]
+    case.write()
+
+
 def session_high_water_case(out, build, seed):
     rng = random.Random(seed)
     case = Case(out, build, "session_high_water")
@@ -700,6 +722,7 @@ def main():
         feed_disable_case(args.out, build, seed + 25)
         drained_framing_case(args.out, build, seed + 26)
         ooo_framing_case(args.out, build, seed + 27)
+        defer_drain_case(args.out, build, seed + 28)
         full_load_case(args.out, build, seed + 21, 60 if build == "large" else 30)
         if build == "large":
             engine_order_case(args.out, build, seed + 22)

@@ -589,6 +589,13 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        duplicates, so the given-back units must come from the recovery server.
        In the second round B sends its copies after the give-back, and they
        must fill the units
+   * - ``drained_framing_packet``
+     - ``drained_framing`` under per-packet numbering with the bin64 format
+       and no recovery answers. The first stored packet that breaks has
+       released two messages at its drain, so it is not given back, B's
+       copies are duplicates and its last three messages are lost. The
+       second breaks at its first message, so it is given back, and B's copy
+       after the drain must fill it
    * - ``ooo_framing``
      - Publish-through with the le32 format, a hold of 1,500 and an abandon
        time of 4,000 cycles, no recovery answers. Twice, a packet lost on
@@ -891,7 +898,8 @@ Requirements and review findings
      - ``reset_held`` in both builds
    * - A drained packet or an out-of-order emit that ends short in a framing
        error
-     - ``drained_framing``, ``ooo_framing`` in both builds
+     - ``drained_framing``, ``drained_framing_packet``, ``ooo_framing`` in both
+       builds
 
 .. list-table:: Coverage of design review findings
    :header-rows: 1

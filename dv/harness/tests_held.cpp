@@ -406,6 +406,40 @@ void test_ooo_framing(Bench &bench) {
       "abandoned-gap record of the three units given back in round 2");
 }
 
+// Drained per-packet packets that break after two messages and at the first
+void test_drained_framing_packet(Bench &bench) {
+  bench.server.settings.enabled = false;
+  run_planned(bench, "drained_framing_packet", 0, 3000, 6000);
+  final_checks(bench);
+  if (!bench.model_ran) return;
+
+  // Check that the model reaches both outcomes
+  std::vector<uint64_t> broken = case_list(bench, "broken_units");
+  for (uint64_t unit : broken)
+    expect_model_reaches(
+        bench,
+        [&](const Record &r) {
+          return r.kind() == PFH_KIND_ERROR && r.index() == PFH_CAUSE_LEN_PAST_END && r.sequence() == unit &&
+                 r.source() == kLineA;
+        },
+        "length past end record of packet " + std::to_string(unit) + " from line A");
+  auto model_message = [&](uint64_t unit, unsigned index, unsigned source) {
+    for (auto &record : bench.model_records)
+      if (record.kind() == PFH_KIND_MESSAGE && record.sequence() == unit && record.index() == index &&
+          record.source() == source)
+        return true;
+    return false;
+  };
+  if (!model_message(broken[0], 1, kLineA) || model_message(broken[0], 2, kLineA) ||
+      model_message(broken[0], 2, kLineB))
+    bench.fail("the case does not reach its scenario in the model: packet " + std::to_string(broken[0]) +
+               " should keep only its first two messages");
+  for (unsigned index = 0; index < 3; ++index)
+    if (!model_message(broken[1], index, kLineB))
+      bench.fail("the case does not reach its scenario in the model: packet " + std::to_string(broken[1]) +
+                 " message " + std::to_string(index) + " is not refilled from line B");
+}
+
 // A copy deferred behind an in-order packet emitted behind a drain, read at the edge of its bound
 void test_defer_drain(Bench &bench) {
   bench.reset();
@@ -506,6 +540,7 @@ const std::vector<TestEntry> &held_tests() {
       {"drained_framing", test_drained_framing},
       {"ooo_framing", test_ooo_framing},
       {"defer_drain", test_defer_drain},
+      {"drained_framing_packet", test_drained_framing_packet},
   };
   return tests;
 }

@@ -607,6 +607,35 @@ def ooo_framing_case(out, build, seed):
     case.write()
 
 
+def drained_framing_packet_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "drained_framing_packet")
+    case.params["first_seq"] = 1
+    case.feed(0, "bin64")
+    messages = [[bin64_message("A", rng) for _ in range(3 if n == 8 else 5)] for n in range(14)]
+    good = [bin64_packet(7, n, messages[n]) for n in range(14)]
+    bad = {}
+    for n, cut in ((4, 2), (8, 0)):
+        broken = [bytearray(m) for m in messages[n]]
+        broken[cut][0:2] = (120).to_bytes(2, "big")
+        bad[n] = bin64_packet(7, n, [bytes(m) for m in broken])
+
+    # Round 1: stored packet 4 breaks after releasing two messages, so it is
+    # not given back. Round 2: stored packet 8 breaks at its first message and
+    # is given back, and B's copy after the drain fills it.
+    a_plan = [(0, good[1]), (300, good[3]), (600, bad[4]), (3000, good[5]),
+              (12000, good[6]), (12300, bad[8]), (16000, good[9])]
+    b_plan = [(1100, good[3]), (1250, good[4]), (1600, good[2]),
+              (13500, good[7]), (14500, good[8]), (16150, good[9])]
+    for n in range(10, 14):
+        a_plan.append((16000 + 300 * (n - 9), good[n]))
+        b_plan.append((16150 + 300 * (n - 9), good[n]))
+    planned_lines(case, build, a_plan, b_plan)
+    case.params["broken_units"] = "4,8"
+    case.copies[0] = [frame(0, "A", p) for p in good[1:]]
+    case.write()
+
+
 def defer_drain_case(out, build, seed):
     rng = random.Random(seed)
     case = Case(out, build, "defer_drain")
@@ -723,6 +752,7 @@ def main():
         drained_framing_case(args.out, build, seed + 26)
         ooo_framing_case(args.out, build, seed + 27)
         defer_drain_case(args.out, build, seed + 28)
+        drained_framing_packet_case(args.out, build, seed + 29)
         full_load_case(args.out, build, seed + 21, 60 if build == "large" else 30)
         if build == "large":
             engine_order_case(args.out, build, seed + 22)

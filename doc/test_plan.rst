@@ -596,6 +596,18 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        copies are duplicates and its last three messages are lost. The
        second breaks at its first message, so it is given back, and B's copy
        after the drain must fill it
+   * - ``held_frame_error_stall``
+     - The pair case at line rate under the stall policy with B skewed by
+       1,500 cycles. A loses frame 40 and sends frames 41 and 43 with a frame
+       error while they would be stored, so they count as lost, and B must
+       fill all three units
+   * - ``held_frame_error_publish``
+     - The pair case at line rate under publish-through with a hold of 1,000
+       cycles, B skewed by 1,500 cycles and recovery answers after 1,500.
+       A loses frames 40 and 70 and sends frame 72 with a frame error, and
+       B sends frame 40 with a frame error after its gap is published, so
+       that out-of-order emit counts as lost and the server must fill unit
+       41, while B fills units 71 and 73 out of order
    * - ``ooo_framing``
      - Publish-through with the le32 format, a hold of 1,500 and an abandon
        time of 4,000 cycles, no recovery answers. Twice, a packet lost on
@@ -900,6 +912,8 @@ Requirements and review findings
        error
      - ``drained_framing``, ``drained_framing_packet``, ``ooo_framing`` in both
        builds
+   * - A frame error on a packet to be stored or emitted out of order
+     - ``held_frame_error_stall``, ``held_frame_error_publish`` in both builds
 
 .. list-table:: Coverage of design review findings
    :header-rows: 1

@@ -440,6 +440,53 @@ void test_drained_framing_packet(Bench &bench) {
                  " message " + std::to_string(index) + " is not refilled from line B");
 }
 
+// Frame errors on packets to be stored or emitted out of order, which count as lost
+void run_held_frame_error(Bench &bench, uint32_t policy, const std::set<unsigned> &lose_a,
+                          const std::set<unsigned> &error_a, const std::set<unsigned> &error_b) {
+  bench.reset();
+  if (!bench.load_case("pair")) return;
+  bench.note("configuring");
+  if (!bench.standard_setup(policy, policy ? 1000 : 20000, 40000)) return;
+  bench.server.settings.delay_cycles = 1500;
+  std::map<unsigned, MacSettings> settings;
+  for (auto &line : bench.case_lines) {
+    MacSettings mac;
+    mac.gbps = line_gbps(bench);
+    mac.lose = line.first == kLineA ? lose_a : std::set<unsigned>();
+    mac.error = line.first == kLineA ? error_a : error_b;
+    if (line.first == kLineB) mac.skew_cycles = 1500;
+    settings[line.first] = mac;
+  }
+  bench.note("sending frames");
+  bench.start_lines(settings);
+  bench.run_until([&] { return bench.idle_inputs(); }, 400000, "the lines to finish");
+  bench.drain(20000, 400000);
+  final_checks(bench);
+}
+
+bool model_message_from(Bench &bench, uint64_t unit, unsigned source, unsigned flags) {
+  return model_has(bench, PFH_KIND_MESSAGE, unit, source, flags);
+}
+
+void test_held_frame_error_stall(Bench &bench) {
+  // Frames 41 and 43 of A arrive while 40 is missing, so they are stored but for their errors
+  run_held_frame_error(bench, 0, {40}, {41, 43}, {});
+  for (uint64_t unit : {41u, 42u, 44u})
+    if (bench.model_ran && !model_message_from(bench, unit, kLineB, 0))
+      bench.fail("the case does not reach its scenario in the model: unit " + std::to_string(unit) +
+                 " does not come from line B");
+}
+
+void test_held_frame_error_publish(Bench &bench) {
+  // B's copy of the published unit 41 is emitted out of order but for its error, so the server fills it
+  run_held_frame_error(bench, PFH_FEED_CTRL_PUBLISH, {40, 70}, {72}, {40});
+  const unsigned recovered_late = PFH_FLAG_RECOVERED | PFH_FLAG_OUT_OF_ORDER;
+  if (bench.model_ran && !model_message_from(bench, 41, PFH_SOURCE_RECOVERY, recovered_late))
+    bench.fail("the case does not reach its scenario in the model: unit 41 is not recovered out of order");
+  if (bench.model_ran && !model_message_from(bench, 73, kLineB, 0))
+    bench.fail("the case does not reach its scenario in the model: unit 73 does not come from line B");
+}
+
 // A copy deferred behind an in-order packet emitted behind a drain, read at the edge of its bound
 void test_defer_drain(Bench &bench) {
   bench.reset();
@@ -541,6 +588,8 @@ const std::vector<TestEntry> &held_tests() {
       {"ooo_framing", test_ooo_framing},
       {"defer_drain", test_defer_drain},
       {"drained_framing_packet", test_drained_framing_packet},
+      {"held_frame_error_stall", test_held_frame_error_stall},
+      {"held_frame_error_publish", test_held_frame_error_publish},
   };
   return tests;
 }

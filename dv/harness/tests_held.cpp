@@ -55,7 +55,7 @@ void expect_equal(Bench &bench, const std::string &what, uint64_t seen, uint64_t
 
 unsigned epoch_now(const Bench &bench) { return unsigned(bench.log.reset_low_cycles.size()); }
 
-// Configure the pair case with its feed disabled, then enable it with no frame waiting
+// Configure and enable the feed while the lines are paused
 void configure_pair(Bench &bench, uint32_t hold, uint32_t abandon) {
   for (auto &mac : bench.macs) mac->pause_until(UINT64_MAX);
   if (!bench.standard_setup(0, hold, abandon)) bench.abort_test("configuration refused");

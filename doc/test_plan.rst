@@ -578,6 +578,14 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        both, and must match the model record for record. No record or request
        may leave after a reset before a feed is enabled again, and no record
        may carry an ingress time from before the reset
+   * - ``reset_session``
+     - The session change case, reset while the change is pending and twelve
+       new-session packets of line A wait behind the old session's missing
+       unit, with no session record yet. The reset state is checked as in
+       ``reset_held``, and then the whole case runs again and must match the
+       model, with its session change after the reset. ``HELD`` is not read
+       before the reset, because the specification gives no verdict for the
+       other line's copy of a new-session unit while the change is pending
    * - ``drained_framing``
      - Stall policy with the le32 format, a hold of 3,000 and an abandon time
        of 6,000 cycles, recovery answers after 500 cycles. Twice, A loses one
@@ -907,7 +915,8 @@ Requirements and review findings
    * - Reset while the store holds data, in a drain, with a recovered packet
        half taken, with the record output stalled, with a recovery request
        waiting or partly sent, and while a disabled feed flushes
-     - ``reset_held`` in both builds
+     - ``reset_held`` in both builds, and ``reset_session`` for a reset while a
+       session change is pending
    * - A drained packet or an out-of-order emit that ends short in a framing
        error
      - ``drained_framing``, ``drained_framing_packet``, ``ooo_framing`` in both

@@ -487,6 +487,57 @@ void test_held_frame_error_publish(Bench &bench) {
     bench.fail("the case does not reach its scenario in the model: unit 73 does not come from line B");
 }
 
+// Reset while a session change is pending with the new session held, then the case again
+void test_reset_session(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("session_change")) return;
+  bench.server.settings.delay_cycles = 1000;
+
+  // New-session packets held behind the old session's missing packet
+  bench.note("reset with a session change pending");
+  configure_pair(bench, 4250, 42500);
+  size_t phase_start = bench.log.frames.size();
+  send_pair(bench, ~0u, {}, {}, 200);
+  bench.run_until([&] { return logged(bench, phase_start, kLineA, 40); }, 200000, "line A frame 40");
+  pause_lines(bench);
+  bench.run(300);
+
+  // HELD is not read here, because the specification gives no verdict for a copy of a
+  // new-session unit while the change is pending, so the held blocks are not known
+  const FeedFormat &format = *bench.feeds.at(0).format;
+  uint64_t first_session = 0;
+  unsigned new_frames = 0;
+  for (size_t i = phase_start; i < bench.log.frames.size(); ++i) {
+    const LineFrame &frame = bench.log.frames[i];
+    ParsedFrame parsed = parse_frame(frame.bytes);
+    std::vector<uint8_t> payload(frame.bytes.begin() + parsed.payload_offset,
+                                 frame.bytes.begin() + parsed.payload_offset + parsed.payload_length);
+    PayloadView view = view_payload(format, payload);
+    if (i == phase_start) first_session = view.session;
+    new_frames += frame.line == kLineA && view.session != first_session;
+  }
+  unsigned session_records = 0;
+  for (auto &record : bench.records) session_records += record.kind() == PFH_KIND_SESSION;
+  printf("  %u new-session frames on line A, %u session records before the reset\n", new_frames, session_records);
+  if (new_frames < 5 || session_records)
+    bench.fail("the new session is not held behind a pending change, so the case misses its scenario");
+  reset_between_frames(bench, "with a session change pending");
+
+  // The whole case again, which must change session the same way
+  bench.note("the whole case after the reset");
+  configure_pair(bench, 4250, 42500);
+  send_pair(bench, ~0u, {}, {}, 200);
+  bench.run_until([&] { return bench.idle_inputs(); }, 400000, "the lines to finish");
+  bench.drain(20000, 400000);
+  check_no_old_output(bench);
+  final_checks(bench);
+  unsigned sessions = 0;
+  for (auto &record : bench.records) sessions += record.kind() == PFH_KIND_SESSION;
+  printf("  %u session records in all\n", sessions);
+  expect_model_reaches(bench, [](const Record &r) { return r.kind() == PFH_KIND_SESSION && r.epoch == 2; },
+                       "session record after the reset");
+}
+
 // A copy deferred behind an in-order packet emitted behind a drain, read at the edge of its bound
 void test_defer_drain(Bench &bench) {
   bench.reset();
@@ -584,6 +635,7 @@ void test_defer_drain(Bench &bench) {
 const std::vector<TestEntry> &held_tests() {
   static const std::vector<TestEntry> tests = {
       {"reset_held", test_reset_held},
+      {"reset_session", test_reset_session},
       {"drained_framing", test_drained_framing},
       {"ooo_framing", test_ooo_framing},
       {"defer_drain", test_defer_drain},

@@ -553,6 +553,83 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        server, so the gap in front of packet 41 has no packet before it when
        B's copy of packet 41 fills its start. Every unit must still be
        emitted in order. Run on the small build only
+   * - ``reset_held``
+     - The pair case under the stall policy, reset seven times with packet 40
+       lost on both lines. The resets fall while the held run behind it waits,
+       in the drain that follows the recovered packet with ``m_rec_tready``
+       high in 5% of cycles, while the recovered packet is half taken on
+       ``s_rcv``, while line B's fill of packet 40 has records waiting at a
+       stalled output, while a recovery request waits with ``m_req_tready``
+       low, after two beats of a request, and while the feed, disabled with
+       its held run in the store, still reads ``FLUSHING``. Each reset comes
+       with the lines between frames.
+       For 200 cycles after it no record or request may be valid, and then
+       ``STORE_FREE`` must read the whole store, ``HELD``, ``STATE``,
+       ``NEXT_SEQ``, ``SESSION`` and ``FEED_CTRL`` of every feed must read
+       zero apart from the direct-mode bit, and every counter must read zero.
+       The feed is configured again and fresh traffic follows. After the last
+       reset the whole pair case runs with packets lost on one line and on
+       both, and must match the model record for record. No record or request
+       may leave after a reset before a feed is enabled again, and no record
+       may carry an ingress time from before the reset
+   * - ``reset_session``
+     - The session change case, reset while the change is pending and twelve
+       new-session packets of line A wait behind the old session's missing
+       unit, with no session record yet. The reset state is checked as in
+       ``reset_held``, and then the whole case runs again and must match the
+       model, with its session change after the reset. ``HELD`` is not read
+       before the reset, because the specification gives no verdict for the
+       other line's copy of a new-session unit while the change is pending
+   * - ``drained_framing``
+     - Stall policy with the le32 format, a hold of 3,000 and an abandon time
+       of 6,000 cycles, recovery answers after 500 cycles. Twice, A loses one
+       packet of five messages and stores the three behind it, and the middle
+       one has a length past the end at its third message, while B's copies
+       are good. In the first round B copies the stored packets while they
+       are held and then fills the loss, so the drain gives back the rest of
+       the broken packet and the packet queued behind it. Those copies were
+       duplicates, so the given-back units must come from the recovery server.
+       In the second round B sends its copies after the give-back, and they
+       must fill the units
+   * - ``drained_framing_packet``
+     - ``drained_framing`` under per-packet numbering with the bin64 format
+       and no recovery answers. The first stored packet that breaks has
+       released two messages at its drain, so it is not given back, B's
+       copies are duplicates and its last three messages are lost. The
+       second breaks at its first message, so it is given back, and B's copy
+       after the drain must fill it
+   * - ``held_frame_error_stall``
+     - The pair case at line rate under the stall policy with B skewed by
+       1,500 cycles. A loses frame 40 and sends frames 41 and 43 with a frame
+       error while they would be stored, so they count as lost, and B must
+       fill all three units
+   * - ``held_frame_error_publish``
+     - The pair case at line rate under publish-through with a hold of 1,000
+       cycles, B skewed by 1,500 cycles and recovery answers after 1,500.
+       A loses frames 40 and 70 and sends frame 72 with a frame error, and
+       B sends frame 40 with a frame error after its gap is published, so
+       that out-of-order emit counts as lost and the server must fill unit
+       41, while B fills units 71 and 73 out of order
+   * - ``ooo_framing``
+     - Publish-through with the le32 format, a hold of 1,500 and an abandon
+       time of 4,000 cycles, no recovery answers. Twice, a packet lost on
+       both lines is published with a gap record, and A's late copy of it
+       then arrives with a length past the end at its third message, so it is
+       emitted out of order and gives its last three units back. In the first
+       round B's good copy follows and must fill them out of order. In the
+       second round nothing does, so they must be abandoned, and B's copy
+       after the abandon deadline is late
+   * - ``defer_drain``
+     - Stall policy with the le32 format, ``m_rec_tready`` high in 3% of
+       cycles. A loses one packet and stores eight packets behind it (32
+       blocks), B fills the loss, and once fewer than ``DRAIN_THRESHOLD``
+       blocks are left A sends a packet of 40 messages, which is emitted
+       behind the drain. B's copy of that packet completes its header while
+       the packet is still arriving, so it is deferred. Line B's duplicates
+       counter must still read 0 before the drain ends, and a read whose
+       address is accepted 64 cycles after the last record of the packet
+       behind the drain must already count the copy, which is the bound of a
+       deferred copy under Decision order
 
 Random formats
 --------------
@@ -821,9 +898,21 @@ Requirements and review findings
    * - Random formats from a generator, 95% agreement
      - ``random_formats``
    * - Copies of a held run that drains for a long time
-     - ``drain_copies``, ``drain_copies_stall``
+     - ``drain_copies``, ``drain_copies_stall``, and ``defer_drain`` for a
+       copy deferred behind a packet emitted behind the drain
    * - Feed disable with packets held, gaps open and a drain under way
      - ``feed_disable`` in both builds
+   * - Reset while the store holds data, in a drain, with a recovered packet
+       half taken, with the record output stalled, with a recovery request
+       waiting or partly sent, and while a disabled feed flushes
+     - ``reset_held`` in both builds, and ``reset_session`` for a reset while a
+       session change is pending
+   * - A drained packet or an out-of-order emit that ends short in a framing
+       error
+     - ``drained_framing``, ``drained_framing_packet``, ``ooo_framing`` in both
+       builds
+   * - A frame error on a packet to be stored or emitted out of order
+     - ``held_frame_error_stall``, ``held_frame_error_publish`` in both builds
 
 .. list-table:: Coverage of design review findings
    :header-rows: 1

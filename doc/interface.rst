@@ -542,14 +542,20 @@ line delivers the units within the hold time.
 A drained packet or an out-of-order emit can still end short through a
 framing error. It then gives the rest back like any other packet, and the
 packets queued behind it are discarded. A copy of those units that was
-decided while only drained packets and out-of-order emits were in flight
-has been dropped as a duplicate and is not taken back. The units are filled
-only by a copy or a recovered packet that arrives after the give-back, and
-otherwise form a gap with the usual request and records. A held packet that ends short at its drain already
-has this outcome, because copies of held units are duplicates from the
-moment the packet is stored. Both lines normally carry the same payload,
-so the other line's copy of a packet with a framing error fails in the
-same way.
+decided while only drained packets and out-of-order emits were in flight has
+been dropped as a duplicate and is not taken back. The units are filled only
+by a copy or a recovered packet that arrives after the give-back, and
+otherwise form a gap with the usual request and records. A held packet that
+ends short at its drain already has this outcome, because copies of held
+units are duplicates from the moment the packet is stored. Both lines
+normally carry the same payload, so the other line's copy of a packet with a
+framing error fails in the same way.
+
+Units that an out-of-order emit gives back, and those of an out-of-order
+emit discarded behind it, return to their published gap with fresh
+deadlines. The gap sends its recovery request at the new hold deadline and
+its abandoned-gap record at the new abandon deadline, and no second gap
+record is issued.
 
 Under per-packet numbering a packet is one unit, so a packet that ends short
 after releasing at least one of its messages is not given back, because a

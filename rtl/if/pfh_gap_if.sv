@@ -16,6 +16,7 @@ interface pfh_gap_if;
   logic     [GAPS_PER_FEED-1:0] abandon_due;
   logic     [              4:0] count;
   logic     [GAPS_PER_FEED-1:0] newer;
+  logic     [GAPS_PER_FEED-1:0] owed;
 
   // Session change deadline, one hold time from start
   logic                         boundary_due;
@@ -48,6 +49,7 @@ interface pfh_gap_if;
   logic                         ins_next_valid;
   blk_t                         ins_next;
   logic                         ins_newer;
+  logic                         ins_owed;
   logic                         rm_valid;
   logic     [              3:0] rm_index;
   logic                         clear;
@@ -74,6 +76,7 @@ interface pfh_gap_if;
       input abandon_due,
       input count,
       input newer,
+      input owed,
       input boundary_due,
       output wr_valid,
       output wr_index,
@@ -102,6 +105,7 @@ interface pfh_gap_if;
       output ins_next_valid,
       output ins_next,
       output ins_newer,
+      output ins_owed,
       output rm_valid,
       output rm_index,
       output clear,
@@ -127,6 +131,7 @@ interface pfh_gap_if;
       output abandon_due,
       output count,
       output newer,
+      output owed,
       output boundary_due,
       input wr_valid,
       input wr_index,
@@ -155,6 +160,7 @@ interface pfh_gap_if;
       input ins_next_valid,
       input ins_next,
       input ins_newer,
+      input ins_owed,
       input rm_valid,
       input rm_index,
       input clear,

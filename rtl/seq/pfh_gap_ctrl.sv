@@ -25,6 +25,7 @@ module pfh_gap_ctrl
   typedef struct packed {
     logic       valid;
     logic       newer;
+    logic       owed;
     logic [1:0] state;
     seq_t       first;
     seq_t       stop;
@@ -76,6 +77,7 @@ module pfh_gap_ctrl
           written[i].hold_at    = fresh_hold;
           written[i].abandon_at = fresh_abandon;
         end
+        if (gap.req_push) written[i].owed = 1'b0;
       end
       if (gap.pnext_valid && (gap.pnext_index == 4'(i))) begin
         written[i].next_valid = 1'b1;
@@ -103,6 +105,7 @@ module pfh_gap_ctrl
     new_entry            = '0;
     new_entry.valid      = 1'b1;
     new_entry.newer      = gap.ins_newer;
+    new_entry.owed       = gap.ins_copy ? table_q[gap.wr_index].owed : gap.ins_owed;
     new_entry.state      = gap.ins_state;
     new_entry.first      = gap.ins_first;
     new_entry.stop       = gap.ins_stop;
@@ -156,6 +159,7 @@ module pfh_gap_ctrl
       abandon_diff       = now - table_q[i].abandon_at;
       gap.valid[i]       = table_q[i].valid;
       gap.newer[i]       = table_q[i].valid && table_q[i].newer;
+      gap.owed[i]        = table_q[i].valid && table_q[i].owed;
       gap.state[i]       = table_q[i].state;
       gap.first[i]       = table_q[i].first;
       gap.stop[i]        = table_q[i].stop;

@@ -58,6 +58,8 @@ module pfh_seq_commit
     /* verilator lint_on UNUSEDSIGNAL */
     input logic rep_closes_fill,
     input seq_t rep_end,
+    input seq_t rep_stop,
+    input logic [3:0] rep_index,
     input logic rep_in_order,
     input run_e run,
     input seq_t run_first,
@@ -293,6 +295,7 @@ module pfh_seq_commit
     gap.ins_state = packet_gap.ins_state;
     gap.ins_first = packet_gap.ins_first;
     gap.ins_stop = packet_gap.ins_stop;
+    gap.ins_owed = 1'b0;
     gap.rm_valid = packet_gap.rm_valid;
     gap.rm_index = packet_gap.rm_index;
     gap.promote = 1'b0;
@@ -323,6 +326,17 @@ module pfh_seq_commit
           publish = 1'b0;
           cause   = CAUSE_NONE;
         end
+
+        // Return what an out-of-order emit did not release to its published gap, with fresh
+        // deadlines and its request still to send
+        if (rep.short_end && !rep_in_order && !table_full && fcfg.enable) begin
+          gap.ins_valid = 1'b1;
+          gap.ins_index = rep_index;
+          gap.ins_state = GAP_PUBLISHED;
+          gap.ins_first = rep_end;
+          gap.ins_stop  = rep_stop;
+          gap.ins_owed  = 1'b1;
+        end
       end
     end
 
@@ -335,7 +349,7 @@ module pfh_seq_commit
           gap.req_count = act_count;
           gap.wr_valid = 1'b1;
           gap.wr_index = cur_index;
-          gap.wr_state = GAP_REQUESTED;
+          gap.wr_state = (gap.state[cur_index] == GAP_PUBLISHED) ? GAP_PUBLISHED : GAP_REQUESTED;
           gap.wr_first = gap.first[cur_index];
           gap.wr_stop = gap.stop[cur_index];
           gap.wr_prev_valid = gap.prev_valid[cur_index];

@@ -26,6 +26,7 @@ module pfh_seq_event
     input logic [1:0] gap_state[GAPS_PER_FEED],
     input logic [GAPS_PER_FEED-1:0] gap_abandon_due,
     input logic [GAPS_PER_FEED-1:0] gap_hold_due,
+    input logic [GAPS_PER_FEED-1:0] gap_owed,
     input logic gap_req_room,
     input logic gap_boundary_due,
 
@@ -69,7 +70,8 @@ module pfh_seq_event
         pub_found = 1'b1;
         pub_index = 4'(i);
       end
-      if (is_current[i] && (gap_state[i] == GAP_OPEN) && gap_hold_due[i]) begin
+      if (is_current[i] && gap_hold_due[i] &&
+          ((gap_state[i] == GAP_OPEN) || ((gap_state[i] == GAP_PUBLISHED) && gap_owed[i]))) begin
         req_found = 1'b1;
         req_index = 4'(i);
       end

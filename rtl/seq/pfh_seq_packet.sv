@@ -144,6 +144,7 @@ module pfh_seq_packet
     gap.ins_next_valid = 1'b0;
     gap.ins_next = '0;
     gap.ins_newer = 1'b0;
+    gap.ins_owed = 1'b0;
     gap.rm_valid = 1'b0;
     gap.rm_index = '0;
 

@@ -196,6 +196,7 @@ module pfh_seq_tracker
       .gap_state         (gap.state),
       .gap_abandon_due   (gap.abandon_due),
       .gap_hold_due      (gap.hold_due),
+      .gap_owed          (gap.owed),
       .gap_req_room      (gap.req_room),
       .gap_boundary_due  (gap.boundary_due),
       .ev_q              (ev_q),
@@ -284,6 +285,7 @@ module pfh_seq_tracker
   end_report_t rep;
   /* verilator lint_on UNUSEDSIGNAL */
   seq_t rep_end;
+  seq_t rep_stop;
   event_e cur_ev;
   logic [3:0] cur_index;
 
@@ -311,11 +313,15 @@ module pfh_seq_tracker
     end
     if (start_end) begin
       rep <= end_rep.report;
-      if (fcfg.numbering == NUMBER_PER_PACKET)
-        rep_end <= end_rep.report.seq + seq_t'(end_rep.report.next_idx > end_rep.report.last_idx);
-      else
+      if (fcfg.numbering == NUMBER_PER_PACKET) begin
+        rep_end  <= end_rep.report.seq + seq_t'(end_rep.report.next_idx > end_rep.report.last_idx);
+        rep_stop <= end_rep.report.seq + 1'b1;
+      end else begin
         rep_end <= end_rep.report.seq +
             seq_t'(idx_t'(end_rep.report.next_idx - end_rep.report.first_idx));
+        rep_stop <= end_rep.report.seq +
+            seq_t'(idx_t'(end_rep.report.last_idx - end_rep.report.first_idx)) + 1'b1;
+      end
     end
     if (start_event) begin
       cur_ev <= ev_q;
@@ -346,6 +352,7 @@ module pfh_seq_tracker
   logic over_high_water;
   logic rep_in_order;
   logic rep_closes_fill;
+  logic [GAPS-1:0] rep_before_gap;
   logic flight_at_next;
   seq_t act_count;
   logic [QUOTA_W:0] after_store;
@@ -387,10 +394,23 @@ module pfh_seq_tracker
       fits <= (after_store <= (QUOTA_W + 1)'(quota));
       over_high_water <= ((after_store + (QUOTA_W + 1)'(fcfg.high_water)) > (QUOTA_W + 1)'(quota));
       rep_in_order <= !seq_before(rep.seq, flight_lo) && seq_before(rep.seq, next_seq);
+      for (int i = 0; i < GAPS; i++) begin
+        rep_before_gap[i] <= serial32(rep_end[31:0], gap.first[i][31:0]);
+      end
       rep_closes_fill <= head_valid && (gap.state[head_index] == GAP_FILLING) &&
           (rep_end == gap.stop[head_index]);
       flight_at_next <= (flight_lo == next_seq);
       act_count <= gap.stop[cur_index] - gap.first[cur_index];
+    end
+  end
+
+  // Table place of the range an out-of-order emit gives back
+  logic [3:0] rep_index;
+
+  always_comb begin
+    rep_index = old_count[3:0];
+    for (int i = GAPS - 1; i >= 0; i--) begin
+      if (is_current[i] && rep_before_gap[i]) rep_index = 4'(i);
     end
   end
 
@@ -573,6 +593,8 @@ module pfh_seq_tracker
       .rep(rep),
       .rep_closes_fill(rep_closes_fill),
       .rep_end(rep_end),
+      .rep_stop(rep_stop),
+      .rep_index(rep_index),
       .rep_in_order(rep_in_order),
       .run(run),
       .run_first(run_first),

@@ -193,12 +193,11 @@ Faults found by reasoning or by a test that still passes:
 - A drained packet or an out-of-order emit that ends short in a framing
   error turns the units of the packets queued behind it into a gap, because
   their copies were already dropped as duplicates. No test covers it.
-- An out-of-order emit that ends short in a framing error gives nothing
-  back. Its report lies outside the in-order flight window, so its
-  unreleased units never return to the gap table. A later copy of them is
-  counted as a duplicate, and no request or abandoned-gap record names
-  them, although the specification has them fill out of order or form a
-  gap.
+- When an out-of-order emit ends short in a framing error while the feed's
+  gap table holds 16 entries, its unreleased units are not returned to the
+  table. A later copy of them is counted as a duplicate, and no request or
+  abandoned-gap record names them. The specification does not say what a
+  full table does here.
 - The bound output checker keys records by unit and message index, so
   under per-message numbering it misses a repeated unit that carries a
   higher index. The harness checks that case.

@@ -29,8 +29,10 @@ int main(int argc, char **argv) {
     return test.empty() ? 2 : 0;
   }
 
+  // A label after a dot lets the list run one test on several seeds
+  std::string name = test.substr(0, test.find('.'));
   for (auto &entry : tests) {
-    if (entry.name != test) continue;
+    if (entry.name != name) continue;
     Bench bench(test, seed, argc, argv);
     try {
       entry.run(bench);

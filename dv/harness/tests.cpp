@@ -942,6 +942,9 @@ void test_output_stall_drop(Bench &bench);
 void test_start_gap(Bench &bench);
 void test_give_back_fill(Bench &bench);
 
+// Random held mode under loss, in tests_loss.cpp
+void test_loss_random(Bench &bench);
+
 const std::vector<TestEntry> &all_tests() {
   static const std::vector<TestEntry> tests = {
       {"microcode", test_microcode},
@@ -991,6 +994,7 @@ const std::vector<TestEntry> &all_tests() {
       {"output_stall_drop", test_output_stall_drop},
       {"start_gap", test_start_gap},
       {"give_back_fill", test_give_back_fill},
+      {"loss_random", test_loss_random},
   };
   return tests;
 }

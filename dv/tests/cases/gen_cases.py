@@ -595,6 +595,24 @@ def engine_order_case(out, build, seed):
     case.write()
 
 
+def loss_random_case(out, build, seed, packets):
+    rng = random.Random(seed)
+    case = Case(out, build, "loss_random")
+    formats = ("bin64", "le32", "stopbit", "le32") if build == "large" else ("le32",)
+    for feed, fmt in enumerate(formats):
+        case.feed(feed, fmt)
+
+        # Start le32 feeds below the 32-bit wrap, so that the run crosses it
+        first = 0xFFFFFA00 if fmt == "le32" else 1
+        case.params[f"first_seq_{feed}"] = first
+        payloads = [p for _, p in stream(fmt, rng, packets, first, most=5)]
+        line_a, line_b = lines_of(build, feed)
+        case.line(line_a, [frame(feed, "A", p) for p in payloads])
+        case.line(line_b, [frame(feed, "B", p) for p in payloads])
+        case.copies[feed] = [frame(feed, "A", p) for p in payloads]
+    case.write()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -632,6 +650,7 @@ def main():
         full_load_case(args.out, build, seed + 21, 60 if build == "large" else 30)
         if build == "large":
             engine_order_case(args.out, build, seed + 22)
+        loss_random_case(args.out, build, seed + 26, 600)
 
     # Write the full-rate target cases
     from gen_targets import write_cases as write_target_cases

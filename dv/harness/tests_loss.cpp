@@ -214,10 +214,14 @@ void print_plan(const FeedPlan &plan) {
   list("frame errors on A", plan.errors_a);
 }
 
-// Units every line delivered whole, and those no line delivered whole
+// Units a line delivered whole, and those no line delivered whole. Under
+// per-packet numbering a packet that ends short after releasing a message is
+// not given back, so the rest of a packet with a frame error on A may be lost
+// although B delivered it.
 struct Delivery {
   std::set<UnitKey> delivered;
   std::set<uint64_t> missing;
+  std::set<UnitKey> may_be_lost;
 };
 
 Delivery expected_delivery(Bench &bench, const FeedPlan &plan) {
@@ -231,8 +235,10 @@ Delivery expected_delivery(Bench &bench, const FeedPlan &plan) {
     bool whole = whole_a || !plan.lost_b.count(n);
     for (unsigned i = 0; i < view.message_offset.size(); ++i) {
       uint64_t unit = (format.per_packet ? view.sequence : view.sequence + i) & mask;
-      if (whole) delivery.delivered.insert({unit, format.per_packet ? i : 0});
+      UnitKey key{unit, format.per_packet ? i : 0};
+      if (whole) delivery.delivered.insert(key);
       else delivery.missing.insert(unit);
+      if (whole && format.per_packet && plan.errors_a.count(n)) delivery.may_be_lost.insert(key);
     }
   }
   return delivery;
@@ -278,17 +284,19 @@ void check_delivery(Bench &bench, const FeedPlan &plan, const Delivery &delivery
   }
 
   // Count what is missing and what repeats
-  size_t missing = 0, repeated = 0;
+  size_t missing = 0, repeated = 0, cut = 0;
   for (auto &key : delivery.delivered) {
     auto found = seen.find(key);
-    if (found == seen.end()) ++missing;
+    if (found == seen.end() && delivery.may_be_lost.count(key)) ++cut;
+    else if (found == seen.end()) ++missing;
     else if (found->second > 1) ++repeated;
   }
   for (auto &entry : seen)
     if (!delivery.delivered.count(entry.first) && entry.second > 1) ++repeated;
-  printf("  feed %u: %zu messages delivered by a line, %zu missing, %zu repeated, %zu units lost on both lines, "
-         "%u gap records, %u frame error records, %u recovered and %u out-of-order records\n",
-         feed, delivery.delivered.size(), missing, repeated, delivery.missing.size(), gap_records, error_records,
+  printf("  feed %u: %zu messages delivered by a line, %zu missing, %zu repeated, %zu lost behind a frame error, "
+         "%zu units lost on both lines, %u gap records, %u frame error records, %u recovered and %u out-of-order "
+         "records\n",
+         feed, delivery.delivered.size(), missing, repeated, cut, delivery.missing.size(), gap_records, error_records,
          recovered, out_of_order);
   if (missing) report(std::to_string(missing) + " messages a line delivered were never emitted");
   if (repeated) report(std::to_string(repeated) + " messages were emitted more than once");
@@ -460,5 +468,65 @@ void test_loss_random(Bench &bench) {
   for (auto &mac : bench.macs) overruns += mac->overrun_cycles;
   if (overruns) bench.fail("s_line_tready was low with a beat waiting for " + std::to_string(overruns) + " cycles");
   for (auto &plan : plans) check_delivery(bench, plan, expected_delivery(bench, plan));
+  final_checks(bench);
+}
+
+// A recovered packet fills a published gap, and the next line packet at P
+// completes its header after the recovered header and before its last byte.
+// The out-of-order emit keeps its place in header order, so its records come
+// first.
+void test_ooo_header_order(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("le32_pair")) return;
+  bench.note("configuring");
+  if (!bench.standard_setup(PFH_FEED_CTRL_PUBLISH, 1000, 20000)) return;
+  bench.server.settings.enabled = false;
+  double gbps = bench.shape.lines == 8 ? 25.0 : 10.0;
+  MacSettings pacing;
+  pacing.gbps = gbps;
+  for (auto &mac : bench.macs) mac->load({}, pacing, bench.cycle());
+
+  // Lose the longest of packets 1 to 20 on both lines, so that its recovered
+  // copy takes many beats, and send the packets around it on line A
+  const std::vector<PcapFrame> &frames = bench.case_lines.at(0);
+  const FeedFormat &format = *find_format("le32");
+  unsigned lost = 1;
+  for (unsigned n = 2; n <= 20; ++n)
+    if (frames[n].bytes.size() > frames[lost].bytes.size()) lost = n;
+  bench.note("sending packets 0 to " + std::to_string(lost + 1) + " on line A, packet " + std::to_string(lost) +
+             " lost on both lines");
+  uint64_t start = bench.cycle() + 20;
+  for (unsigned n = 0; n <= lost + 1; ++n)
+    if (n != lost) bench.macs[0]->append(frames[n].bytes, start + 100 * n, false);
+  if (!bench.run_until([&] { return !bench.log.requests.empty(); }, 10000, "the recovery request")) return;
+
+  // Answer 300 cycles on, and start the next packet so that its header
+  // completes about six cycles after the recovered header
+  uint64_t answer = bench.cycle() + 300;
+  double bytes_per_cycle = gbps / 8.0 / kCyclesPerNs;
+  const std::vector<uint8_t> &next = frames[lost + 2].bytes;
+  ParsedFrame parsed = parse_frame(next);
+  double header_cycles = double((parsed.payload_offset + format.hdr_len - 1) / 8) * 8.0 / bytes_per_cycle;
+  uint64_t line_start = answer + 8 - uint64_t(std::lround(header_cycles));
+  bench.note("answering at cycle " + std::to_string(answer) + ", packet " + std::to_string(lost + 2) +
+             " from cycle " + std::to_string(line_start));
+  bench.server.queue_packet(0, payload_of(frames[lost].bytes), answer, false);
+  bench.macs[0]->append(next, line_start, false);
+  bench.drain(3000, 100000);
+
+  // Check the premise at the ports
+  if (bench.log.recovered.size() != 1 || bench.log.frames.size() != lost + 2) {
+    bench.fail("expected one recovered packet and " + std::to_string(lost + 2) + " line frames");
+    return;
+  }
+  const RcvPacket &recovered = bench.log.recovered[0];
+  const LineFrame &line = bench.log.frames.back();
+  size_t header_beat = 1 + (format.hdr_len - 1) / 8;
+  uint64_t recovered_header = recovered.beat_cycles.at(header_beat);
+  uint64_t line_header = line.beat_cycles.at((parsed.payload_offset + format.hdr_len - 1) / 8);
+  printf("  recovered header at cycle %" PRIu64 ", last beat at %" PRIu64 ", next line header at %" PRIu64 "\n",
+         recovered_header, recovered.beat_cycles.back(), line_header);
+  if (!(recovered_header < line_header && line_header + 8 < recovered.beat_cycles.back()))
+    bench.fail("the next line header did not complete between the recovered header and its last beat");
   final_checks(bench);
 }

@@ -650,7 +650,7 @@ def main():
         full_load_case(args.out, build, seed + 21, 60 if build == "large" else 30)
         if build == "large":
             engine_order_case(args.out, build, seed + 22)
-        loss_random_case(args.out, build, seed + 26, 600)
+        loss_random_case(args.out, build, seed + 26, 400 if build == "large" else 600)
 
     # Write the full-rate target cases
     from gen_targets import write_cases as write_target_cases

@@ -67,6 +67,7 @@ struct FeedPlan {
   Answer answer = Answer::AtOnce;
   uint64_t answer_delay = 0;
   std::set<unsigned> lost_a, lost_b, errors_a;
+  std::vector<uint64_t> times;  // frame start from the first frame, in cycles
   std::vector<StoredPacket> server_copy;
 };
 
@@ -174,10 +175,11 @@ FeedPlan draw_plan(Bench &bench, std::mt19937_64 &draw, unsigned feed, double gb
   }
 
   // Frame errors on the leading line, when it leads by enough
+  std::set<unsigned> errors;
   if (plan.skew >= kErrorSkew && draw() % 2) {
     double rate = uniform(draw, 0.002, 0.01);
     for (unsigned n = 1; n < frames.size(); ++n)
-      if (!plan.lost_a.count(n) && uniform(draw, 0, 1) < rate) plan.errors_a.insert(n);
+      if (!plan.lost_a.count(n) && uniform(draw, 0, 1) < rate) errors.insert(n);
   }
 
   // Recovery server answers, placed well clear of the hold and abandon deadlines
@@ -186,6 +188,26 @@ FeedPlan draw_plan(Bench &bench, std::mt19937_64 &draw, unsigned feed, double gb
   if (plan.answer == Answer::AtOnce) plan.answer_delay = between(draw, 20, 300);
   if (plan.answer == Answer::Late) plan.answer_delay = between(draw, span / 4, span / 2);
   if (plan.answer == Answer::AfterAbandon) plan.answer_delay = span + between(draw, 1000, 3000);
+
+  // Place every frame at the feed's load
+  double offset = 0;
+  for (auto &frame : frames) {
+    plan.times.push_back(uint64_t(offset));
+    offset += wire_cycles(frame.bytes, gbps) / plan.load;
+  }
+
+  // Keep a frame error only where the feed is certain to be in direct mode.
+  // A packet that arrives while a held run drains is stored or emitted
+  // behind the drain depending on how far the drain has got, and a frame
+  // error makes the two differ at the ports.
+  uint64_t settled = plan.skew + plan.abandon + plan.answer_delay + 4000;
+  std::set<unsigned> upsets = plan.lost_a;
+  for (unsigned n : errors) {
+    auto before = upsets.lower_bound(n);
+    if (before != upsets.begin() && plan.times[n] - plan.times[*std::prev(before)] < settled) continue;
+    plan.errors_a.insert(n);
+    upsets.insert(n);
+  }
 
   // Server's own copy of every packet
   for (auto &frame : bench.case_feeds.at(feed)) {
@@ -399,15 +421,13 @@ void test_loss_random(Bench &bench) {
   uint64_t last_frame = start;
   for (auto &plan : plans) {
     const std::vector<PcapFrame> &frames = bench.case_lines.at(plan.line_a);
-    double offset = 0;
     for (unsigned n = 0; n < frames.size(); ++n) {
-      uint64_t at = start + uint64_t(offset);
+      uint64_t at = start + plan.times[n];
       if (!plan.lost_a.count(n))
         bench.macs[plan.line_a]->append(frames[n].bytes, at, plan.errors_a.count(n) != 0);
       if (!plan.lost_b.count(n))
         bench.macs[plan.line_b]->append(bench.case_lines.at(plan.line_b)[n].bytes, at + plan.skew, false);
       last_frame = std::max(last_frame, at + plan.skew);
-      offset += wire_cycles(frames[n].bytes, gbps) / plan.load;
     }
   }
 

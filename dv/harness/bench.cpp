@@ -938,6 +938,7 @@ void Bench::write_cover() {
   hits["recovery_requests"] = log.requests.size();
   hits["recovered_packets"] = log.recovered.size();
   hits["resets_in_run"] = log.reset_low_cycles.size();
+  for (auto &hit : cover_hits) hits[hit.first] += hit.second;
   std::string text;
   for (auto &hit : hits) text += " " + hit.first + "=" + std::to_string(hit.second);
   printf("  cover:%s\n", text.c_str());

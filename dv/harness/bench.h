@@ -315,6 +315,7 @@ class Bench {
   bool ok() const { return failures_ == 0; }
   int finish();
   void write_cover();
+  std::map<std::string, uint64_t> cover_hits;  // a test's own cover points
 
   BuildShape shape;
   std::string test_name;

@@ -488,6 +488,20 @@ void test_loss_random(Bench &bench) {
   for (auto &mac : bench.macs) overruns += mac->overrun_cycles;
   if (overruns) bench.fail("s_line_tready was low with a beat waiting for " + std::to_string(overruns) + " cycles");
   for (auto &plan : plans) check_delivery(bench, plan, expected_delivery(bench, plan));
+
+  // Count what the plans reached
+  static const char *answer_points[] = {"loss_answer_at_once", "loss_answer_late", "loss_answer_after_abandon",
+                                        "loss_answer_never"};
+  for (auto &plan : plans) {
+    bool requested = false;
+    for (auto &request : bench.log.requests) requested |= request.feed == plan.feed;
+    bench.cover_hits[plan.publish ? "loss_publish_feed" : "loss_stall_feed"] += 1;
+    if (requested) bench.cover_hits[answer_points[unsigned(plan.answer)]] += 1;
+    bench.cover_hits["loss_skew_edge"] += plan.skew == plan.hold - kMargin;
+    bench.cover_hits["loss_frame_errors"] += plan.errors_a.size();
+    bench.cover_hits["loss_late_copies"] += bench.read64(PFH_REG_FEED_CNT_LO(plan.feed, PFH_CNT_LATE));
+  }
+  bench.cover_hits["loss_sink_bursts"] += sink.mode == 2;
   final_checks(bench);
 }
 

@@ -145,6 +145,11 @@ runner's output folder, which holds the cases) in its environment. Extra
 Verilator options can be given to the runner in ``VERILATOR_FLAGS``, and the
 number of tests run at once in ``JOBS``.
 
+A test name in ``tests.list`` may carry a label after a dot, such as
+``loss_random.3``. The testbench runs the test named before the dot, and the
+whole name keys the log, the coverage files and the known-issue list, so one
+test can stand in the list on several seeds.
+
 Wire formats
 ------------
 
@@ -559,6 +564,45 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        server, so the gap in front of packet 41 has no packet before it when
        B's copy of packet 41 fills its start. Every unit must still be
        emitted in order. Run on the small build only
+   * - ``loss_random``
+     - Seeded random stress of held mode under loss on the ``loss_random`` case,
+       which carries ``bin64`` on feed 0, ``le32`` on feeds 1 and 3 and
+       ``stopbit`` on feed 2 (large, 400 packets a feed) or ``le32`` on its one
+       feed (small, 600 packets), one to five messages a packet, with the
+       ``le32`` feeds starting 1,536 units below the 32-bit wrap. From the seed
+       the test draws, per feed, the policy, a hold of 800 to 4,250 cycles, an
+       abandon time 2,400 to 6,000 cycles longer, and a skew of B behind A of
+       none, the hold less 256 cycles, or anything between. Each line loses
+       0.5 to 3% of its frames independently, with up to two bursts of two to
+       eight frames on one line and one to three bursts of one to three frames
+       lost on both. The recovery server answers each feed's requests at once
+       (20 to 300 cycles), late (a quarter to half the time between the hold
+       and abandon deadlines), 1,000 to 3,000 cycles after the abandon
+       deadline, or never. The line load is 60 to 100% of the load at which the
+       store blocks of two and a half times the abandon time plus the skew
+       reach the quota less the high-water mark and 64 blocks, and at most
+       line rate. When A leads by at least 600 cycles, half the
+       feeds get frame errors on A, kept only where the feed is certain to be
+       in direct mode. The record output is always ready, ready in 70 to 95% of
+       cycles, or stalled in bursts of up to 20 to 150 cycles, and
+       ``m_req_tready`` and ``s_rcv_tvalid`` are random. Every record,
+       request and counter is compared with the model, the three invariants
+       are checked, and every message that either line delivered whole must
+       leave exactly once, live and outside every gap record. Gaps and errors
+       counters must equal the gap and error records, and no frame may be
+       dropped or counted as malformed. Under per-packet numbering the rest of
+       a packet with a frame error on A may be lost, as the specification
+       gives. Seeds 1 to 4 run in both builds, and seed 6 in the small build
+       for the out-of-order order fault it found first
+   * - ``ooo_header_order``
+     - The ``le32_pair`` case under publish-through with a hold of 1,000
+       cycles. The longest of packets 1 to 20 is lost on both lines and the
+       packets around it come on A. The server returns it 300 cycles after the
+       request, and the next packet on A starts so that its header completes
+       about six cycles after the recovered header and at least eight before
+       the recovered last beat, which the test checks at the ports. The
+       recovered packet keeps its place in header order, so its out-of-order
+       records must come before the next packet's records
 
 Random formats
 --------------
@@ -799,9 +843,11 @@ Requirements and review findings
      - ``latency``
    * - Skew with independent 1% loss per line, no gap record
      - ``skew_loss_none``, ``skew_loss_half`` and ``skew_loss_edge`` on every
-       feed at line rate, ``loss_skew``, ``frame_error_leading``
+       feed at line rate, ``loss_skew``, ``frame_error_leading``, and
+       ``loss_random`` with random skew, loss and policy below line rate
    * - Gap requests, recovery and both policies
-     - ``recovery_stall``, ``recovery_publish``
+     - ``recovery_stall``, ``recovery_publish``, ``loss_random``,
+       ``ooo_header_order``
    * - Tolerance of the hold and abandon deadlines
      - ``drain_deadline``, ``short_fills``
    * - Team formats within 3 microwords per 32-byte message
@@ -1007,7 +1053,21 @@ test reads and compares with the model, but they are not cover points.
    * - A 32-bit sequence wrap (the tracker pointer advances from the top
        sixteenth of a 2^32 span into the bottom sixteenth of the next)
      - ``c_wrap_32``
-     - ``wrap``
+     - ``wrap``, ``loss_random``
+   * - Held mode under loss: a feed under each policy, a feed whose skew is
+       the hold less 256 cycles, and a stalled record output
+     - ``loss_stall_feed``, ``loss_publish_feed``, ``loss_skew_edge``,
+       ``loss_sink_bursts``
+     - ``loss_random``
+   * - Recovery answers at once, late, after the abandon deadline and never,
+       each counted on a feed that sent a request
+     - ``loss_answer_at_once``, ``loss_answer_late``,
+       ``loss_answer_after_abandon``, ``loss_answer_never``
+     - ``loss_random``
+   * - Late copies dropped after a gap was given up, and frame errors on the
+       leading line under loss
+     - ``loss_late_copies``, ``loss_frame_errors``
+     - ``loss_random``
 
 Formal proofs
 -------------

@@ -812,6 +812,36 @@ the last byte of its message.
      - Passes, every record agrees with the model
      - Passes, 66 frames without FIFO room, 5 on both lines
 
+The random loss results below come from ``dv/run_tests.sh`` run on the
+``loss_random`` and ``ooo_header_order`` lines of ``tests.list`` only, and
+from a run of ``loss_random`` by hand on seeds 1 to 40 in each build with
+the same command line as the runner. The rest of ``make test`` was not run
+with them.
+
+.. list-table:: Random loss results
+   :header-rows: 1
+
+   * - Run
+     - Large build
+     - Small build
+   * - ``loss_random`` on seeds 1 to 4 (and 6, small)
+     - Seeds 2 and 3 pass. Seeds 1 and 4 fail, listed, on the order of a
+       recovered out-of-order run against a later line header
+     - Seeds 1 to 4 pass. Seed 6 fails, listed, on the same order
+   * - ``ooo_header_order``
+     - Fails, listed, on the same order
+     - Fails, listed, on the same order
+   * - ``loss_random`` on seeds 1 to 40
+     - 25 pass and 15 fail, every failure on the same order
+     - 38 pass and 2 fail, both on the same order
+
+In all 80 runs every message that a line delivered whole left exactly once,
+live and outside every gap record, the three invariants held, the gaps and
+errors counters matched the records, and no quota declaration, dropped frame
+or malformed count appeared. The model comparison stops at the first
+differing record of a feed, so a failing feed is not compared past the
+order fault.
+
 Requirements and review findings
 --------------------------------
 

@@ -574,7 +574,7 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        abandon time 2,400 to 6,000 cycles longer, and a skew of B behind A of
        none, the hold less 256 cycles, or anything between. Each line loses
        0.5 to 3% of its frames independently, with up to two bursts of two to
-       eight frames on one line and one to three bursts of one to three frames
+       eight frames on one line and one to three bursts of two or three frames
        lost on both. The recovery server answers each feed's requests at once
        (20 to 300 cycles), late (a quarter to half the time between the hold
        and abandon deadlines), 1,000 to 3,000 cycles after the abandon

@@ -945,6 +945,7 @@ void test_give_back_fill(Bench &bench);
 // Random held mode under loss, in tests_loss.cpp
 void test_loss_random(Bench &bench);
 void test_ooo_header_order(Bench &bench);
+void test_recovered_tail_order(Bench &bench);
 
 const std::vector<TestEntry> &all_tests() {
   static const std::vector<TestEntry> tests = {
@@ -997,6 +998,7 @@ const std::vector<TestEntry> &all_tests() {
       {"give_back_fill", test_give_back_fill},
       {"loss_random", test_loss_random},
       {"ooo_header_order", test_ooo_header_order},
+      {"recovered_tail_order", test_recovered_tail_order},
   };
   return tests;
 }

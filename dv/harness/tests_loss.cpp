@@ -506,10 +506,12 @@ void test_loss_random(Bench &bench) {
 }
 
 // A recovered packet fills a published gap, and the next line packet at P
-// completes its header after the recovered header and before its last byte.
-// The out-of-order emit keeps its place in header order, so its records come
-// first.
-void test_ooo_header_order(Bench &bench) {
+// completes its header while the recovered packet is still arriving. A
+// recovered header counts as complete only at its last beat, so the line
+// packet is decided first and its records come before the out-of-order run.
+// The line header lands early in the recovered packet, or a few cycles
+// before its last beat.
+void run_recovered_order(Bench &bench, bool near_tail) {
   bench.reset();
   if (!bench.load_case("le32_pair")) return;
   bench.note("configuring");
@@ -534,17 +536,20 @@ void test_ooo_header_order(Bench &bench) {
     if (n != lost) bench.macs[0]->append(frames[n].bytes, start + 100 * n, false);
   if (!bench.run_until([&] { return !bench.log.requests.empty(); }, 10000, "the recovery request")) return;
 
-  // Answer 300 cycles on, and start the next packet so that its header
-  // completes about six cycles after the recovered header
+  // Answer 300 cycles on, and aim the next packet's header at six cycles
+  // after the recovered header bytes or two cycles before the last beat
   uint64_t answer = bench.cycle() + 300;
+  std::vector<uint8_t> recovered_payload = payload_of(frames[lost].bytes);
+  uint64_t last_beat = answer + (recovered_payload.size() + 7) / 8;
   double bytes_per_cycle = gbps / 8.0 / kCyclesPerNs;
   const std::vector<uint8_t> &next = frames[lost + 2].bytes;
   ParsedFrame parsed = parse_frame(next);
   double header_cycles = double((parsed.payload_offset + format.hdr_len - 1) / 8) * 8.0 / bytes_per_cycle;
-  uint64_t line_start = answer + 8 - uint64_t(std::lround(header_cycles));
+  uint64_t target = near_tail ? last_beat - 2 : answer + 8;
+  uint64_t line_start = target - uint64_t(std::lround(header_cycles));
   bench.note("answering at cycle " + std::to_string(answer) + ", packet " + std::to_string(lost + 2) +
              " from cycle " + std::to_string(line_start));
-  bench.server.queue_packet(0, payload_of(frames[lost].bytes), answer, false);
+  bench.server.queue_packet(0, recovered_payload, answer, false);
   bench.macs[0]->append(next, line_start, false);
   bench.drain(3000, 100000);
 
@@ -556,11 +561,17 @@ void test_ooo_header_order(Bench &bench) {
   const RcvPacket &recovered = bench.log.recovered[0];
   const LineFrame &line = bench.log.frames.back();
   size_t header_beat = 1 + (format.hdr_len - 1) / 8;
-  uint64_t recovered_header = recovered.beat_cycles.at(header_beat);
+  uint64_t header_bytes = recovered.beat_cycles.at(header_beat);
+  uint64_t last = recovered.beat_cycles.back();
   uint64_t line_header = line.beat_cycles.at((parsed.payload_offset + format.hdr_len - 1) / 8);
-  printf("  recovered header at cycle %" PRIu64 ", last beat at %" PRIu64 ", next line header at %" PRIu64 "\n",
-         recovered_header, recovered.beat_cycles.back(), line_header);
-  if (!(recovered_header < line_header && line_header + 8 < recovered.beat_cycles.back()))
-    bench.fail("the next line header did not complete between the recovered header and its last beat");
+  printf("  recovered header bytes at cycle %" PRIu64 ", last beat at %" PRIu64 ", next line header at %" PRIu64
+         "\n",
+         header_bytes, last, line_header);
+  bool reached = near_tail ? line_header < last && line_header + 4 >= last
+                           : header_bytes < line_header && line_header + 8 < last;
+  if (!reached) bench.fail("the next line header did not complete where the test aims it");
   final_checks(bench);
 }
+
+void test_ooo_header_order(Bench &bench) { run_recovered_order(bench, false); }
+void test_recovered_tail_order(Bench &bench) { run_recovered_order(bench, true); }

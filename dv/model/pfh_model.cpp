@@ -1665,7 +1665,8 @@ struct Model::Impl {
     packet->last_cycle = beat_cycle.back();
     packet->beat_cycle = beat_cycle;
     packet->payload_offset = 8;
-    packet->header_cycle = header_cycle(feed, payload.size(), 0, 1, beat_cycle, packet->last_cycle);
+    // A recovered header counts as complete at the last beat, where the block learns the length
+    packet->header_cycle = packet->last_cycle;
     submit(packet);
   }
 

@@ -592,17 +592,23 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        counters must equal the gap and error records, and no frame may be
        dropped or counted as malformed. Under per-packet numbering the rest of
        a packet with a frame error on A may be lost, as the specification
-       gives. Seeds 1 to 4 run in both builds, and seed 6 in the small build
-       for the out-of-order order fault it found first
+       gives. Seeds 1 to 4 run in both builds, and seed 6 in the small build,
+       which first showed a recovered run ordered against a line header
    * - ``ooo_header_order``
      - The ``le32_pair`` case under publish-through with a hold of 1,000
        cycles. The longest of packets 1 to 20 is lost on both lines and the
        packets around it come on A. The server returns it 300 cycles after the
        request, and the next packet on A starts so that its header completes
        about six cycles after the recovered header and at least eight before
-       the recovered last beat, which the test checks at the ports. The
-       recovered packet keeps its place in header order, so its out-of-order
-       records must come before the next packet's records
+       the recovered last beat, which the test checks at the ports. A
+       recovered header counts as complete only at its last beat, so the next
+       packet is decided first and its records must come before the
+       out-of-order records
+   * - ``recovered_tail_order``
+     - As ``ooo_header_order``, with the next packet's header aimed at two
+       cycles before the recovered packet's last beat. The test checks at the
+       ports that it completes one to four cycles before that beat, and the
+       next packet's records must again come first
 
 Random formats
 --------------
@@ -877,7 +883,7 @@ Requirements and review findings
        ``loss_random`` with random skew, loss and policy below line rate
    * - Gap requests, recovery and both policies
      - ``recovery_stall``, ``recovery_publish``, ``loss_random``,
-       ``ooo_header_order``
+       ``ooo_header_order``, ``recovered_tail_order``
    * - Tolerance of the hold and abandon deadlines
      - ``drain_deadline``, ``short_fills``
    * - Team formats within 3 microwords per 32-byte message

@@ -818,11 +818,12 @@ the last byte of its message.
      - Passes, every record agrees with the model
      - Passes, 66 frames without FIFO room, 5 on both lines
 
-The random loss results below come from ``dv/run_tests.sh`` run on the
-``loss_random`` and ``ooo_header_order`` lines of ``tests.list`` only, and
-from a run of ``loss_random`` by hand on seeds 1 to 40 in each build with
-the same command line as the runner. The rest of ``make test`` was not run
-with them.
+The random loss results below follow the decision order in which a
+recovered header counts as complete at its last beat. They come from
+``dv/run_tests.sh`` run on the ``loss_random`` and ``ooo_header_order``
+lines of ``tests.list`` with ``loss_skew``, ``recovery_stall`` and
+``recovery_publish``, and from runs by hand with the runner's command line.
+The rest of ``make test`` was not run with them.
 
 .. list-table:: Random loss results
    :header-rows: 1
@@ -831,17 +832,23 @@ with them.
      - Large build
      - Small build
    * - ``loss_random`` on seeds 1 to 4 (and 6, small)
-     - Seeds 2 and 3 pass. Seeds 1 and 4 fail, listed, on the order of a
-       recovered out-of-order run against a later line header
-     - Seeds 1 to 4 pass. Seed 6 fails, listed, on the same order
+     - Pass
+     - Seeds 1 to 3 and 6 pass. Seed 4 fails, listed, because a recovered
+       packet whose last beat comes four cycles after a line header is
+       decided first
    * - ``ooo_header_order``
+     - Passes
+     - Passes
+   * - ``recovered_tail_order``
+     - Passes
      - Fails, listed, on the same order
-     - Fails, listed, on the same order
-   * - ``loss_random`` on seeds 1 to 40
-     - 25 pass and 15 fail, every failure on the same order
-     - 38 pass and 2 fail, both on the same order
+   * - ``loss_random`` by hand
+     - The 15 seeds of 1 to 40 that failed under the earlier order rule: 13
+       pass, and 10 and 31 fail on the same order. The other 25 seeds were
+       run only under the earlier rule
+     - Seeds 1 to 40: 38 pass, and 4 and 14 fail on the same order
 
-In all 80 runs every message that a line delivered whole left exactly once,
+In every run every message that a line delivered whole left exactly once,
 live and outside every gap record, the three invariants held, the gaps and
 errors counters matched the records, and no quota declaration, dropped frame
 or malformed count appeared. The model comparison stops at the first

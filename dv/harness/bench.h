@@ -321,6 +321,7 @@ class Bench {
   int finish();
   void write_cover();
   void save_coverage();
+  std::map<std::string, uint64_t> cover_hits;  // a test's own cover points
 
   BuildShape shape;
   std::string test_name;

@@ -942,6 +942,11 @@ void test_output_stall_drop(Bench &bench);
 void test_start_gap(Bench &bench);
 void test_give_back_fill(Bench &bench);
 
+// Random held mode under loss, in tests_loss.cpp
+void test_loss_random(Bench &bench);
+void test_ooo_header_order(Bench &bench);
+void test_recovered_tail_order(Bench &bench);
+
 const std::vector<TestEntry> &all_tests() {
   static const std::vector<TestEntry> tests = {
       {"microcode", test_microcode},
@@ -991,6 +996,9 @@ const std::vector<TestEntry> &all_tests() {
       {"output_stall_drop", test_output_stall_drop},
       {"start_gap", test_start_gap},
       {"give_back_fill", test_give_back_fill},
+      {"loss_random", test_loss_random},
+      {"ooo_header_order", test_ooo_header_order},
+      {"recovered_tail_order", test_recovered_tail_order},
   };
   return tests;
 }

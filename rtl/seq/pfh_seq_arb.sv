@@ -18,7 +18,9 @@ module pfh_seq_arb
     input seq_t     new_next_seq,
 
     // Registered header age, row older than or tied below column
-    output logic [NUM_SRC-1:0] older[NUM_SRC],
+    output logic [NUM_SRC-1:0] older  [NUM_SRC],
+    // Registered header age, row stamped strictly before column
+    output logic [NUM_SRC-1:0] earlier[NUM_SRC],
 
     // Registered winner
     output logic             sel_valid,
@@ -31,6 +33,7 @@ module pfh_seq_arb
   localparam int unsigned SRC_POS_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
 
   logic [  NUM_SRC-1:0] older_q   [NUM_SRC];
+  logic [  NUM_SRC-1:0] earlier_q [NUM_SRC];
   logic [  NUM_SRC-1:0] win;
   logic [  NUM_SRC-1:0] use_new;
   logic [         31:0] delta     [NUM_SRC];
@@ -41,7 +44,10 @@ module pfh_seq_arb
   // Pairwise header age, ties to the lower source
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < NUM_SRC; i++) older_q[i] <= '0;
+      for (int i = 0; i < NUM_SRC; i++) begin
+        older_q[i]   <= '0;
+        earlier_q[i] <= '0;
+      end
     end else begin
       for (int i = 0; i < NUM_SRC; i++) begin
         for (int j = 0; j < NUM_SRC; j++) begin
@@ -50,6 +56,7 @@ module pfh_seq_arb
           if (i == j) older_q[i][j] <= 1'b1;
           else if (i < j) older_q[i][j] <= !diff[CYC_W-1];
           else older_q[i][j] <= !diff[CYC_W-1] && (diff != '0);
+          earlier_q[i][j] <= (i != j) && !diff[CYC_W-1] && (diff != '0);
         end
       end
     end
@@ -80,6 +87,7 @@ module pfh_seq_arb
 
   assign win_pos = SRC_POS_W'(win_src);
   assign older   = older_q;
+  assign earlier = earlier_q;
 
   // Register the winner
   always_ff @(posedge clk) begin

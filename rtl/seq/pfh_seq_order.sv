@@ -20,6 +20,7 @@ module pfh_seq_order
     input logic      [  NUM_SRC-1:0] tail_done,
     input logic      [  NUM_SRC-1:0] room,
     input logic      [  NUM_SRC-1:0] older     [NUM_SRC],
+    input logic      [  NUM_SRC-1:0] earlier   [NUM_SRC],
     input logic      [SRC_POS_W-1:0] sel_pos,
 
     input logic [SRC_POS_W-1:0] cur_pos,
@@ -27,6 +28,7 @@ module pfh_seq_order
     input logic                 set_wait,
     input logic                 set_cont,
     input logic                 clear_defer,
+    input logic                 end_commit,
     input logic                 pop,
     input idx_t                 run_last_idx,
 
@@ -42,31 +44,40 @@ module pfh_seq_order
   logic [NUM_SRC-1:0] wait_tail;
   logic [RECENT_W-1:0] recent[NUM_SRC];
   logic [NUM_SRC-1:0] head_seen;
-  logic [NUM_SRC-1:0] holds_order;
+  logic [NUM_SRC-1:0] waits_order;
+  logic [NUM_SRC-1:0] popped_order;
   logic [NUM_SRC-1:0] held_back;
+  logic [NUM_SRC-1:0] deferred;
 
   // Keep header order across sources. A head is held back behind an older packet that waits for its
   // tail to be stored, and behind a source popped in the last few cycles whose shown head is older.
-  // The decoder shows a popped source's next head only after that delay, and the next head is never
-  // older than the popped one, so the shown head is a safe bound.
+  // Until the decoder shows a popped source's next head and its age is registered, the age matrix
+  // still holds the popped head. The next head of a source is stamped strictly after the popped
+  // one, so only a popped head stamped strictly earlier can hide an older next head, and a tie
+  // holds nothing back.
   always_comb begin
     for (int t = 0; t < NUM_SRC; t++) begin
-      holds_order[t] = (wait_tail[t] && !tail_done[t]) ||
-          ((recent[t] != '0) && head_valid[t] && (head[t].feed == feed_t'(FEED_INDEX)));
+      waits_order[t] = wait_tail[t] && !tail_done[t];
+      popped_order[t] = (recent[t] != '0) && head_valid[t] && (head[t].feed == feed_t'(FEED_INDEX));
     end
     for (int s = 0; s < NUM_SRC; s++) begin
       held_back[s] = 1'b0;
       for (int t = 0; t < NUM_SRC; t++) begin
-        if ((t != s) && holds_order[t] && older[t][s]) held_back[s] = 1'b1;
+        if ((t != s) && ((waits_order[t] && older[t][s]) || (popped_order[t] && earlier[t][s])))
+          held_back[s] = 1'b1;
       end
     end
   end
+
+  // Count a deferred source as released during the commit of an end report, which always clears
+  // the deferrals, so the registered pick already sees it in the cycle after
+  assign deferred = end_commit ? '0 : defer_wait;
 
   // Source eligibility
   always_comb begin
     for (int s = 0; s < NUM_SRC; s++) begin
       eligible[s] = head_valid[s] && head_seen[s] && (head[s].feed == feed_t'(FEED_INDEX)) &&
-          !defer_wait[s] && (!wait_tail[s] || tail_done[s]) && !held_back[s] && room[s] &&
+          !deferred[s] && (!wait_tail[s] || tail_done[s]) && !held_back[s] && room[s] &&
           (recent[s] == '0);
     end
   end

@@ -29,7 +29,9 @@ module pfh_seq_tracker
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   // Two entries for a decision's pushes and two kept for end reports
   localparam int unsigned DECIDE_LEVEL = QUEUE_DEPTH - 4;
-  localparam int unsigned RECENT_CYCLES = 4;
+  // A pop reaches the decoder one cycle after the commit and its next head is shown one cycle
+  // later, so the age matrix holds the popped head for two cycles
+  localparam int unsigned RECENT_CYCLES = 2;
   localparam int unsigned SRC_POS_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
   localparam int unsigned ABANDONED_RANGES = 8;
 
@@ -93,6 +95,7 @@ module pfh_seq_tracker
   idx_t cont_idx[NUM_SRC];
   logic [NUM_SRC-1:0] eligible;
   logic [NUM_SRC-1:0] older[NUM_SRC];
+  logic [NUM_SRC-1:0] earlier[NUM_SRC];
   logic sel_overtaken;
 
   // Decision pipeline
@@ -124,6 +127,7 @@ module pfh_seq_tracker
       .new_session (new_session),
       .new_next_seq(new_next),
       .older       (older),
+      .earlier     (earlier),
       .sel_valid   (sel_valid),
       .sel_src     (sel_src),
       .sel_desc    (sel_desc),
@@ -806,12 +810,14 @@ module pfh_seq_tracker
       .tail_done    (desc.tail_done),
       .room         (verdict.room),
       .older        (older),
+      .earlier      (earlier),
       .sel_pos      (sel_pos),
       .cur_pos      (cur_pos),
       .set_defer    (set_defer),
       .set_wait     (set_wait),
       .set_cont     (set_cont),
       .clear_defer  (clear_defer),
+      .end_commit   (end_commit),
       .pop          (pop),
       .run_last_idx (run_last_idx),
       .eligible     (eligible),

@@ -368,4 +368,17 @@ module pfh_hdr_decoder
   assign head.tail_done = q_tail[q_rd];
   assign head.frame_error = q_err[q_rd];
 
+  // Show the packet behind the head once the RAM read of its entry is settled, that is once its
+  // header was complete a cycle ago and no pop has moved the read address since
+  logic behind_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) behind_ready <= 1'b0;
+    else behind_ready <= (q_count > (Q_W + 1)'(1)) && q_hdr[read_addr] && !pop;
+  end
+
+  assign head.next_valid = behind_ready;
+  assign head.next_feed  = read_desc.feed;
+  assign head.next_stamp = read_desc.stamp;
+
 endmodule

@@ -13,17 +13,21 @@ module pfh_seq_order
     input logic enable,
 
     input logic      [  NUM_SRC-1:0] head_valid,
-    // Only the feed is used
+    // Only the feed and the stamp are used
     /* verilator lint_off UNUSEDSIGNAL */
     input pkt_desc_t                 head      [NUM_SRC],
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      [  NUM_SRC-1:0] tail_done,
+    input logic      [  NUM_SRC-1:0] next_valid,
+    input feed_t                     next_feed [NUM_SRC],
+    input cyc_t                      next_stamp[NUM_SRC],
     input logic      [  NUM_SRC-1:0] room,
     input logic      [  NUM_SRC-1:0] older     [NUM_SRC],
     input logic      [  NUM_SRC-1:0] earlier   [NUM_SRC],
     input logic      [SRC_POS_W-1:0] sel_pos,
 
     input logic [SRC_POS_W-1:0] cur_pos,
+    input logic                 packet_commit,
     input logic                 set_defer,
     input logic                 set_wait,
     input logic                 set_cont,
@@ -48,23 +52,51 @@ module pfh_seq_order
   logic [NUM_SRC-1:0] popped_order;
   logic [NUM_SRC-1:0] held_back;
   logic [NUM_SRC-1:0] deferred;
+  logic next_known;
+  logic [NUM_SRC-1:0] next_older;
+  logic [NUM_SRC-1:0] next_older_d;
+
+  // Age the packet behind the decided head against every head, ties to the lower source. It is
+  // taken in every packet commit and used only after a pop, while the age matrix still holds the
+  // popped head.
+  always_comb begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      cyc_t diff;
+      diff = head[s].stamp - next_stamp[cur_pos];
+      next_older_d[s] = (next_feed[cur_pos] == feed_t'(FEED_INDEX)) && (SRC_POS_W'(s) != cur_pos) &&
+          !diff[CYC_W-1] && ((diff != '0) || (SRC_POS_W'(s) > cur_pos));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_known <= 1'b0;
+      next_older <= '0;
+    end else if (packet_commit) begin
+      next_known <= next_valid[cur_pos];
+      next_older <= next_older_d;
+    end
+  end
 
   // Keep header order across sources. A head is held back behind an older packet that waits for its
-  // tail to be stored, and behind a source popped in the last few cycles whose shown head is older.
-  // Until the decoder shows a popped source's next head and its age is registered, the age matrix
-  // still holds the popped head. The next head of a source is stamped strictly after the popped
-  // one, so only a popped head stamped strictly earlier can hide an older next head, and a tie
-  // holds nothing back.
+  // tail to be stored, and behind a source popped in the last few cycles whose next head may be
+  // older. Until the decoder shows a popped source's next head and its age is registered, the age
+  // matrix still holds the popped head. When the packet behind the popped head was already known
+  // at the commit, its own age decides. Otherwise the popped head is a bound, and as the next head
+  // of a source is stamped strictly after the popped one, only a popped head stamped strictly
+  // earlier can hide an older next head.
   always_comb begin
     for (int t = 0; t < NUM_SRC; t++) begin
       waits_order[t] = wait_tail[t] && !tail_done[t];
-      popped_order[t] = (recent[t] != '0) && head_valid[t] && (head[t].feed == feed_t'(FEED_INDEX));
+      popped_order[t] = (recent[t] != '0) && !next_known && head_valid[t] &&
+          (head[t].feed == feed_t'(FEED_INDEX));
     end
     for (int s = 0; s < NUM_SRC; s++) begin
       held_back[s] = 1'b0;
       for (int t = 0; t < NUM_SRC; t++) begin
         if ((t != s) && ((waits_order[t] && older[t][s]) || (popped_order[t] && earlier[t][s])))
           held_back[s] = 1'b1;
+        if ((t != s) && (recent[t] != '0) && next_known && next_older[s]) held_back[s] = 1'b1;
       end
     end
   end

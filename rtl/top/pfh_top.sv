@@ -143,6 +143,9 @@ module pfh_top
     assign desc.head[src]        = heads[src].desc;
     assign desc.tail_done[src]   = heads[src].tail_done;
     assign desc.frame_error[src] = heads[src].frame_error;
+    assign desc.next_valid[src]  = heads[src].next_valid;
+    assign desc.next_feed[src]   = heads[src].next_feed;
+    assign desc.next_stamp[src]  = heads[src].next_stamp;
     assign verdicts.room[src]    = verdict_room[src].room;
     assign feedpath.valid[src]   = read_port[src].valid;
     assign feedpath.dest[src]    = read_port[src].dest;

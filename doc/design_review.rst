@@ -318,10 +318,24 @@ checked again in the pipeline model.
        a pop the popped source is not eligible, so the other line's
        younger copy was taken first.
      - Minor
-     - A head is held back while a source popped in the last four cycles
-       shows an older head of the feed, because its next head is never
-       older than the one it shows.
+     - For the two cycles in which the age matrix still holds the popped
+       head, a head is held back behind the packet behind it when that
+       packet's header was complete at the commit and it is older.
+       Otherwise the popped head is the bound, and it holds back only heads
+       stamped strictly later, as a source's next head is stamped strictly
+       after the popped one.
      - Top-level test ``skew_loss_none`` (large), which passes.
+   * - Full line rate, both lines in step. Every copy on line B is deferred
+       behind line A's packet and decided again when it ends, ahead of line
+       A's next packet. With the hold-back above at four cycles and on ties,
+       the next packet waited up to 12 cycles for its decision, and the
+       worst record took 39 cycles against the target of 40.
+     - Minor
+     - The hold-back lasts two cycles and uses the age of the packet behind
+       the popped head, which every decoder now shows, and a deferred copy
+       is released to the pick in the end report's commit. The worst record
+       takes 35 cycles.
+     - Top-level test ``full_rate`` (large), which measures it.
    * - Both lines deliver the same packet with different beat pacing. The
        decoder stamped a header when the realigned payload beat holding
        its last byte reached the FIFO, which is one port beat late when

@@ -737,11 +737,11 @@ the last byte of its message.
      - 1.25 (``bin64``, ``le32``), 2.00 (``stopbit``)
      - 2.00 (``stopbit``)
    * - Worst latency, cycles
-     - 37
-     - 31
+     - 35
+     - 28
    * - Mean latency, cycles
-     - 26.2
-     - 26.1
+     - 25.2
+     - 25.1
    * - Overruns, dropped and malformed counts
      - 0
      - 0

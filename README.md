@@ -134,7 +134,7 @@ printed by the tests themselves in `make test`.
 | --- | --- | --- | --- | --- |
 | Worst latency at light load | 27 cycles | 21 cycles | 40 | `make test` (`latency`) |
 | Worst latency, uniform 32-byte messages on every feed | 30 cycles | 21 cycles | 40 | `make test` (`full_load_latency`) |
-| Worst and mean latency at full line rate, mixed sizes averaging 32 bytes | 39 / 25.3 cycles | 28 / 25.1 cycles | 40 | `make test` (`full_rate`) |
+| Worst and mean latency at full line rate, mixed sizes averaging 32 bytes | 35 / 25.2 cycles | 28 / 25.1 cycles | 40 | `make test` (`full_rate`) |
 | Records a cycle at full line rate, no frame dropped | 0.859 | 0.086 | four feeds at 25 GbE (large), one pair at 10 GbE (small) | `make test` (`full_rate`) |
 | Engines' busy fraction at full line rate, from the model's microword count | 0.349 | 0.171 | | `make test` (`full_rate`) |
 | Other feeds' worst latency while one catches up | 38 cycles | | 40 | `make test` (`catch_up`) |
@@ -205,12 +205,23 @@ Faults found by reasoning or by a test that still passes:
 
 Open design work:
 
-- The worst latency at full line rate in the large build rose from 35 to
-  39 cycles in this revision, against the target of 40. The ordering and
-  deferral changes of the tracker are the likely cause, but it was not
-  traced.
-- The header hold-back, the eight abandoned-range compares, the port-cycle
-  header stamps and the feed flush have not been synthesized or timed.
+- Latency at full line rate is set by the tracker. Both lines of a pair
+  deliver every packet together, so every copy on line B is deferred behind
+  line A's packet in flight and decided again, as a duplicate, when that
+  packet ends. Its header is older than line A's next packet, so that
+  decision comes first. A trace of the worst record of `full_rate` (large)
+  found every stage after the tracker at its usual delay and the whole
+  excess in the wait for a decision, which reached 12 cycles. Part of it was
+  the hold-back of a head for four cycles after each pop, ties included,
+  behind the popped head. The hold-back now lasts the two cycles in which
+  the age matrix still holds the popped head, and it uses the age of the
+  packet behind it, which every decoder now shows. The worst record went
+  from 39 to 35 cycles. What remains at the worst record is the end report
+  and the deferred copy's second decision, three cycles each, ahead of the
+  next packet.
+- The header hold-back with the ages of the packets behind the heads, the
+  eight abandoned-range compares, the port-cycle header stamps and the feed
+  flush have not been synthesized or timed.
 - A verdict reaches the line FIFO 6 cycles after its header completes,
   against 4 in the latency budget, although the end-to-end latency meets
   its target. The tracker takes 5 of them.

@@ -335,7 +335,10 @@ checked again in the pipeline model.
        the popped head, which every decoder now shows, and a deferred copy
        is released to the pick in the end report's commit. The worst record
        takes 35 cycles.
-     - Top-level test ``full_rate`` (large), which measures it.
+     - Top-level test ``full_rate`` (large), which measures it, and the
+       bound assertion ``a_header_order``, which fails ``loss_skew``
+       (large) when the hold-back behind the packet behind a popped head is
+       left out.
    * - Both lines deliver the same packet with different beat pacing. The
        decoder stamped a header when the realigned payload beat holding
        its last byte reached the FIFO, which is one port beat late when

@@ -4,6 +4,7 @@ module pfh_seq_tracker_chk
   import pfh_pkg::*;
 #(
     parameter  int unsigned NUM_SRC     = 9,
+    parameter  int unsigned FEED_INDEX  = 0,
     parameter  int unsigned QUEUE_DEPTH = 8,
     localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
@@ -61,10 +62,16 @@ module pfh_seq_tracker_chk
     input src_t                    packet_src,
     input logic      [NUM_SRC-1:0] wait_tail,
     input logic      [NUM_SRC-1:0] tail_done,
-    // Only the stamps are checked
+    input logic      [NUM_SRC-1:0] head_valid,
+    input logic      [NUM_SRC-1:0] head_seen,
+    input logic      [NUM_SRC-1:0] defer_wait,
+    // Only the feeds and the stamps are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input pkt_desc_t               head            [NUM_SRC],
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [NUM_SRC-1:0] next_valid,
+    input feed_t                   next_feed       [NUM_SRC],
+    input cyc_t                    next_stamp      [NUM_SRC],
     input seq_t                    cut_top,
     input logic                    cut_busy,
     input logic                    window_duplicate
@@ -200,6 +207,37 @@ module pfh_seq_tracker_chk
   a_tail_wait_order :
   assert property (@(posedge clk) disable iff (!rst_n) packet_start |-> !overtakes);
 
+  // Find an older head of the feed on another source that could be decided. In the cycle a pop
+  // reaches the decoder, the popped source still shows the decided packet, so the packet behind
+  // it is taken instead. A head shown for the first time is not aged yet and is left out, and so
+  // is a source with a full verdict queue.
+  logic overtakes_head;
+
+  always_comb begin
+    cyc_t age;
+    cyc_t stamp;
+    logic shown;
+    overtakes_head = 1'b0;
+    for (int t = 0; t < NUM_SRC; t++) begin
+      if (pop_valid && (pop_src == src_t'(t))) begin
+        shown = next_valid[t] && (next_feed[t] == feed_t'(FEED_INDEX));
+        stamp = next_stamp[t];
+      end else begin
+        shown = head_valid[t] && head_seen[t] && (head[t].feed == feed_t'(FEED_INDEX));
+        stamp = head[t].stamp;
+      end
+      age = stamp - head[packet_src].stamp;
+      if ((src_t'(t) != packet_src) && shown && !defer_wait[t] && verdict_room[t] &&
+          (age[CYC_W-1] || ((age == '0) && (src_t'(t) < packet_src)))) begin
+        overtakes_head = 1'b1;
+      end
+    end
+  end
+
+  // Packets of a feed are decided in header order across sources
+  a_header_order :
+  assert property (@(posedge clk) disable iff (!rst_n) packet_start |-> !overtakes_head);
+
   // The newest in-order cut-through packet ends inside the emitted range
   a_cut_top_emitted :
   assert property (@(posedge clk) disable iff (!rst_n) enable |-> !seq_before(next_seq, cut_top));
@@ -213,6 +251,7 @@ endmodule
 
 bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .NUM_SRC    (NUM_SRC),
+    .FEED_INDEX (FEED_INDEX),
     .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_pfh_seq_tracker_chk (
     .clk(clk),
@@ -257,7 +296,13 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .packet_src(sel_src),
     .wait_tail(u_order.wait_tail),
     .tail_done(desc.tail_done),
+    .head_valid(desc.head_valid),
+    .head_seen(u_order.head_seen),
+    .defer_wait(u_order.defer_wait),
     .head(desc.head),
+    .next_valid(desc.next_valid),
+    .next_feed(desc.next_feed),
+    .next_stamp(desc.next_stamp),
     .cut_top(cut_top),
     .cut_busy(cut_busy),
     .window_duplicate(packet_commit && same_session && window_hit && (outcome == OUT_DROP) &&

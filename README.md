@@ -198,6 +198,11 @@ Faults found by reasoning or by a test that still passes:
 - The bound output checker keys records by unit and message index, so
   under per-message numbering it misses a repeated unit that carries a
   higher index. The harness checks that case.
+- A head whose source has no room in its verdict queue is not eligible and
+  holds back no younger head of another source, so a younger packet of the
+  feed can be decided first. A head in its first shown cycle is not aged
+  yet and holds back nothing either. The assertion `a_header_order` leaves
+  both out, so the tests do not check the order in these cases.
 - The recovered-packet decoder stamps a header at the packet's last beat,
   while a line's header is stamped at the beat that holds its last header
   byte, so a recovered packet can be taken after a line packet whose header

@@ -1481,7 +1481,7 @@ test ``links`` on the small store.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 29 deliberate one-line
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate one-line
 faults in the RTL, drawn by ``dv/mutants/draw.py`` with ``shuf`` from a
 fixed list of operators. Each row gives the file, the line number, the old
 and new text, the tests that must catch the fault and a note. You run the
@@ -1491,8 +1491,10 @@ Thirty rows were drawn, half of them in control logic. Row 11 has left the
 table because its line is gone. It named the older-beat term of
 ``fault_in_bad_beat`` in ``pfh_msg_framer.sv``, which is read only where the
 older beat is not a last beat with a frame error and so is never true. Its
-eqy proof showed the row equivalent, and the term was then removed. The
-runs under Results below were made with all 30 rows.
+eqy proof showed the row equivalent, and the term was then removed. Row 31
+was then drawn from the framer by ``draw.py`` to keep 30 rows. It survived
+the framer's tests and is waived, with its reason in the table. The earlier
+runs under Results below were made with rows 1 to 30.
 
 For every row, ``dv/mutants/run.sh`` copies the tracked files into a folder
 of its own under ``build/mutants``, replaces the line in that copy and runs
@@ -1663,15 +1665,15 @@ minutes for the mutants is not shown.
      - killed by ``small/empty 1``
    * - 21
      - seq
-     - ``pfh_seq_packet.sv:251``
+     - ``pfh_seq_packet.sv:252``
      - killed by ``small/give_back_fill``
    * - 22
      - seq
-     - ``pfh_seq_packet.sv:317``
+     - ``pfh_seq_packet.sv:318``
      - killed by ``small/defer_head``
    * - 23
      - seq
-     - ``pfh_seq_packet.sv:262``
+     - ``pfh_seq_packet.sv:263``
      - killed by ``small/two_ranges``
    * - 24
      - seq
@@ -1701,3 +1703,7 @@ minutes for the mutants is not shown.
      - store
      - ``pfh_store_reader.sv:245``
      - killed by ``small/empty 1``
+   * - 31
+     - out
+     - ``pfh_msg_framer.sv:303``
+     - waived, after it survived ``small/framing``, ``small/malformed`` and ``small/two_ranges``

@@ -13,7 +13,7 @@ module pfh_seq_order
     input logic enable,
 
     input logic      [  NUM_SRC-1:0] head_valid,
-    // Only the feed is used
+    // Only the feed and the stamp are used
     /* verilator lint_off UNUSEDSIGNAL */
     input pkt_desc_t                 head      [NUM_SRC],
     /* verilator lint_on UNUSEDSIGNAL */
@@ -37,6 +37,11 @@ module pfh_seq_order
 );
 
   localparam int unsigned RECENT_W = $clog2(RECENT_CYCLES + 1);
+  localparam int unsigned RCV_SRC = NUM_SRC - 1;
+  // A line head reaches the tracker several cycles after the cycle it is stamped with, while the
+  // recovery decoder shows its head in the cycle it stamps it. Hold a recovered head back for
+  // RCV_LAG cycles, so that a line header that completed first is seen and goes first.
+  localparam int unsigned RCV_LAG = 12;
 
   logic [NUM_SRC-1:0] defer_wait;
   logic [NUM_SRC-1:0] wait_tail;
@@ -44,6 +49,18 @@ module pfh_seq_order
   logic [NUM_SRC-1:0] head_seen;
   logic [NUM_SRC-1:0] holds_order;
   logic [NUM_SRC-1:0] held_back;
+  cyc_t now;
+  cyc_t rcv_age;
+  logic rcv_settled;
+
+  // Count cycles like the decoders' completion stamps
+  always_ff @(posedge clk) begin
+    if (!rst_n) now <= '0;
+    else now <= now + 1'b1;
+  end
+
+  assign rcv_age = now - head[RCV_SRC].stamp;
+  assign rcv_settled = (rcv_age >= cyc_t'(RCV_LAG));
 
   // Keep header order across sources. A head is held back behind an older packet that waits for its
   // tail to be stored, and behind a source popped in the last few cycles whose shown head is older.
@@ -67,7 +84,7 @@ module pfh_seq_order
     for (int s = 0; s < NUM_SRC; s++) begin
       eligible[s] = head_valid[s] && head_seen[s] && (head[s].feed == feed_t'(FEED_INDEX)) &&
           !defer_wait[s] && (!wait_tail[s] || tail_done[s]) && !held_back[s] && room[s] &&
-          (recent[s] == '0);
+          (recent[s] == '0) && ((s != RCV_SRC) || rcv_settled);
     end
   end
 

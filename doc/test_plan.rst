@@ -904,15 +904,13 @@ The rest of ``make test`` was not run with them.
      - Small build
    * - ``loss_random`` on seeds 1 to 4 (and 6, small)
      - Pass
-     - Seeds 1 to 3 and 6 pass. Seed 4 fails, listed, because a recovered
-       packet whose last beat comes four cycles after a line header is
-       decided first
+     - Seeds 1 to 4 and 6 pass
    * - ``ooo_header_order``
      - Passes
      - Passes
    * - ``recovered_tail_order``
      - Passes
-     - Fails, listed, on the same order
+     - Passes
    * - ``loss_random`` by hand
      - The 15 seeds of 1 to 40 that failed under the earlier order rule: 13
        pass, and 10 and 31 fail on the same order. The other 25 seeds were

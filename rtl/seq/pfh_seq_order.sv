@@ -43,6 +43,11 @@ module pfh_seq_order
 );
 
   localparam int unsigned RECENT_W = $clog2(RECENT_CYCLES + 1);
+  localparam int unsigned RCV_SRC = NUM_SRC - 1;
+  // A line head reaches the tracker several cycles after the cycle it is stamped with, while the
+  // recovery decoder shows its head in the cycle it stamps it. Hold a recovered head back for
+  // RCV_LAG cycles, so that a line header that completed first is seen and goes first.
+  localparam int unsigned RCV_LAG = 12;
 
   logic [NUM_SRC-1:0] defer_wait;
   logic [NUM_SRC-1:0] wait_tail;
@@ -78,6 +83,19 @@ module pfh_seq_order
     end
   end
 
+  cyc_t now;
+  cyc_t rcv_age;
+  logic rcv_settled;
+
+  // Count cycles like the decoders' completion stamps
+  always_ff @(posedge clk) begin
+    if (!rst_n) now <= '0;
+    else now <= now + 1'b1;
+  end
+
+  assign rcv_age = now - head[RCV_SRC].stamp;
+  assign rcv_settled = (rcv_age >= cyc_t'(RCV_LAG));
+
   // Keep header order across sources. A head is held back behind an older packet that waits for its
   // tail to be stored, and behind a source popped in the last few cycles whose next head may be
   // older. Until the decoder shows a popped source's next head and its age is registered, the age
@@ -110,7 +128,7 @@ module pfh_seq_order
     for (int s = 0; s < NUM_SRC; s++) begin
       eligible[s] = head_valid[s] && head_seen[s] && (head[s].feed == feed_t'(FEED_INDEX)) &&
           !deferred[s] && (!wait_tail[s] || tail_done[s]) && !held_back[s] && room[s] &&
-          (recent[s] == '0);
+          (recent[s] == '0) && ((s != RCV_SRC) || rcv_settled);
     end
   end
 

@@ -173,8 +173,8 @@ module pfh_seq_decide
       if (!head_valid && !top_lt_a) begin
         // Store a packet that has fully arrived while a drain is under way. Behind the drain it
         // would hold its line FIFO for the whole drain, while the store writer empties it at once.
-        if ((held_blocks < fcfg.drain_threshold) &&
-            ((held_blocks == '0) || !cur_tail_done || !fits)) begin
+        if ((held_blocks == '0) ||
+            ((held_blocks < fcfg.drain_threshold) && (!cur_tail_done || !fits))) begin
           outcome = OUT_EMIT;
           run     = RUN_DIRECT;
         end else begin

@@ -280,7 +280,33 @@ checked again in the pipeline model.
      - None. The units form a gap with its request and records, the
        outcome a held packet that ends short at its drain already has. The
        other line's copy of the same packet carries the same fault.
-     - Not covered. The pipeline model has no framing faults.
+     - Top-level tests ``drained_framing`` and ``drained_framing_packet``
+       (both builds). The pipeline model has no framing faults.
+   * - Publish-through, units lost on both lines and published. Line A's
+       late copy is emitted out of order and ends short in a framing error
+       at its third message, and line B's good copy follows. The end
+       report of an out-of-order emit lay outside the in-order flight
+       window, so the unreleased units were not given back. B's copy was
+       dropped as a duplicate, and units that nothing refilled got no
+       request and no abandoned-gap record.
+     - Major
+     - The unreleased units go back into the gap table as a published gap
+       with fresh deadlines, and a request-owed bit sends their recovery
+       request at the new hold deadline. With the table full (16 entries)
+       they are still lost, which the specification does not cover.
+     - Top-level test ``ooo_framing`` (both builds).
+   * - A recovered packet's last beat is accepted a few cycles after a line
+       header of the same feed completes. A line head reaches the tracker
+       several cycles after its completion stamp, while the recovery
+       decoder shows its head in the cycle it stamps it, so the recovered
+       run was decided first, against header order.
+     - Minor
+     - The specification takes a recovered header as complete at its last
+       beat. The tracker holds a recovered head back for 12 cycles after its
+       stamp, so a line header that completed first is seen first. No
+       assertion checks that 12 cycles cover the line path.
+     - Top-level tests ``recovered_tail_order``, ``ooo_header_order`` and
+       ``loss_random`` (both builds).
    * - A feed catching up after a gap gets only the output capacity left by
        the other feeds. An in-order packet that waited for its last byte as
        a store was emitted behind the drain once the held run fell below

@@ -188,11 +188,29 @@ Faults found by reasoning or by a test that still passes:
   capacity the other feeds leave. The skew tests pass at full line rate, but
   no test drives a feed whose output share is smaller while it catches up.
 - A copy deferred behind such a packet waits for the records of the blocks
-  left to drain. The specification bounds the wait in those records plus 64
-  cycles, and no test checks the bound at its edge yet.
-- A drained packet or an out-of-order emit that ends short in a framing
-  error turns the units of the packets queued behind it into a gap, because
-  their copies were already dropped as duplicates. No test covers it.
+  left to drain and then at most 64 cycles, as the specification bounds it
+  (`defer_drain` checks the edge). The wait is therefore no pure cycle
+  figure, and it depends on the output capacity the other feeds leave.
+- A drained packet that ends short in a framing error turns the units of
+  the packets queued behind it into a gap, because their copies were
+  already dropped as duplicates. The specification states this outcome,
+  because both lines normally carry the same payload, and
+  `drained_framing` and `drained_framing_packet` check it.
+- The reference model does not model the drain, so it emits an in-order
+  packet that arrives during a drain where the block may store it. The two
+  differ only when that packet carries a frame error, so `loss_random`
+  places frame errors only where the feed is in direct mode.
+- The tracker holds a recovered head back for 12 cycles after its stamp, so
+  that a line header that completed first reaches it first. No assertion
+  checks that 12 cycles cover the line path.
+- The recovery input can wait on the empty tail beat of a packet of exactly
+  2,048 bytes, admitted with only 2,048 bytes free, until an earlier packet
+  is released. No data is lost. This was found by reading the RTL and is
+  not tested.
+- The specification gives no verdict for the other line's copy of a unit of
+  a pending new session. The model keeps such copies until the change
+  completes and the block drops them, so `reset_session` does not read
+  `HELD` during the change. The counters agree at the end.
 - When an out-of-order emit ends short in a framing error while the feed's
   gap table holds 16 entries, its unreleased units are not returned to the
   table. A later copy of them is counted as a duplicate, and no request or
@@ -234,8 +252,6 @@ Open design work:
   (`make synth SYN_BUILD=small`, see `syn/README.rst`). The RTL of those
   paths has been changed since and not synthesized again, and the large top
   has not been synthesized to the end.
-- `pfh_seq_tracker.sv` holds about 800 lines of logic, past the 600-line
-  guide.
 
 Not built or not run yet: the gate-level test of a synthesized netlist,
 and layout of any unit but the ingress filter.

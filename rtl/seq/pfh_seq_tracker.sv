@@ -876,19 +876,34 @@ module pfh_seq_tracker
   assign feed_verdict.src = verdict_src_q;
   assign feed_verdict.verdict = verdict_data_q;
 
-  // Second link write goes out one cycle after the first
-  assign store.handle_take = take_handle;
-  assign store.link_valid = link0_valid || link1_pending || queue_extend;
+  // Register the link writes, the second one cycle after the first. The write address comes
+  // late from the commit stage and would otherwise run on into the store's link RAM. A drain
+  // reaches the store reader three cycles after its commit at the earliest, after both writes.
+  logic link_valid_q;
+  blk_t link_from_q;
+  blk_t link_to_q;
 
-  always_comb begin
-    if (queue_extend) begin
-      store.link_from = queue_last_tail;
-      store.link_to   = store.handle;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_valid_q <= 1'b0;
+      link_from_q  <= '0;
+      link_to_q    <= '0;
     end else begin
-      store.link_from = link0_valid ? link0_from : link1_from_q;
-      store.link_to   = link0_valid ? link0_to : link1_to_q;
+      link_valid_q <= link0_valid || link1_pending || queue_extend;
+      if (queue_extend) begin
+        link_from_q <= queue_last_tail;
+        link_to_q   <= store.handle;
+      end else begin
+        link_from_q <= link0_valid ? link0_from : link1_from_q;
+        link_to_q   <= link0_valid ? link0_to : link1_to_q;
+      end
     end
   end
+
+  assign store.handle_take = take_handle;
+  assign store.link_valid = link_valid_q;
+  assign store.link_from = link_from_q;
+  assign store.link_to = link_to_q;
 
   assign cnt.feed_events = feed_event_q;
   assign cnt.src_events = src_event_q;

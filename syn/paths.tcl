@@ -62,6 +62,12 @@ proc list_paths { title path_ends } {
   }
 }
 
+# Count endpoints within a tenth of the period
+set margin [expr {0.1 * [get_property [get_clocks core_clk] period]}]
+set close [find_timing_paths -path_delay max -group_path_count 10000000 -endpoint_path_count 1 \
+  -slack_max $margin]
+puts [format "paths: %d endpoints under %.0f ps of slack" [llength $close] $margin]
+
 list_paths "all endpoints" [find_timing_paths -path_delay max -group_path_count 20 \
   -endpoint_path_count 1 -unique_paths_to_endpoint]
 set registers [all_registers]

@@ -130,12 +130,12 @@ module pfh_ram_1r1w
       row_ren[rd_row] = rd_en;
     end
 
-    // Gate the lane mask with each row's own select
-    // One shared lane select would drive the mask pins of every row, which dominates the write
-    // path until placement buffers it.
+    // Gate the lane mask with each row's own select. One shared lane select would drive the mask
+    // pins of every row, which dominates the write path until placement buffers it. A one-lane
+    // word keeps its constant mask, since row_wen picks the row and a row select would fan out.
     always_comb begin
       for (int unsigned r = 0; r < ROWS; r++) begin
-        row_wmask[r] = (wr_row == ROW_W'(r)) ? pad_wmask : '0;
+        row_wmask[r] = ((LANES == 1) || (wr_row == ROW_W'(r))) ? pad_wmask : '0;
       end
     end
 

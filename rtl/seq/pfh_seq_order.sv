@@ -96,6 +96,13 @@ module pfh_seq_order
   assign rcv_age = now - head[RCV_SRC].stamp;
   assign rcv_settled = (rcv_age >= cyc_t'(RCV_LAG));
 
+  // A recovered head that waits out its lag still holds back every younger head, so nothing
+  // overtakes it meanwhile
+  logic rcv_waits;
+
+  assign rcv_waits = head_valid[RCV_SRC] && (head[RCV_SRC].feed == feed_t'(FEED_INDEX)) &&
+      !rcv_settled;
+
   // Keep header order across sources. A head is held back behind an older packet that waits for its
   // tail to be stored, and behind a source popped in the last few cycles whose next head may be
   // older. Until the decoder shows a popped source's next head and its age is registered, the age
@@ -115,6 +122,7 @@ module pfh_seq_order
         if ((t != s) && ((waits_order[t] && older[t][s]) || (popped_order[t] && earlier[t][s])))
           held_back[s] = 1'b1;
         if ((t != s) && (recent[t] != '0) && next_known && next_older[s]) held_back[s] = 1'b1;
+        if ((t != s) && (t == RCV_SRC) && rcv_waits && older[t][s]) held_back[s] = 1'b1;
       end
     end
   end

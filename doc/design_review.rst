@@ -303,7 +303,10 @@ checked again in the pipeline model.
      - Minor
      - The specification takes a recovered header as complete at its last
        beat. The tracker holds a recovered head back for 12 cycles after its
-       stamp, so a line header that completed first is seen first. No
+       stamp, so a line header that completed first is seen first, and
+       every younger head waits behind it meanwhile. Without that second
+       rule a younger line packet overtook the waiting recovered head, which
+       the checker's ``a_header_order`` assertion caught in eight tests. No
        assertion checks that 12 cycles cover the line path.
      - Top-level tests ``recovered_tail_order``, ``ooo_header_order`` and
        ``loss_random`` (both builds).

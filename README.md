@@ -201,8 +201,9 @@ Faults found by reasoning or by a test that still passes:
   differ only when that packet carries a frame error, so `loss_random`
   places frame errors only where the feed is in direct mode.
 - The tracker holds a recovered head back for 12 cycles after its stamp, so
-  that a line header that completed first reaches it first. No assertion
-  checks that 12 cycles cover the line path.
+  that a line header that completed first reaches it first, and younger
+  heads wait behind it. No assertion checks that 12 cycles cover the line
+  path.
 - The recovery input can wait on the empty tail beat of a packet of exactly
   2,048 bytes, admitted with only 2,048 bytes free, until an earlier packet
   is released. No data is lost. This was found by reading the RTL and is

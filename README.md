@@ -147,8 +147,8 @@ printed by the tests themselves in `make test`.
 | Ingress filter after routing, WC setup / BC hold slack, before its split | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
 | Protocol model states (messages, pipeline) | 20,035, 77,792 | | no error | `make model` |
 | Formal proofs, thirteen tasks, eleven unbounded or by k-induction, the line FIFO order at depth 9 and the store links at depth 13 | 13 passed | | no failure or undecided result | `make formal` |
-| Mutant rows killed, proved equivalent and waived (top-level rows on the small build), before row 11 left the table with its line | | 27, 2 and 1 of 30 | every row, at most two waived | `make mutants` |
-| Whole mutant run from an empty compiler cache, on 8 cores shared with a synthesis run | | 10 min 38 s (4 min 51 s of reference runs) | | `make mutants` |
+| Mutant rows killed, proved equivalent and waived (top-level rows on the small build) | | 27, 1 and 2 of 30 | every row, at most two waived | `make mutants` |
+| Whole mutant run from an empty compiler cache, on 8 cores shared with a synthesis run | | 11 min (5 min 35 s of reference runs) | | `make mutants` |
 | Whole CI command from a clean clone with an empty HOME, on the same machine, both builds | 23 min 21 s | 23 min 21 s | about half an hour | `.ci/run` |
 
 The synthesis figures of units and the top are in `syn/README.rst`.
@@ -158,15 +158,15 @@ figure for each count.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
-| Lines of the shipped RTL reached | 98.1% (3,803 of 3,877) | 90% | `make coverage` |
-| Branch arms of the shipped RTL reached | 96.2% (1,562 of 1,624) | 90% | `make coverage` |
-| Test plan cover points reached | 37 of 38 | all | `make coverage` |
+| Lines of the shipped RTL reached | 98.3% (3,880 of 3,949) | 90% | `make coverage` |
+| Branch arms of the shipped RTL reached | 96.3% (1,588 of 1,649) | 90% | `make coverage` |
+| Test plan cover points reached | 47 of 48 | all | `make coverage` |
 
-The least covered unit is `rtl/seq`, the tracker and gap controller (95.6% of
-its lines and 92.8% of its arms). Most of its unreached lines were in the
-tracker's commit stage, which has since been split into `pfh_seq_commit.sv`
-and `pfh_seq_packet.sv`, and the next largest holes are in
-`pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and `pfh_gap_ctrl.sv`.
+The least covered unit is `rtl/seq`, the tracker and gap controller (96.3% of
+its lines and 93.4% of its arms). Most of its unreached lines are in the
+tracker's commit stages, `pfh_seq_commit.sv` and `pfh_seq_packet.sv`, and
+the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
+`pfh_ingress_filter.sv`.
 `make coverage` lists their unreached lines and arms.
 
 ## Known issues
@@ -242,17 +242,25 @@ Open design work:
   from 39 to 35 cycles. What remains at the worst record is the end report
   and the deferred copy's second decision, three cycles each, ahead of the
   next packet.
-- The header hold-back with the ages of the packets behind the heads, the
-  eight abandoned-range compares, the port-cycle header stamps and the feed
-  flush have not been synthesized or timed.
+- The hold-back that keeps younger heads behind a recovered head in its
+  lag was made after the last synthesis of the top and has not been timed.
 - A verdict reaches the line FIFO 6 cycles after its header completes,
   against 4 in the latency budget, although the end-to-end latency meets
   its target. The tracker takes 5 of them.
-- The small build's whole top missed 425 MHz after synthesis by up to 65 ps
-  on 580 paths from the gap table through the tracker's decision and commit
-  (`make synth SYN_BUILD=small`, see `syn/README.rst`). The RTL of those
-  paths has been changed since and not synthesized again, and the large top
-  has not been synthesized to the end.
+- The small build's whole top misses 425 MHz after synthesis by up to 36 ps
+  on paths from the gap table through the tracker's event select and
+  decision back into the gap table (`make synth SYN_BUILD=small`, see
+  `syn/README.rst`). That is the best of three runs (−65 ps and −1,819 ps
+  before). Those paths are 54 cells deep with a chain of eight buffers, and
+  3,583 endpoints have less than the 10% margin, so the decision and the
+  gap table write need another stage or a narrower select before layout.
+- The large build's whole top could not be synthesized on this machine.
+  Two attempts were stopped unfinished in ABC's mapping of its kept
+  modules, after 186 and 49 modules and 2 hours 23 minutes and 2 hours 18
+  minutes. Its units were synthesized alone at full size instead: the
+  tracker with its gap controller (+56 ps), the store (+100 ps), the record
+  sequencer (+863 ps), the control block (+994 ps) and the line FIFO
+  (+469 ps), each against the port budgets of `constraint.sdc`.
 
 Not built or not run yet: the gate-level test of a synthesized netlist,
 and layout of any unit but the ingress filter.

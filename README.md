@@ -262,6 +262,15 @@ Open design work:
   sequencer (+863 ps), the control block (+994 ps) and the line FIFO
   (+469 ps), each against the port budgets of `constraint.sdc`.
 
+- The tracker never sets `wr_fresh` on a gap table write, so the branch of
+  `pfh_gap_ctrl.sv` that gives a written entry fresh deadlines is dead. It
+  sits on the gap table's worst path. Mutant row 24 forces the flag and is
+  killed, and removing the flag takes that row's line with it, so a new row
+  must be drawn in the same change.
+- The tracker has grown to about 100,000 cells in the small top and 132,000
+  alone in the large build (40,337 on an earlier revision), from the
+  abandoned-range compares, the header hold-back and the gap table copies.
+
 Not built or not run yet: the gate-level test of a synthesized netlist,
 and layout of any unit but the ingress filter.
 

@@ -267,9 +267,9 @@ Open design work:
   sits on the gap table's worst path. Mutant row 24 forces the flag and is
   killed, and removing the flag takes that row's line with it, so a new row
   must be drawn in the same change.
-- The tracker has grown to about 100,000 cells in the small top and 132,000
-  alone in the large build (40,337 on an earlier revision), from the
-  abandoned-range compares, the header hold-back and the gap table copies.
+- The tracker has grown to about 100,000 cells in the small top, and with
+  its gap controller to 131,959 cells in the large build, against 40,337 on
+  an earlier revision. Which additions cost the most was not measured.
 
 Not built or not run yet: the gate-level test of a synthesized netlist,
 and layout of any unit but the ingress filter.

@@ -148,8 +148,8 @@ printed by the tests themselves in `make test`.
 | Protocol model states (messages, pipeline) | 20,035, 77,792 | | no error | `make model` |
 | Formal proofs, thirteen tasks, eleven unbounded or by k-induction, the line FIFO order at depth 9 and the store links at depth 13 | 13 passed | | no failure or undecided result | `make formal` |
 | Mutant rows killed, proved equivalent and waived (top-level rows on the small build) | | 27, 1 and 2 of 30 | every row, at most two waived | `make mutants` |
-| Whole mutant run from an empty compiler cache, on 8 cores shared with a synthesis run | | 11 min (5 min 35 s of reference runs) | | `make mutants` |
-| Whole CI command from a clean clone with an empty HOME, on the same machine, both builds | 23 min 21 s | 23 min 21 s | about half an hour | `.ci/run` |
+| Whole mutant run from an empty compiler cache, on 8 cores shared with a synthesis run | | 12 min 11 s (6 min 13 s of reference runs) | | `make mutants` |
+| Whole CI command from a clean clone with an empty HOME, on the same machine, both builds | 29 min 25 s | 29 min 25 s | about half an hour | `.ci/run` |
 
 The synthesis figures of units and the top are in `syn/README.rst`.
 
@@ -249,11 +249,12 @@ Open design work:
   its target. The tracker takes 5 of them.
 - The small build's whole top misses 425 MHz after synthesis by up to 36 ps
   on paths from the gap table through the tracker's event select and
-  decision back into the gap table (`make synth SYN_BUILD=small`, see
+  decision back into the gap table, and meets it by 1 ps after the
+  floorplan step's resizing (`make synth SYN_BUILD=small`, see
   `syn/README.rst`). That is the best of three runs (−65 ps and −1,819 ps
-  before). Those paths are 54 cells deep with a chain of eight buffers, and
-  3,583 endpoints have less than the 10% margin, so the decision and the
-  gap table write need another stage or a narrower select before layout.
+  after synthesis before). Those paths are 54 cells deep, and about 3,600
+  endpoints have less than the 10% margin, so the decision and the gap
+  table write need another stage or a narrower select before layout.
 - The large build's whole top could not be synthesized on this machine.
   Two attempts were stopped unfinished in ABC's mapping of its kept
   modules, after 186 and 49 modules and 2 hours 23 minutes and 2 hours 18

@@ -322,8 +322,17 @@ module pfh_csr
       .status      (status)
   );
 
+  // Count cycles for every deadline and stamp
+  cyc_t cycle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cycle <= '0;
+    else cycle <= cycle + cyc_t'(1);
+  end
+
   // Configuration outputs
   always_comb begin
+    cfg.cycle = cycle;
     cfg.step_limit = step_limit;
     for (int s = 0; s < PROTO_SLOTS; s++) cfg.slot[s] = slot_cfg[s];
     for (int f = 0; f < NUM_FEEDS; f++) begin

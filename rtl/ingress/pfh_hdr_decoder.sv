@@ -58,13 +58,10 @@ module pfh_hdr_decoder
     return bytes;
   endfunction
 
-  // Count cycles for the completion stamp
+  // Take the completion stamp from the shared cycle count
   cyc_t cycle;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) cycle <= '0;
-    else cycle <= cycle + cyc_t'(1);
-  end
+  assign cycle = cfg.cycle;
 
   // Descriptor queue
   logic       [ QDEPTH-1:0] q_hdr;

@@ -48,14 +48,14 @@ module pfh_gap_ctrl
   logic   boundary_active;
   cyc_t   boundary_at;
 
-  // Free-running cycle counter and fresh deadlines
+  assign now = cfg.cycle;
+
+  // Fresh deadlines
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      now           <= '0;
       fresh_hold    <= '0;
       fresh_abandon <= '0;
     end else begin
-      now           <= now + 1'b1;
       fresh_hold    <= now + cyc_t'(cfg.feed[FEED_INDEX].hold_cycles) + 1'b1;
       fresh_abandon <= now + cyc_t'(cfg.feed[FEED_INDEX].abandon_cycles) + 1'b1;
     end

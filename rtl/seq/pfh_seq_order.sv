@@ -11,6 +11,7 @@ module pfh_seq_order
     input logic clk,
     input logic rst_n,
     input logic enable,
+    input cyc_t now,
 
     input logic      [  NUM_SRC-1:0] head_valid,
     // Only the feed and the stamp are used
@@ -83,15 +84,9 @@ module pfh_seq_order
     end
   end
 
-  cyc_t now;
   cyc_t rcv_age;
   logic rcv_settled;
 
-  // Count cycles like the decoders' completion stamps
-  always_ff @(posedge clk) begin
-    if (!rst_n) now <= '0;
-    else now <= now + 1'b1;
-  end
 
   assign rcv_age = now - head[RCV_SRC].stamp;
   assign rcv_settled = (rcv_age >= cyc_t'(RCV_LAG));

@@ -827,6 +827,7 @@ module pfh_seq_tracker
       .clk          (clk),
       .rst_n        (rst_n),
       .enable       (fcfg.enable),
+      .now          (cfg.cycle),
       .head_valid   (desc.head_valid),
       .head         (desc.head),
       .tail_done    (desc.tail_done),

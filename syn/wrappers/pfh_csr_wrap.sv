@@ -15,6 +15,7 @@ module pfh_csr_wrap
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
+    output cyc_t                                         cfg_cycle,
     input  logic         [     AXIL_AW-1:0]              s_axil_awaddr,
     input  logic                                         s_axil_awvalid,
     output logic                                         s_axil_awready,
@@ -86,6 +87,7 @@ module pfh_csr_wrap
   for (genvar slot = 0; slot < PROTO_SLOTS; slot++) begin : g_slot
     assign cfg_slot[slot] = cfg.slot[slot];
   end
+  assign cfg_cycle         = cfg.cycle;
   assign cfg_step_limit    = cfg.step_limit;
   assign cfg_mt_wr_valid   = cfg.mt_wr_valid;
   assign cfg_mt_wr_index   = cfg.mt_wr_index;

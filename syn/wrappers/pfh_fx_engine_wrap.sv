@@ -11,6 +11,7 @@ module pfh_fx_engine_wrap
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
+    input  cyc_t                            cfg_cycle,
     input  feed_cfg_t    [   NUM_FEEDS-1:0] cfg_feed,
     input  slot_cfg_t    [ PROTO_SLOTS-1:0] cfg_slot,
     input  logic         [STEP_LIMIT_W-1:0] cfg_step_limit,
@@ -53,6 +54,7 @@ module pfh_fx_engine_wrap
   for (genvar slot = 0; slot < PROTO_SLOTS; slot++) begin : g_slot
     assign cfg.slot[slot] = cfg_slot[slot];
   end
+  assign cfg.cycle         = cfg_cycle;
   assign cfg.step_limit    = cfg_step_limit;
   assign cfg.mt_wr_valid   = cfg_mt_wr_valid;
   assign cfg.mt_wr_index   = cfg_mt_wr_index;

@@ -13,6 +13,7 @@ module pfh_hdr_decoder_wrap
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
+    input  cyc_t                       cfg_cycle,
     input  logic                       in_start_valid,
     input  pkt_start_t                 in_start,
     input  logic                       in_beat_valid,
@@ -59,6 +60,7 @@ module pfh_hdr_decoder_wrap
   for (genvar slot = 0; slot < PROTO_SLOTS; slot++) begin : g_slot
     assign cfg.slot[slot] = '0;
   end
+  assign cfg.cycle        = cfg_cycle;
   assign cfg.step_limit   = '0;
   assign cfg.mt_wr_valid  = 1'b0;
   assign cfg.mt_wr_index  = '0;

@@ -11,6 +11,7 @@ module pfh_record_seq_wrap
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
+    input  cyc_t                          cfg_cycle,
     input  logic        [NUM_ENGINES-1:0] res_valid,
     output logic        [NUM_ENGINES-1:0] res_ready,
     input  eng_result_t [NUM_ENGINES-1:0] res_result,
@@ -35,7 +36,8 @@ module pfh_record_seq_wrap
   pfh_flush_if flush[NUM_FEEDS] ();
 
   // Drive the feed configuration, the rest is unused here
-  assign cfg.step_limit  = '0;
+  assign cfg.cycle = cfg_cycle;
+  assign cfg.step_limit = '0;
   assign cfg.mt_wr_valid = 1'b0;
   assign cfg.mt_wr_index = '0;
   assign cfg.mt_wr_entry = '0;

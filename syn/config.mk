@@ -52,3 +52,6 @@ ifeq ($(UNIT),pfh_top)
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
 endif
+
+# Map each unit once, although the front end names every instance as its own module
+export SYNTH_CANONICALIZE_TCL = $(PFH_ROOT)/syn/merge_modules.tcl

@@ -582,9 +582,13 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        new-session packets of line A wait behind the old session's missing
        unit, with no session record yet. The reset state is checked as in
        ``reset_held``, and then the whole case runs again and must match the
-       model, with its session change after the reset. ``HELD`` is not read
-       before the reset, because the specification gives no verdict for the
-       other line's copy of a new-session unit while the change is pending
+       model, with its session change after the reset
+   * - ``reset_session_held``
+     - ``reset_session`` with two reads before the reset. ``HELD`` must equal
+       the blocks of the old-session packets behind the loss plus those of
+       every new-session packet once, and line B's duplicates counter must
+       count every frame B has sent, because a copy of held units is a
+       duplicate at its own decision
    * - ``drained_framing``
      - Stall policy with the le32 format, a hold of 3,000 and an abandon time
        of 6,000 cycles, recovery answers after 500 cycles. Twice, A loses one
@@ -680,6 +684,57 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        cycles before the recovered packet's last beat. The test checks at the
        ports that it completes one to four cycles before that beat, and the
        next packet's records must again come first
+   * - ``recovery_full``
+     - The ``bin64`` pair under the stall policy with a hold of 1,000 cycles
+       and recovery answers after 3,000. Every packet lost on both lines
+       carries 2,048 payload bytes, the most a recovered packet may carry,
+       but for one short packet. One such packet is recovered first alone.
+       Then six are lost together, and the record output stalls once their
+       request has left, so the first of them stays in the recovery FIFO
+       while the others arrive. The output runs again after the burst's
+       planned time plus 3,000 cycles. Last, a full packet with a short one
+       behind it and two full packets are recovered with ``m_rec_tready``
+       high in 30% of cycles. The recovery FIFO must hold a whole packet of
+       2,048 bytes, because a recovered header completes only at its last
+       beat, so a packet offered while no earlier recovered packet is left
+       in the block must be taken with no wait on ``s_rcv_tready``. The test
+       takes an earlier packet as gone 1,000 cycles after its last record,
+       and fails unless at least three packets meet an empty FIFO this way.
+       The burst must meet a wait while the output is stalled and must be
+       taken within 50,000 cycles once it runs. Every message of every lost
+       packet must leave exactly once with the recovered flag. The test
+       prints, for each recovered packet, its waits and the bytes taken
+       before the first of them
+   * - ``catch_up_share``
+     - Large build. Four ``bin64`` feeds at line rate on both lines. Feed 0
+       carries 40-byte trades and feeds 1 to 3 carry 24- and 32-byte
+       messages averaging 30 bytes, so the whole load averages 32 bytes a
+       message and feed 0 has a fifth of the records. Feed 0's line B lags
+       by 2,000 cycles, within the hold time of 4,250, and its line A loses
+       four packets, so feed 0 stores about ten packets behind each loss and
+       drains them while the other feeds take most of the output. The other
+       losses fall on one line only. No line or feed may count a dropped or
+       malformed frame, no beat may wait at a line, every message a line
+       delivered must leave exactly once, and no feed may issue a gap,
+       error or session record. The test prints the blocks stored behind
+       each loss and the output use in the 4,000 cycles after each fill. It
+       fails unless feed 0 stored at least four times ``DRAIN_THRESHOLD``
+       blocks behind one loss and the output was at least 70% busy after
+       every fill
+   * - ``table_give_back``
+     - Publish-through with the ``le32`` format, a hold of 1,500 and an
+       abandon time of 20,000 cycles, and no recovery answers. Both lines
+       lose fifteen single packets and then packets 32 to 34, so the feed
+       has 16 published gaps, which ``STATE`` and the gap records must
+       show. A's late copy of packet 34 then has a length past the end at
+       its third message, so this out-of-order emit releases two units and
+       gives three back while the table is full. Its error record must be
+       followed, before any other inserted record of the feed, by an
+       abandoned-gap record of cause gap table full for exactly those three
+       units. No later request may name them, B's good copy of packet 34
+       must count as late, B's copies of 32 and 33 must fill the rest of the
+       gap out of order, and the gaps counter must equal the 32 gap and
+       abandoned-gap records
 
 Random formats
 --------------
@@ -992,14 +1047,20 @@ Requirements and review findings
    * - Reset while the store holds data, in a drain, with a recovered packet
        half taken, with the record output stalled, with a recovery request
        waiting or partly sent, and while a disabled feed flushes
-     - ``reset_held`` in both builds, and ``reset_session`` for a reset while a
-       session change is pending
+     - ``reset_held`` in both builds, and ``reset_session`` and
+       ``reset_session_held`` for a reset while a session change is pending
    * - A drained packet or an out-of-order emit that ends short in a framing
        error
      - ``drained_framing``, ``drained_framing_packet``, ``ooo_framing`` in both
        builds
    * - A frame error on a packet to be stored or emitted out of order
      - ``held_frame_error_stall``, ``held_frame_error_publish`` in both builds
+   * - Recovered packets of 2,048 bytes with the recovery FIFO full
+     - ``recovery_full`` in both builds
+   * - Catch-up of a feed whose share of the record output is small
+     - ``catch_up_share``
+   * - An out-of-order emit that ends short while the gap table is full
+     - ``table_give_back`` in both builds
 
 .. list-table:: Coverage of design review findings
    :header-rows: 1

@@ -488,7 +488,7 @@ void test_held_frame_error_publish(Bench &bench) {
 }
 
 // Reset while a session change is pending with the new session held, then the case again
-void test_reset_session(Bench &bench) {
+void run_reset_session(Bench &bench, bool read_held) {
   bench.reset();
   if (!bench.load_case("session_change")) return;
   bench.server.settings.delay_cycles = 1000;
@@ -502,11 +502,16 @@ void test_reset_session(Bench &bench) {
   pause_lines(bench);
   bench.run(300);
 
-  // HELD is not read here, because the specification gives no verdict for a copy of a
-  // new-session unit while the change is pending, so the held blocks are not known
+  // Work out what the feed holds: the old packets behind the loss, and every
+  // new-session packet once, since a copy of held units is a duplicate
   const FeedFormat &format = *bench.feeds.at(0).format;
   uint64_t first_session = 0;
-  unsigned new_frames = 0;
+  unsigned new_frames = 0, b_frames = 0;
+  struct Packet {
+    uint32_t bytes;
+    uint64_t count;
+  };
+  std::map<std::pair<uint64_t, uint64_t>, Packet> packets;  // by session and first unit
   for (size_t i = phase_start; i < bench.log.frames.size(); ++i) {
     const LineFrame &frame = bench.log.frames[i];
     ParsedFrame parsed = parse_frame(frame.bytes);
@@ -515,12 +520,39 @@ void test_reset_session(Bench &bench) {
     PayloadView view = view_payload(format, payload);
     if (i == phase_start) first_session = view.session;
     new_frames += frame.line == kLineA && view.session != first_session;
+    b_frames += frame.line == kLineB;
+    packets[{view.session, view.sequence}] = {parsed.payload_length, view.count};
   }
+  uint64_t missing = UINT64_MAX, next = 0;
+  for (auto &packet : packets) {
+    if (packet.first.first != first_session) continue;
+    if (next && packet.first.second != next) {
+      missing = next;
+      break;
+    }
+    next = packet.first.second + packet.second.count;
+  }
+  uint32_t expected_held = 0;
+  for (auto &packet : packets)
+    if (packet.first.first != first_session || packet.first.second > missing)
+      expected_held += (32 + packet.second.bytes + 63) / 64;
   unsigned session_records = 0;
   for (auto &record : bench.records) session_records += record.kind() == PFH_KIND_SESSION;
-  printf("  %u new-session frames on line A, %u session records before the reset\n", new_frames, session_records);
-  if (new_frames < 5 || session_records)
+  printf("  %u new-session frames on line A, %u session records before the reset, old session missing from unit "
+         "%" PRIu64 "\n",
+         new_frames, session_records, missing);
+  if (new_frames < 5 || session_records || missing == UINT64_MAX)
     bench.fail("the new session is not held behind a pending change, so the case misses its scenario");
+
+  // Every copy on B is a duplicate at its own decision, and each held unit takes its blocks once
+  if (read_held) {
+    uint32_t held = bench.read(PFH_REG_HELD(0)) & 0x1FFF;
+    uint64_t duplicates_b = bench.read64(PFH_REG_SRC_CNT_LO(kLineB, PFH_CNT_DUPLICATES));
+    printf("  during the change: HELD %u blocks, expected %u, line B duplicates %" PRIu64 " of %u frames\n", held,
+           expected_held, duplicates_b, b_frames);
+    expect_equal(bench, "HELD during the session change", held, expected_held);
+    expect_equal(bench, "line B duplicates during the session change", duplicates_b, b_frames);
+  }
   reset_between_frames(bench, "with a session change pending");
 
   // The whole case again, which must change session the same way
@@ -537,6 +569,114 @@ void test_reset_session(Bench &bench) {
   expect_model_reaches(bench, [](const Record &r) { return r.kind() == PFH_KIND_SESSION && r.epoch == 2; },
                        "session record after the reset");
 }
+
+// An out-of-order emit breaks while the feed's gap table holds 16 entries
+void test_table_give_back(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("table_give_back")) return;
+  bench.note("configuring");
+  if (!bench.standard_setup(PFH_FEED_CTRL_PUBLISH, 1500, 20000)) return;
+  bench.server.settings.enabled = false;
+  const uint64_t late_cycle = case_param(bench, "late_cycle");
+  const uint64_t broken = case_param(bench, "broken_first");
+  const uint64_t gap_first = case_param(bench, "gap_first");
+  std::map<unsigned, MacSettings> settings;
+  for (auto &line : bench.case_lines) {
+    MacSettings mac;
+    mac.gbps = line_gbps(bench);
+    if (line.first == kLineB) mac.skew_cycles = case_param(bench, "b_skew_cycles");
+    settings[line.first] = mac;
+  }
+  bench.note("sending frames");
+  const uint64_t start = bench.cycle() + 16;
+  bench.start_lines(settings);
+
+  // Read the table count before A's broken copy arrives
+  bench.run_until([&] { return bench.cycle() >= start + late_cycle - 300; }, late_cycle + 1000, "the late copy");
+  uint32_t state = bench.read(PFH_REG_STATE(0));
+  unsigned published = 0;
+  for (auto &record : bench.records)
+    published += record.kind() == PFH_KIND_GAP && record.index() == PFH_CAUSE_HOLD_EXPIRY;
+  printf("  before the late copy: %u open gaps, %u gap records\n", PFH_STATE_OPEN_GAPS(state), published);
+  if (PFH_STATE_OPEN_GAPS(state) != 16 || published != 16)
+    bench.fail("the gap table does not hold 16 published gaps, so the case misses its scenario");
+
+  // Let every abandon deadline pass
+  bench.run_until([&] { return bench.idle_inputs(); }, 400000, "the lines to finish");
+  uint64_t broken_end = 0;
+  for (auto &frame : bench.log.frames)
+    if (frame.line == kLineA && frame.beat_cycles.front() >= start + late_cycle - 16) broken_end = frame.beat_cycles.back();
+  bench.run_until([&] { return bench.cycle() >= start + late_cycle + 20000; }, 40000, "the abandon deadlines");
+  bench.drain(4000, 400000);
+
+  // The short end gives 272 to 274 up with cause gap table full, right behind its error record
+  const Record *error = nullptr, *after = nullptr;
+  for (auto &record : bench.records) {
+    if (record.feed() != 0) continue;
+    if (!error && record.kind() == PFH_KIND_ERROR && record.source() == kLineA) error = &record;
+    else if (error && !after && record.kind() != PFH_KIND_MESSAGE) after = &record;
+  }
+  const uint64_t cut = broken + 2;
+  if (!error) {
+    bench.fail("no error record of line A's broken copy");
+  } else {
+    printf("  error record: %s\n", error->describe().c_str());
+    if (error->index() != PFH_CAUSE_LEN_PAST_END || error->sequence() != cut ||
+        error->field64(PFH_REC_BODY) != cut || error->field64(PFH_REC_BODY + 8) != 3)
+      bench.fail("the error record does not give back units " + std::to_string(cut) + " to " + std::to_string(cut + 2));
+  }
+  if (!after) {
+    bench.fail("no record follows the error record of the broken copy");
+  } else {
+    printf("  next inserted record: %s\n", after->describe().c_str());
+    if (after->kind() != PFH_KIND_ABANDON || after->index() != PFH_CAUSE_TABLE_FULL || after->sequence() != cut ||
+        after->field64(PFH_REC_BODY) != cut || after->field64(PFH_REC_BODY + 8) != 3 ||
+        after->source() != 0xF)
+      bench.fail("the record after the error record is not an abandoned-gap record of cause gap table full for " +
+                 std::to_string(cut) + " to " + std::to_string(cut + 2));
+  }
+
+  // Released units stand, the given-back ones never leave, the gap's other units come from B
+  std::map<uint64_t, unsigned> from_a, from_b;
+  for (auto &record : bench.records) {
+    if (record.feed() != 0 || record.kind() != PFH_KIND_MESSAGE || record.sequence() < gap_first ||
+        record.sequence() >= broken + 5)
+      continue;
+    bool out_of_order = record.flags() & PFH_FLAG_OUT_OF_ORDER;
+    if (!out_of_order) bench.fail("unit of the published gap left in order: " + record.describe());
+    (record.source() == kLineA ? from_a : from_b)[record.sequence()]++;
+  }
+  for (uint64_t unit = gap_first; unit < broken + 5; ++unit) {
+    bool released = unit == broken || unit == broken + 1;
+    unsigned want_a = released ? 1 : 0, want_b = unit < broken ? 1 : 0;
+    if (from_a[unit] != want_a || from_b[unit] != want_b)
+      bench.fail("unit " + std::to_string(unit) + " left " + std::to_string(from_a[unit]) + " times from A and " +
+                 std::to_string(from_b[unit]) + " from B, expected " + std::to_string(want_a) + " and " +
+                 std::to_string(want_b));
+  }
+
+  // No request names the units given up, and B's copy of them is late
+  for (auto &request : bench.log.requests)
+    if (request.cycle > broken_end && request.first < cut + 3 && cut < request.first + request.count)
+      bench.fail("recovery request for units " + std::to_string(request.first) + " to " +
+                 std::to_string(request.first + request.count - 1) + " after the give-up");
+  uint64_t late = bench.read64(PFH_REG_FEED_CNT_LO(0, PFH_CNT_LATE));
+  uint64_t late_b = bench.read64(PFH_REG_SRC_CNT_LO(kLineB, PFH_CNT_LATE));
+  uint64_t gaps = bench.read64(PFH_REG_FEED_CNT_LO(0, PFH_CNT_GAPS));
+  unsigned gap_records = 0;
+  for (auto &record : bench.records)
+    gap_records += record.feed() == 0 && (record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON);
+  printf("  feed 0: late %" PRIu64 " (line B %" PRIu64 "), gaps counter %" PRIu64 ", %u gap and abandoned-gap records\n",
+         late, late_b, gaps, gap_records);
+  expect_equal(bench, "feed 0 late counter", late, 1);
+  expect_equal(bench, "line B late counter", late_b, 1);
+  expect_equal(bench, "feed 0 gaps counter", gaps, gap_records);
+  expect_equal(bench, "gap and abandoned-gap records", gap_records, 16 + 15 + 1);
+  final_checks(bench);
+}
+
+void test_reset_session(Bench &bench) { run_reset_session(bench, false); }
+void test_reset_session_held(Bench &bench) { run_reset_session(bench, true); }
 
 // A copy deferred behind an in-order packet emitted behind a drain, read at the edge of its bound
 void test_defer_drain(Bench &bench) {
@@ -632,16 +772,23 @@ void test_defer_drain(Bench &bench) {
 
 }  // namespace
 
+void test_recovery_full(Bench &bench);
+void test_catch_up_share(Bench &bench);
+
 const std::vector<TestEntry> &held_tests() {
   static const std::vector<TestEntry> tests = {
       {"reset_held", test_reset_held},
       {"reset_session", test_reset_session},
+      {"reset_session_held", test_reset_session_held},
       {"drained_framing", test_drained_framing},
       {"ooo_framing", test_ooo_framing},
       {"defer_drain", test_defer_drain},
       {"drained_framing_packet", test_drained_framing_packet},
       {"held_frame_error_stall", test_held_frame_error_stall},
       {"held_frame_error_publish", test_held_frame_error_publish},
+      {"table_give_back", test_table_give_back},
+      {"recovery_full", test_recovery_full},
+      {"catch_up_share", test_catch_up_share},
   };
   return tests;
 }

@@ -779,6 +779,10 @@ def main():
     # Write the full-rate target cases
     from gen_targets import write_cases as write_target_cases
     write_target_cases(args.out, args.seed + 23)
+
+    # Write the held-mode corner cases
+    from gen_held import write_cases as write_held_cases
+    write_held_cases(args.out, args.seed + 40)
     return 0
 
 

@@ -1,0 +1,383 @@
+// Recovery FIFO and output share tests
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <set>
+#include <sstream>
+
+#include "Vpfh_top.h"
+#include "frame_parse.h"
+#include "tests.h"
+
+extern "C" {
+#include "pfh_regs.h"
+}
+
+namespace {
+
+constexpr unsigned kStoreHeaderBytes = 32;
+constexpr unsigned kBlockBytes = 64;
+constexpr uint64_t kEmptyFifoMargin = 1000;
+
+std::set<unsigned> case_set(Bench &bench, const std::string &name) {
+  auto found = bench.case_params.find(name);
+  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
+  std::set<unsigned> values;
+  std::istringstream stream(found->second);
+  std::string item;
+  while (std::getline(stream, item, ',')) values.insert(unsigned(strtoul(item.c_str(), nullptr, 0)));
+  return values;
+}
+
+double line_gbps(const Bench &bench) { return bench.shape.lines == 8 ? 25.0 : 10.0; }
+
+std::vector<uint8_t> payload_of(const std::vector<uint8_t> &bytes) {
+  ParsedFrame parsed = parse_frame(bytes);
+  return std::vector<uint8_t>(bytes.begin() + parsed.payload_offset,
+                              bytes.begin() + parsed.payload_offset + parsed.payload_length);
+}
+
+// Send pcap frames [first, end) on both lines of feed 0, losing the given numbers on both
+void send_both(Bench &bench, unsigned first, unsigned end, const std::set<unsigned> &lost) {
+  for (auto &line : bench.case_lines) {
+    MacSettings mac;
+    mac.gbps = line_gbps(bench);
+    mac.lose = lost;
+    if (line.first % 2) mac.skew_cycles = 150;
+    bench.macs[line.first]->load(line.second, mac, bench.cycle() + 16, first, end);
+  }
+}
+
+bool lines_idle(const Bench &bench) {
+  for (auto &mac : bench.macs)
+    if (!mac->idle()) return false;
+  return true;
+}
+
+// Everything the test learns about one recovered packet at the ports
+struct RecoveredPacket {
+  uint64_t unit = 0;
+  size_t bytes = 0;
+  uint64_t offered = 0;         // first cycle its prefix beat was presented
+  uint64_t refused = 0;         // cycles a presented beat waited on s_rcv_tready
+  size_t bytes_before_wait = 0;  // payload bytes taken before the first wait
+  uint64_t last_record = 0;     // acceptance of its last record, 0 if none
+  unsigned records = 0;
+};
+
+std::vector<RecoveredPacket> recovered_packets(Bench &bench) {
+  const FeedFormat &format = *bench.feeds.at(0).format;
+  std::vector<RecoveredPacket> packets;
+  uint64_t previous_end = 0;
+  for (auto &logged : bench.log.recovered) {
+    RecoveredPacket packet;
+    packet.unit = view_payload(format, logged.payload).sequence;
+    packet.bytes = logged.payload.size();
+
+    // The server presents a due packet right after the one before it, and every
+    // beat right after the beat before, so any later acceptance is a wait
+    uint64_t due = 0;
+    for (auto &request : bench.log.requests) {
+      uint64_t at = request.cycle + bench.server.settings.delay_cycles;
+      bool covers = packet.unit - request.first < request.count;
+      if (request.feed == logged.feed && covers && at <= logged.prefix_cycle) due = std::max(due, at);
+    }
+    packet.offered = std::max(due, previous_end + 1);
+    packet.refused = logged.prefix_cycle - packet.offered;
+    packet.bytes_before_wait = packet.bytes;
+    for (size_t beat = 1; beat < logged.beat_cycles.size(); ++beat) {
+      uint64_t wait = logged.beat_cycles[beat] - logged.beat_cycles[beat - 1] - 1;
+      if (wait && packet.bytes_before_wait == packet.bytes) packet.bytes_before_wait = (beat - 1) * 8;
+      packet.refused += wait;
+    }
+    previous_end = logged.beat_cycles.back();
+
+    for (auto &record : bench.records)
+      if (record.kind() == PFH_KIND_MESSAGE && record.feed() == logged.feed && record.sequence() == packet.unit &&
+          record.source() == PFH_SOURCE_RECOVERY) {
+        ++packet.records;
+        packet.last_record = std::max(packet.last_record, record.accept_cycle);
+      }
+    packets.push_back(packet);
+  }
+  return packets;
+}
+
+// Every message of a lost packet leaves once, from the recovery input, with the recovered flag
+void check_recovered_messages(Bench &bench, const std::set<unsigned> &lost) {
+  const FeedFormat &format = *bench.feeds.at(0).format;
+  unsigned reports = 0;
+  size_t messages = 0;
+  for (unsigned number : lost) {
+    PayloadView view = view_payload(format, payload_of(bench.case_feeds.at(0).at(number).bytes));
+    std::map<unsigned, unsigned> seen;
+    for (auto &record : bench.records) {
+      if (record.kind() != PFH_KIND_MESSAGE || record.feed() != 0 || record.sequence() != view.sequence) continue;
+      ++seen[record.index()];
+      bool recovered = record.source() == PFH_SOURCE_RECOVERY && (record.flags() & PFH_FLAG_RECOVERED);
+      if (!recovered && reports++ < 5) bench.fail("lost packet's message left without the recovery input: " +
+                                                  record.describe());
+    }
+    for (unsigned index = 0; index < view.message_offset.size(); ++index) {
+      ++messages;
+      auto found = seen.find(index);
+      unsigned count = found == seen.end() ? 0 : found->second;
+      if (count != 1 && reports++ < 5)
+        bench.fail("message " + std::to_string(index) + " of unit " + std::to_string(view.sequence) + " left " +
+                   std::to_string(count) + " times");
+    }
+  }
+  printf("  %zu messages of %zu lost packets checked, %u faults\n", messages, lost.size(), reports);
+}
+
+}  // namespace
+
+// Full recovered packets into an empty recovery FIFO, into one that a stalled
+// output keeps full, and mixed with a short one under output backpressure
+void test_recovery_full(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("recovery_full")) return;
+  bench.note("configuring");
+  if (!bench.standard_setup(0, 1000, 400000)) return;
+  bench.server.settings.delay_cycles = 3000;
+  const std::set<unsigned> single = case_set(bench, "lost_single");
+  const std::set<unsigned> burst = case_set(bench, "lost_burst");
+  const std::set<unsigned> mixed = case_set(bench, "lost_mixed");
+  std::set<unsigned> lost = single;
+  lost.insert(burst.begin(), burst.end());
+  lost.insert(mixed.begin(), mixed.end());
+  auto all_recovered = [&](size_t count) { return bench.log.recovered.size() >= count && bench.server.idle(); };
+
+  // Recover one full packet with nothing else in the recovery FIFO
+  bench.note("round 1: one full packet");
+  send_both(bench, 0, *burst.begin() - 10, lost);
+  bench.run_until([&] { return lines_idle(bench) && all_recovered(single.size()); }, 200000,
+                  "the first recovered packet");
+  bench.drain(2000, 200000);
+
+  // Stall the output once the burst's request has left, so the first
+  // recovered packet stays in the FIFO while the next ones arrive
+  bench.note("round 2: six full packets with the record output stalled");
+  const uint64_t burst_unit = 1 + *burst.begin();
+  send_both(bench, *burst.begin() - 10, *mixed.begin() - 10, lost);
+  bench.run_until(
+      [&] {
+        for (auto &request : bench.log.requests)
+          if (request.first == burst_unit) return lines_idle(bench);
+        return false;
+      },
+      200000, "the request for the burst");
+  bench.sink_ready = 0.0;
+  const uint64_t stall_start = bench.cycle();
+  const uint64_t stall_end = stall_start + bench.server.settings.delay_cycles + 300 * burst.size() + 3000;
+  while (!bench.server.idle() && bench.cycle() < stall_end) bench.tick();
+  size_t taken = bench.log.recovered.size() - single.size();
+  printf("  output stalled from cycle %" PRIu64 " to %" PRIu64 ", %zu of %zu burst packets taken whole\n",
+         stall_start, bench.cycle(), taken, burst.size());
+  if (bench.server.idle())
+    bench.fail("the recovery input took the whole burst behind a stalled output, so the case misses its scenario");
+
+  // Every packet whose last beat was taken reaches the tracker within the decision bound, stalled output or not
+  bench.run(100);
+  uint64_t reached = bench.read64(PFH_REG_FEED_CNT_LO(0, PFH_CNT_PACKETS));
+  uint64_t read_cycle = 0;
+  for (auto &access : bench.log.accesses)
+    if (!access.write && access.address == PFH_REG_FEED_CNT_LO(0, PFH_CNT_PACKETS)) read_cycle = access.address_cycle;
+  uint64_t surely = bench.log.frames.size(), maybe = bench.log.frames.size();
+  for (auto &packet : bench.log.recovered) {
+    surely += packet.beat_cycles.back() + 64 <= read_cycle;
+    maybe += packet.beat_cycles.back() <= read_cycle;
+  }
+  printf("  feed 0 packets counter %" PRIu64 " at cycle %" PRIu64 ", %" PRIu64 " line and recovered packets complete"
+         " 64 cycles before\n",
+         reached, read_cycle, surely);
+  if (reached < surely || reached > maybe)
+    bench.fail("feed 0 counted " + std::to_string(reached) + " packets at the tracker, expected " +
+               std::to_string(surely) + (maybe > surely ? " to " + std::to_string(maybe) : std::string()));
+
+  // Release the output and let every beat in
+  bench.sink_ready = 1.0;
+  const uint64_t release = bench.cycle();
+  bench.run_until([&] { return all_recovered(single.size() + burst.size()); }, 50000,
+                  "the burst to be taken once the output runs");
+  printf("  burst taken %" PRIu64 " cycles after the output ran again\n", bench.cycle() - release);
+  bench.drain(2000, 200000);
+
+  // Recover the mixed round under output backpressure
+  bench.note("round 3: full and short packets with m_rec_tready high in 30% of cycles");
+  bench.sink_ready = 0.3;
+  send_both(bench, *mixed.begin() - 10, ~0u, lost);
+  bench.run_until([&] { return lines_idle(bench) && all_recovered(lost.size()); }, 400000,
+                  "the last recovered packet");
+  bench.drain(4000, 400000);
+  bench.sink_ready = 1.0;
+
+  // Check every wait on s_rcv_tready
+  std::vector<RecoveredPacket> packets = recovered_packets(bench);
+  uint64_t earlier_done = 0;
+  bool earlier_open = false;
+  unsigned empty_fifo = 0, stall_waits = 0;
+  for (auto &packet : packets) {
+    bool empty = !earlier_open && packet.offered >= earlier_done + kEmptyFifoMargin;
+    printf("  unit %" PRIu64 ": %zu bytes, offered at cycle %" PRIu64 ", %" PRIu64
+           " cycles waited, %zu bytes taken before the first wait, last record at %" PRIu64 "%s\n",
+           packet.unit, packet.bytes, packet.offered, packet.refused, packet.bytes_before_wait, packet.last_record,
+           empty ? ", recovery FIFO empty" : "");
+    if (empty) {
+      ++empty_fifo;
+      if (packet.refused)
+        bench.fail("unit " + std::to_string(packet.unit) + " waited " + std::to_string(packet.refused) +
+                   " cycles on s_rcv_tready with no earlier recovered packet left in the block");
+    }
+    if (packet.refused && packet.offered < release) ++stall_waits;
+    if (packet.records == 0) earlier_open = true;
+    earlier_done = std::max(earlier_done, packet.last_record);
+  }
+  printf("  %u packets offered to an empty recovery FIFO, %u waited behind the stalled output\n", empty_fifo,
+         stall_waits);
+  if (empty_fifo < 3) bench.fail("fewer than three recovered packets met an empty recovery FIFO");
+  if (!stall_waits) bench.fail("no recovered packet waited behind the stalled output");
+
+  check_recovered_messages(bench, lost);
+  final_checks(bench);
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.kind() == PFH_KIND_MESSAGE && r.sequence() == burst_unit + burst.size() - 1 && r.index() == 50 &&
+               (r.flags() & PFH_FLAG_RECOVERED);
+      },
+      "record of the last message of the burst's last packet");
+}
+
+// Feed 0 catches up behind its lagging line while feeds 1 to 3 take four
+// fifths of the record output, all eight lines at line rate
+void test_catch_up_share(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("output_share")) return;
+  bench.note("configuring");
+  if (!bench.standard_setup(0, 4250, 42500)) return;
+  bench.server.settings.enabled = false;
+  const uint64_t lag = 2000;
+
+  // Losses on one line only, so the other line repairs every one
+  std::map<unsigned, MacSettings> settings;
+  for (auto &line : bench.case_lines) {
+    MacSettings mac;
+    mac.gbps = 25.0;
+    unsigned feed = line.first / 2;
+    bool side_b = line.first % 2;
+    if (side_b) mac.skew_cycles = feed == 0 ? lag : 200;
+    if (feed == 0) mac.lose = side_b ? std::set<unsigned>{40, 90, 130} : std::set<unsigned>{20, 60, 61, 110};
+    else mac.lose = side_b ? std::set<unsigned>{100 + 5 * feed} : std::set<unsigned>{50 + 7 * feed};
+    settings[line.first] = mac;
+  }
+  printf("  feed 0 line B lags by %" PRIu64 " cycles, the other B lines by 200\n", lag);
+
+  // Messages every line delivers, by unit and index
+  std::map<unsigned, std::set<std::pair<uint64_t, unsigned>>> delivered;
+  for (auto &entry : bench.case_formats) {
+    unsigned feed = entry.first;
+    const FeedFormat &format = *find_format(entry.second);
+    const auto &frames = bench.case_lines.at(2 * feed);
+    for (unsigned n = 0; n < frames.size(); ++n) {
+      if (settings[2 * feed].lose.count(n) && settings[2 * feed + 1].lose.count(n)) continue;
+      PayloadView view = view_payload(format, payload_of(frames[n].bytes));
+      for (unsigned i = 0; i < view.message_offset.size(); ++i) delivered[feed].insert({view.sequence, i});
+    }
+  }
+
+  bench.note("sending frames");
+  bench.start_lines(settings);
+  uint64_t start = bench.cycle();
+  bench.run_until([&] { return lines_idle(bench); }, 400000, "the lines to finish");
+  printf("  lines finished after %" PRIu64 " cycles, %zu records so far\n", bench.cycle() - start,
+         bench.records.size());
+  bench.drain(2000, 400000);
+
+  // Find each catch-up of feed 0: the loss on A, the fill from B and the blocks stored meanwhile
+  const FeedFormat &format = *bench.feeds.at(0).format;
+  std::map<unsigned, const LineFrame *> sent_a, sent_b;
+  for (auto &frame : bench.log.frames) {
+    if (frame.line == 0) sent_a[frame.number] = &frame;
+    if (frame.line == 1) sent_b[frame.number] = &frame;
+  }
+  uint64_t most_blocks = 0;
+  double least_share = 1.0, least_busy = 1.0;
+  for (unsigned loss : settings[0].lose) {
+    if (!sent_b.count(loss)) continue;
+    uint64_t fill_end = sent_b[loss]->beat_cycles.back();
+    uint64_t blocks = 0;
+    for (unsigned n = loss + 1; sent_a.count(n) && sent_a[n]->beat_cycles.back() < fill_end; ++n) {
+      ParsedFrame parsed = parse_frame(sent_a[n]->bytes);
+      blocks += (kStoreHeaderBytes + parsed.payload_length + kBlockBytes - 1) / kBlockBytes;
+    }
+
+    // Output use from the fill until feed 0's live traffic has caught up
+    uint64_t fill_unit = view_payload(format, payload_of(sent_b[loss]->bytes)).sequence;
+    uint64_t window_start = UINT64_MAX;
+    for (auto &record : bench.records)
+      if (record.feed() == 0 && record.kind() == PFH_KIND_MESSAGE && record.sequence() == fill_unit)
+        window_start = std::min(window_start, record.accept_cycle);
+    if (window_start == UINT64_MAX) continue;
+    const uint64_t window = 4000;
+    uint64_t all = 0, own = 0;
+    for (auto &record : bench.records)
+      if (record.accept_cycle >= window_start && record.accept_cycle < window_start + window) {
+        ++all;
+        own += record.feed() == 0;
+      }
+    double busy = double(all) / window, share = all ? double(own) / all : 0.0;
+    printf("  loss of A frame %u: %" PRIu64 " blocks stored before B's copy, output %.2f busy and feed 0 %.2f of it"
+           " in the %" PRIu64 " cycles after the fill\n",
+           loss, blocks, busy, share, window);
+    most_blocks = std::max(most_blocks, blocks);
+    least_share = std::min(least_share, share);
+    least_busy = std::min(least_busy, busy);
+  }
+  uint32_t threshold = bench.read(PFH_REG_DRAIN_THRESHOLD(0)) & 0x1FFF;
+  if (most_blocks < 4 * threshold)
+    bench.fail("feed 0 stored fewer than four times DRAIN_THRESHOLD blocks, so the case misses its scenario");
+  if (least_busy < 0.7) bench.fail("the record output was less than 70% busy in a catch-up, so the case misses its scenario");
+
+  // Check that no frame was dropped and every delivered message left once, in order
+  uint64_t dropped = 0, malformed = 0, overruns = 0;
+  for (unsigned line = 0; line < bench.shape.lines; ++line) {
+    uint64_t line_dropped = bench.read64(PFH_REG_SRC_CNT_LO(line, PFH_CNT_DROPPED));
+    if (line_dropped) printf("  line %u: %" PRIu64 " frames dropped\n", line, line_dropped);
+    dropped += line_dropped;
+    malformed += bench.read64(PFH_REG_SRC_CNT_LO(line, PFH_CNT_MALFORMED));
+    overruns += bench.macs[line]->overrun_cycles;
+  }
+  for (unsigned feed = 0; feed < bench.shape.feeds; ++feed)
+    dropped += bench.read64(PFH_REG_FEED_CNT_LO(feed, PFH_CNT_DROPPED));
+  printf("  %" PRIu64 " dropped, %" PRIu64 " malformed, %" PRIu64 " overrun cycles over every line and feed\n",
+         dropped, malformed, overruns);
+  if (dropped || malformed || overruns) bench.fail("frames were lost inside the block at the sustained load");
+  for (auto &entry : delivered) {
+    unsigned feed = entry.first;
+    std::map<std::pair<uint64_t, unsigned>, unsigned> seen;
+    unsigned reports = 0;
+    for (auto &record : bench.records) {
+      if (record.feed() != feed) continue;
+      if (record.kind() != PFH_KIND_MESSAGE) {
+        if (reports++ < 5) bench.fail("feed " + std::to_string(feed) + " inserted a record: " + record.describe());
+        continue;
+      }
+      ++seen[{record.sequence(), record.index()}];
+    }
+    size_t missing = 0, repeated = 0;
+    for (auto &key : entry.second) {
+      auto found = seen.find(key);
+      if (found == seen.end()) ++missing;
+      else if (found->second > 1) ++repeated;
+    }
+    printf("  feed %u: %zu messages delivered, %zu missing, %zu repeated\n", feed, entry.second.size(), missing,
+           repeated);
+    if (missing || repeated)
+      bench.fail("feed " + std::to_string(feed) + " lost or repeated messages that a line delivered");
+  }
+  final_checks(bench);
+}

@@ -1,0 +1,122 @@
+"""Held-mode corner cases: recovery FIFO fill and output share."""
+
+import random
+
+from gen_cases import Case, bin64_message, bin64_packet, frame, le32_message, le32_packet, lines_of
+from gen_cases import planned_lines, short_packet
+
+MAX_RECOVERED = 2048
+MAX_LINE_PAYLOAD = 1472
+
+
+def full_recovered_packet(unit, rng):
+    """A bin64 packet of exactly 2,048 payload bytes: 50 trades and one add."""
+    messages = [bin64_message("T", rng) for _ in range(50)] + [bin64_message("A", rng)]
+    payload = bin64_packet(7, unit, messages)
+    assert len(payload) == MAX_RECOVERED
+    return payload
+
+
+def recovery_full_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "recovery_full")
+    case.params["first_seq"] = 1
+    case.feed(0, "bin64")
+
+    # Every lost packet has the largest payload a recovered packet may carry,
+    # except one short packet that follows a full one in the mixed round
+    single, burst, mixed = [20], list(range(40, 46)), [70, 71, 90, 91]
+    full = set(single + burst + mixed) - {71}
+    payloads = []
+    for n in range(120):
+        if n in full:
+            payloads.append(full_recovered_packet(1 + n, rng))
+        else:
+            count = rng.randint(1, 4)
+            payloads.append(bin64_packet(7, 1 + n, [bin64_message(rng.choice("AXT"), rng) for _ in range(count)]))
+
+    line_a, line_b = lines_of(build, 0)
+    case.line(line_a, [frame(0, "A", p) for p in payloads])
+    case.line(line_b, [frame(0, "B", p) for p in payloads])
+    case.copies[0] = [frame(0, "A", p) for p in payloads]
+    case.params["lost_single"] = ",".join(map(str, single))
+    case.params["lost_burst"] = ",".join(map(str, burst))
+    case.params["lost_mixed"] = ",".join(map(str, mixed))
+    case.write()
+
+
+def share_payload(unit, rng, kinds, weights):
+    """A bin64 packet filled with messages up to the largest line payload."""
+    messages, size = [], 16
+    while True:
+        message = bin64_message(rng.choices(kinds, weights)[0], rng)
+        if size + len(message) > MAX_LINE_PAYLOAD:
+            break
+        messages.append(message)
+        size += len(message)
+    return bin64_packet(7, unit, messages)
+
+
+def output_share_case(out, build, seed, packets=160):
+    rng = random.Random(seed)
+    case = Case(out, build, "output_share")
+    case.params["first_seq"] = 1
+
+    # Feed 0 carries 40-byte trades and the others average 30 bytes, so the
+    # whole load averages 32 bytes a message and feed 0 has a fifth of it
+    totals = {}
+    for feed in range(4):
+        case.feed(feed, "bin64")
+        if feed == 0:
+            payloads = [share_payload(1 + n, rng, "T", [1]) for n in range(packets)]
+        else:
+            payloads = [share_payload(1 + n, rng, "XA", [1, 3]) for n in range(packets)]
+        line_a, line_b = lines_of(build, feed)
+        case.line(line_a, [frame(feed, "A", p) for p in payloads])
+        case.line(line_b, [frame(feed, "B", p) for p in payloads])
+        case.copies[feed] = [frame(feed, "A", p) for p in payloads]
+        messages = sum(int.from_bytes(p[12:16], "big") for p in payloads)
+        message_bytes = sum(len(p) - 16 for p in payloads)
+        totals[feed] = (messages, message_bytes)
+        case.params[f"messages_{feed}"] = messages
+    all_messages = sum(m for m, _ in totals.values())
+    all_bytes = sum(b for _, b in totals.values())
+    print(f"  {build}/output_share: {all_bytes / all_messages:.1f} bytes a message, "
+          f"feed 0 {100.0 * totals[0][0] / all_messages:.1f}% of the messages")
+    case.write()
+
+
+def table_give_back_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "table_give_back")
+    case.params["first_seq"] = 100
+    case.feed(0, "le32")
+    messages = [[le32_message("a", rng) for _ in range(5)] for _ in range(41)]
+    good = [le32_packet(7, 100 + 5 * n, messages[n]) for n in range(41)]
+
+    # Fifteen one-packet gaps and a sixteenth of packets 32 to 34 fill the table
+    lost = set(range(2, 31, 2)) | {32, 33, 34}
+    sent = [n for n in range(41) if n not in lost]
+    a_plan = [(300 * n, good[n]) for n in sent]
+    b_plan = [(300 * n + 150, good[n]) for n in sent]
+
+    # Once the sixteenth gap is published, A's copy of 34 breaks at its third
+    # message, then B's good copies of 32 to 34 come
+    late = 13000
+    a_plan.append((late, short_packet(270, messages[34], 2)))
+    b_plan += [(late + 1500, good[34]), (late + 1800, good[32]), (late + 2100, good[33])]
+    planned_lines(case, build, a_plan, b_plan)
+    case.params["late_cycle"] = late
+    case.params["broken_first"] = 270
+    case.params["gap_first"] = 260
+    case.copies[0] = [frame(0, "A", p) for p in good]
+    case.write()
+
+
+def write_cases(out, seed):
+    for build in ("large", "small"):
+        base = seed + (0 if build == "large" else 1000)
+        recovery_full_case(out, build, base + 1)
+        table_give_back_case(out, build, base + 3)
+        if build == "large":
+            output_share_case(out, build, base + 2)

@@ -735,6 +735,34 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        must count as late, B's copies of 32 and 33 must fill the rest of the
        gap out of order, and the gaps counter must equal the 32 gap and
        abandoned-gap records
+   * - ``split_give_back``
+     - The first counterexample of the message model at the top level.
+       Publish-through with the ``le32`` format, one message a packet, a
+       hold of 1,500 and an abandon time of 20,000 cycles, and no recovery
+       answers. Both lines lose fourteen single units and then units 130 to
+       132, so 15 gaps are published, which ``STATE`` and the gap records
+       must show. The test then returns unit 131 through the recovery input
+       with a first message that runs past the payload. The unit splits its
+       gap into the 16th table entry and ends short before releasing
+       anything, so its error record must be followed at once by an
+       abandoned-gap record of cause gap table full for unit 131 alone. No
+       later request may name it, B's good copy of it must count as late,
+       B's copies of 130 and 132 must fill the two halves out of order, and
+       the gaps counter must equal the 30 gap and abandoned-gap records
+   * - ``session_copy_trim``
+     - The second counterexample of the message model at the top level.
+       Stall policy with the ``le32`` format, two messages a packet, a hold
+       of 3,000 cycles and no recovery answers. Both lines lose old units 3
+       and 4, and A's first packet of the new session starts the change.
+       B's copy of it covers new units 1 to 4, so it must be trimmed to 3
+       and 4 and stored, and A's next packet, which holds only 3 and 4, must
+       be a duplicate. While the change is pending, ``HELD`` must equal the
+       blocks of the two old packets behind the loss, A's first new packet
+       and B's longer copy, line A must count one duplicate and line B
+       three. The feed's records must then be old units 1 and 2, a gap
+       record of cause session change for 3 and 4, old units 5 to 8, the
+       session record from session 7 to 9, and new units 1 to 10 once each,
+       3 and 4 from B
 
 Random formats
 --------------
@@ -1060,7 +1088,11 @@ Requirements and review findings
    * - Catch-up of a feed whose share of the record output is small
      - ``catch_up_share``
    * - An out-of-order emit that ends short while the gap table is full
-     - ``table_give_back`` in both builds
+     - ``table_give_back``, and ``split_give_back`` for a recovered unit
+       that splits a published gap into the last table entry, in both builds
+   * - The other line's copy of a pending session's units
+     - ``reset_session_held``, and ``session_copy_trim`` for a copy that
+       reaches beyond the held units, in both builds
 
 .. list-table:: Coverage of design review findings
    :header-rows: 1

@@ -774,6 +774,8 @@ void test_defer_drain(Bench &bench) {
 
 void test_recovery_full(Bench &bench);
 void test_catch_up_share(Bench &bench);
+void test_split_give_back(Bench &bench);
+void test_session_copy_trim(Bench &bench);
 
 const std::vector<TestEntry> &held_tests() {
   static const std::vector<TestEntry> tests = {
@@ -789,6 +791,8 @@ const std::vector<TestEntry> &held_tests() {
       {"table_give_back", test_table_give_back},
       {"recovery_full", test_recovery_full},
       {"catch_up_share", test_catch_up_share},
+      {"split_give_back", test_split_give_back},
+      {"session_copy_trim", test_session_copy_trim},
   };
   return tests;
 }

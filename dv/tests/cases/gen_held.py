@@ -1,4 +1,4 @@
-"""Held-mode corner cases: recovery FIFO fill and output share."""
+"""Held-mode corner cases."""
 
 import random
 
@@ -113,10 +113,60 @@ def table_give_back_case(out, build, seed):
     case.write()
 
 
+def split_give_back_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "split_give_back")
+    case.params["first_seq"] = 100
+    case.feed(0, "le32")
+    good = [le32_packet(7, 100 + n, [le32_message("a", rng)]) for n in range(46)]
+
+    # Fourteen one-unit gaps and one of units 130 to 132 leave one table entry free
+    lost = set(range(2, 29, 2)) | {30, 31, 32}
+    sent = [n for n in range(46) if n not in lost]
+    a_plan = [(300 * n, good[n]) for n in sent]
+    b_plan = [(300 * n + 150, good[n]) for n in sent]
+
+    # The test returns a broken copy of unit 131 through the recovery input,
+    # then B sends good copies of 131, 130 and 132
+    recovered = 13000
+    b_plan += [(recovered + 1500, good[31]), (recovered + 1800, good[30]), (recovered + 2100, good[32])]
+    planned_lines(case, build, a_plan, b_plan)
+    case.params["recovered_cycle"] = recovered
+    case.params["split_unit"] = 131
+    case.copies[0] = [frame(0, "A", p) for p in good]
+    case.write()
+
+
+def session_copy_trim_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "session_copy_trim")
+    case.params["first_seq"] = 1
+    case.feed(0, "le32")
+    old = [le32_packet(7, 1 + 2 * n, [le32_message("a", rng) for _ in range(2)]) for n in range(4)]
+    new_messages = [le32_message("a", rng) for _ in range(10)]
+    new = [le32_packet(9, 1 + 2 * n, new_messages[2 * n:2 * n + 2]) for n in range(5)]
+    wide = le32_packet(9, 1, new_messages[:4])
+
+    # Both lines lose old units 3 and 4. A's first new packet starts the
+    # change, B's copy of it reaches two units further, and A's next packet
+    # then holds only units B has brought.
+    a_plan = [(0, old[0]), (300, old[2]), (600, old[3]), (900, new[0]), (1500, new[1])]
+    b_plan = [(150, old[0]), (450, old[2]), (750, old[3]), (1200, wide)]
+    for n in range(2, 5):
+        a_plan.append((6000 + 300 * n, new[n]))
+        b_plan.append((6150 + 300 * n, new[n]))
+    planned_lines(case, build, a_plan, b_plan)
+    case.params["read_cycle"] = 2500
+    case.copies[0] = [frame(0, "A", p) for p in old + new]
+    case.write()
+
+
 def write_cases(out, seed):
     for build in ("large", "small"):
         base = seed + (0 if build == "large" else 1000)
         recovery_full_case(out, build, base + 1)
         table_give_back_case(out, build, base + 3)
+        split_give_back_case(out, build, base + 4)
+        session_copy_trim_case(out, build, base + 5)
         if build == "large":
             output_share_case(out, build, base + 2)

@@ -1007,6 +1007,38 @@ or malformed count appeared. The model comparison stops at the first
 differing record of a feed, so a failing feed is not compared past the
 order fault.
 
+The held-mode corner tests below were run with ``dv/run_tests.sh`` on their
+lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
+``ooo_framing``, which pass. The rest of ``make test`` was not run with them.
+
+.. list-table:: Held-mode corner results
+   :header-rows: 1
+
+   * - Test
+     - Large build
+     - Small build
+   * - ``recovery_full``
+     - Passes. The third packet of the burst waited 4,412 cycles at its
+       prefix beat behind the stalled output, the two before it were taken
+       whole and reached the tracker within the decision bound, and the
+       burst was taken 1,036 cycles after the output ran again
+     - Passes, with a wait of 4,494 cycles at the same beat and the burst
+       taken 1,119 cycles after the output ran again
+   * - ``catch_up_share``
+     - Passes. Feed 0 stored 240 to 264 blocks behind each loss, and in the
+       4,000 cycles after each fill the output was 0.97 to 0.99 busy with
+       feed 0 taking 0.28 to 0.29 of it. No frame was dropped
+     - Not built for the small build
+   * - ``table_give_back``, ``split_give_back``
+     - Fail and are listed. The block gives no abandoned-gap record for the
+       units and counts the good copy as a duplicate
+     - As in the large build
+   * - ``reset_session_held``, ``session_copy_trim``
+     - The block meets every check of the test. The tests fail and are
+       listed because the reference model keeps copies of held new-session
+       units
+     - As in the large build
+
 Requirements and review findings
 --------------------------------
 

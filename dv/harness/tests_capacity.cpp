@@ -40,7 +40,7 @@ std::vector<uint8_t> payload_of(const std::vector<uint8_t> &bytes) {
                               bytes.begin() + parsed.payload_offset + parsed.payload_length);
 }
 
-// Send pcap frames [first, end) on both lines of feed 0, losing the given numbers on both
+// Send frames on both lines
 void send_both(Bench &bench, unsigned first, unsigned end, const std::set<unsigned> &lost) {
   for (auto &line : bench.case_lines) {
     MacSettings mac;
@@ -57,7 +57,7 @@ bool lines_idle(const Bench &bench) {
   return true;
 }
 
-// Everything the test learns about one recovered packet at the ports
+// Recovered packet at the ports
 struct RecoveredPacket {
   uint64_t unit = 0;
   size_t bytes = 0;
@@ -77,8 +77,7 @@ std::vector<RecoveredPacket> recovered_packets(Bench &bench) {
     packet.unit = view_payload(format, logged.payload).sequence;
     packet.bytes = logged.payload.size();
 
-    // The server presents a due packet right after the one before it, and every
-    // beat right after the beat before, so any later acceptance is a wait
+    // The server presents every beat as soon as it may, so a later acceptance is a wait
     uint64_t due = 0;
     for (auto &request : bench.log.requests) {
       uint64_t at = request.cycle + bench.server.settings.delay_cycles;
@@ -106,7 +105,7 @@ std::vector<RecoveredPacket> recovered_packets(Bench &bench) {
   return packets;
 }
 
-// Every message of a lost packet leaves once, from the recovery input, with the recovered flag
+// Check the lost packets' messages
 void check_recovered_messages(Bench &bench, const std::set<unsigned> &lost) {
   const FeedFormat &format = *bench.feeds.at(0).format;
   unsigned reports = 0;
@@ -135,8 +134,7 @@ void check_recovered_messages(Bench &bench, const std::set<unsigned> &lost) {
 
 }  // namespace
 
-// Full recovered packets into an empty recovery FIFO, into one that a stalled
-// output keeps full, and mixed with a short one under output backpressure
+// Full recovered packets against the recovery FIFO
 void test_recovery_full(Bench &bench) {
   bench.reset();
   if (!bench.load_case("recovery_full")) return;
@@ -151,7 +149,7 @@ void test_recovery_full(Bench &bench) {
   lost.insert(mixed.begin(), mixed.end());
   auto all_recovered = [&](size_t count) { return bench.log.recovered.size() >= count && bench.server.idle(); };
 
-  // Recover one full packet with nothing else in the recovery FIFO
+  // Recover one full packet
   bench.note("round 1: one full packet");
   send_both(bench, 0, *burst.begin() - 10, lost);
   bench.run_until([&] { return lines_idle(bench) && all_recovered(single.size()); }, 200000,
@@ -180,7 +178,7 @@ void test_recovery_full(Bench &bench) {
   if (bench.server.idle())
     bench.fail("the recovery input took the whole burst behind a stalled output, so the case misses its scenario");
 
-  // Every packet whose last beat was taken reaches the tracker within the decision bound, stalled output or not
+  // Count the packets at the tracker
   bench.run(100);
   uint64_t reached = bench.read64(PFH_REG_FEED_CNT_LO(0, PFH_CNT_PACKETS));
   uint64_t read_cycle = 0;
@@ -198,7 +196,7 @@ void test_recovery_full(Bench &bench) {
     bench.fail("feed 0 counted " + std::to_string(reached) + " packets at the tracker, expected " +
                std::to_string(surely) + (maybe > surely ? " to " + std::to_string(maybe) : std::string()));
 
-  // Release the output and let every beat in
+  // Release the output
   bench.sink_ready = 1.0;
   const uint64_t release = bench.cycle();
   bench.run_until([&] { return all_recovered(single.size() + burst.size()); }, 50000,
@@ -206,7 +204,7 @@ void test_recovery_full(Bench &bench) {
   printf("  burst taken %" PRIu64 " cycles after the output ran again\n", bench.cycle() - release);
   bench.drain(2000, 200000);
 
-  // Recover the mixed round under output backpressure
+  // Recover the mixed round
   bench.note("round 3: full and short packets with m_rec_tready high in 30% of cycles");
   bench.sink_ready = 0.3;
   send_both(bench, *mixed.begin() - 10, ~0u, lost);
@@ -252,8 +250,7 @@ void test_recovery_full(Bench &bench) {
       "record of the last message of the burst's last packet");
 }
 
-// Feed 0 catches up behind its lagging line while feeds 1 to 3 take four
-// fifths of the record output, all eight lines at line rate
+// Catch-up under a small output share
 void test_catch_up_share(Bench &bench) {
   bench.reset();
   if (!bench.load_case("output_share")) return;
@@ -262,7 +259,7 @@ void test_catch_up_share(Bench &bench) {
   bench.server.settings.enabled = false;
   const uint64_t lag = 2000;
 
-  // Losses on one line only, so the other line repairs every one
+  // Lose on one line only
   std::map<unsigned, MacSettings> settings;
   for (auto &line : bench.case_lines) {
     MacSettings mac;
@@ -276,7 +273,7 @@ void test_catch_up_share(Bench &bench) {
   }
   printf("  feed 0 line B lags by %" PRIu64 " cycles, the other B lines by 200\n", lag);
 
-  // Messages every line delivers, by unit and index
+  // Collect the delivered messages
   std::map<unsigned, std::set<std::pair<uint64_t, unsigned>>> delivered;
   for (auto &entry : bench.case_formats) {
     unsigned feed = entry.first;
@@ -297,7 +294,7 @@ void test_catch_up_share(Bench &bench) {
          bench.records.size());
   bench.drain(2000, 400000);
 
-  // Find each catch-up of feed 0: the loss on A, the fill from B and the blocks stored meanwhile
+  // Measure each catch-up of feed 0
   const FeedFormat &format = *bench.feeds.at(0).format;
   std::map<unsigned, const LineFrame *> sent_a, sent_b;
   for (auto &frame : bench.log.frames) {
@@ -315,7 +312,7 @@ void test_catch_up_share(Bench &bench) {
       blocks += (kStoreHeaderBytes + parsed.payload_length + kBlockBytes - 1) / kBlockBytes;
     }
 
-    // Output use from the fill until feed 0's live traffic has caught up
+    // Measure output use after the fill
     uint64_t fill_unit = view_payload(format, payload_of(sent_b[loss]->bytes)).sequence;
     uint64_t window_start = UINT64_MAX;
     for (auto &record : bench.records)
@@ -342,7 +339,7 @@ void test_catch_up_share(Bench &bench) {
     bench.fail("feed 0 stored fewer than four times DRAIN_THRESHOLD blocks, so the case misses its scenario");
   if (least_busy < 0.7) bench.fail("the record output was less than 70% busy in a catch-up, so the case misses its scenario");
 
-  // Check that no frame was dropped and every delivered message left once, in order
+  // Check drops and delivery
   uint64_t dropped = 0, malformed = 0, overruns = 0;
   for (unsigned line = 0; line < bench.shape.lines; ++line) {
     uint64_t line_dropped = bench.read64(PFH_REG_SRC_CNT_LO(line, PFH_CNT_DROPPED));

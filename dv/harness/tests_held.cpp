@@ -502,8 +502,7 @@ void run_reset_session(Bench &bench, bool read_held) {
   pause_lines(bench);
   bench.run(300);
 
-  // Work out what the feed holds: the old packets behind the loss, and every
-  // new-session packet once, since a copy of held units is a duplicate
+  // Work out the held blocks
   const FeedFormat &format = *bench.feeds.at(0).format;
   uint64_t first_session = 0;
   unsigned new_frames = 0, b_frames = 0;
@@ -544,7 +543,7 @@ void run_reset_session(Bench &bench, bool read_held) {
   if (new_frames < 5 || session_records || missing == UINT64_MAX)
     bench.fail("the new session is not held behind a pending change, so the case misses its scenario");
 
-  // Every copy on B is a duplicate at its own decision, and each held unit takes its blocks once
+  // Read HELD and B's duplicates
   if (read_held) {
     uint32_t held = bench.read(PFH_REG_HELD(0)) & 0x1FFF;
     uint64_t duplicates_b = bench.read64(PFH_REG_SRC_CNT_LO(kLineB, PFH_CNT_DUPLICATES));
@@ -591,7 +590,7 @@ void test_table_give_back(Bench &bench) {
   const uint64_t start = bench.cycle() + 16;
   bench.start_lines(settings);
 
-  // Read the table count before A's broken copy arrives
+  // Read the table count
   bench.run_until([&] { return bench.cycle() >= start + late_cycle - 300; }, late_cycle + 1000, "the late copy");
   uint32_t state = bench.read(PFH_REG_STATE(0));
   unsigned published = 0;
@@ -609,7 +608,7 @@ void test_table_give_back(Bench &bench) {
   bench.run_until([&] { return bench.cycle() >= start + late_cycle + 20000; }, 40000, "the abandon deadlines");
   bench.drain(4000, 400000);
 
-  // The short end gives 272 to 274 up with cause gap table full, right behind its error record
+  // Check the records after the error
   const Record *error = nullptr, *after = nullptr;
   for (auto &record : bench.records) {
     if (record.feed() != 0) continue;
@@ -636,7 +635,7 @@ void test_table_give_back(Bench &bench) {
                  std::to_string(cut) + " to " + std::to_string(cut + 2));
   }
 
-  // Released units stand, the given-back ones never leave, the gap's other units come from B
+  // Check the gap's units
   std::map<uint64_t, unsigned> from_a, from_b;
   for (auto &record : bench.records) {
     if (record.feed() != 0 || record.kind() != PFH_KIND_MESSAGE || record.sequence() < gap_first ||
@@ -655,7 +654,7 @@ void test_table_give_back(Bench &bench) {
                  std::to_string(want_b));
   }
 
-  // No request names the units given up, and B's copy of them is late
+  // Check requests and counters
   for (auto &request : bench.log.requests)
     if (request.cycle > broken_end && request.first < cut + 3 && cut < request.first + request.count)
       bench.fail("recovery request for units " + std::to_string(request.first) + " to " +

@@ -39,7 +39,7 @@ void expect_value(Bench &bench, const std::string &what, uint64_t seen, uint64_t
   if (seen != expected) bench.fail(what + " reads " + std::to_string(seen) + ", expected " + std::to_string(expected));
 }
 
-// Start the case's lines, B skewed as planned, and return the cycle its times count from
+// Start the planned lines
 uint64_t start_planned(Bench &bench) {
   std::map<unsigned, MacSettings> settings;
   for (auto &line : bench.case_lines) {
@@ -56,7 +56,7 @@ uint64_t start_planned(Bench &bench) {
 
 }  // namespace
 
-// A recovered unit splits a published gap into the 16th table entry and ends short before releasing it
+// Recovered split into the last table entry
 void test_split_give_back(Bench &bench) {
   bench.reset();
   if (!bench.load_case("split_give_back")) return;
@@ -76,7 +76,7 @@ void test_split_give_back(Bench &bench) {
   if (PFH_STATE_OPEN_GAPS(state) != 15 || published != 15)
     bench.fail("the feed does not have 15 published gaps, so the case misses its scenario");
 
-  // Return unit 131 with a first message that runs past the payload
+  // Return a broken copy of the unit
   const FeedFormat &format = *bench.feeds.at(0).format;
   std::vector<uint8_t> broken;
   for (auto &frame : bench.case_feeds.at(0)) {
@@ -93,7 +93,7 @@ void test_split_give_back(Bench &bench) {
   bench.run_until([&] { return bench.cycle() >= recovered_cycle + 20000; }, 40000, "the abandon deadlines");
   bench.drain(4000, 400000);
 
-  // The error record is followed at once by the give-up of exactly that unit
+  // Check the records after the error
   const Record *error = nullptr, *after = nullptr;
   for (auto &record : bench.records) {
     if (record.feed() != 0) continue;
@@ -119,7 +119,7 @@ void test_split_give_back(Bench &bench) {
                  std::to_string(unit));
   }
 
-  // No request names the unit, B's copy of it is late, and B fills both halves of the split gap
+  // Check requests, late copies and fills
   for (auto &request : bench.log.requests)
     if (request.cycle > recovered_end && request.first <= unit && unit < request.first + request.count)
       bench.fail("recovery request for units " + std::to_string(request.first) + " to " +
@@ -147,7 +147,7 @@ void test_split_give_back(Bench &bench) {
   final_checks(bench);
 }
 
-// The other line's copy of a pending session's packet reaches beyond the held units
+// Copy beyond a pending session's held units
 void test_session_copy_trim(Bench &bench) {
   bench.reset();
   if (!bench.load_case("session_copy_trim")) return;
@@ -157,7 +157,7 @@ void test_session_copy_trim(Bench &bench) {
   bench.server.settings.enabled = false;
   const uint64_t start = start_planned(bench);
 
-  // Read the held blocks and duplicates while the change is pending
+  // Read during the pending change
   const uint64_t read_cycle = start + case_param(bench, "read_cycle");
   bench.run_until([&] { return bench.cycle() >= read_cycle; }, read_cycle, "the read point");
   const FeedFormat &format = *bench.feeds.at(0).format;
@@ -182,7 +182,7 @@ void test_session_copy_trim(Bench &bench) {
   bench.run_until([&] { return bench.idle_inputs(); }, 400000, "the lines to finish");
   bench.drain(4000, 400000);
 
-  // Compare the feed's records with the order worked from the specification
+  // Check the record order
   struct Expected {
     unsigned kind;
     uint64_t sequence;

@@ -23,8 +23,7 @@ def recovery_full_case(out, build, seed):
     case.params["first_seq"] = 1
     case.feed(0, "bin64")
 
-    # Every lost packet has the largest payload a recovered packet may carry,
-    # except one short packet that follows a full one in the mixed round
+    # Give every lost packet but one the largest recovered payload
     single, burst, mixed = [20], list(range(40, 46)), [70, 71, 90, 91]
     full = set(single + burst + mixed) - {71}
     payloads = []
@@ -94,7 +93,7 @@ def table_give_back_case(out, build, seed):
     messages = [[le32_message("a", rng) for _ in range(5)] for _ in range(41)]
     good = [le32_packet(7, 100 + 5 * n, messages[n]) for n in range(41)]
 
-    # Fifteen one-packet gaps and a sixteenth of packets 32 to 34 fill the table
+    # Fill the table with 16 gaps
     lost = set(range(2, 31, 2)) | {32, 33, 34}
     sent = [n for n in range(41) if n not in lost]
     a_plan = [(300 * n, good[n]) for n in sent]
@@ -120,14 +119,13 @@ def split_give_back_case(out, build, seed):
     case.feed(0, "le32")
     good = [le32_packet(7, 100 + n, [le32_message("a", rng)]) for n in range(46)]
 
-    # Fourteen one-unit gaps and one of units 130 to 132 leave one table entry free
+    # Leave one table entry free
     lost = set(range(2, 29, 2)) | {30, 31, 32}
     sent = [n for n in range(46) if n not in lost]
     a_plan = [(300 * n, good[n]) for n in sent]
     b_plan = [(300 * n + 150, good[n]) for n in sent]
 
-    # The test returns a broken copy of unit 131 through the recovery input,
-    # then B sends good copies of 131, 130 and 132
+    # Send B's good copies after the test's broken recovered copy
     recovered = 13000
     b_plan += [(recovered + 1500, good[31]), (recovered + 1800, good[30]), (recovered + 2100, good[32])]
     planned_lines(case, build, a_plan, b_plan)

@@ -763,6 +763,19 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        record of cause session change for 3 and 4, old units 5 to 8, the
        session record from session 7 to 9, and new units 1 to 10 once each,
        3 and 4 from B
+   * - ``table_give_back_behind``
+     - The variant of the first counterexample with a second out-of-order
+       emit. ``table_give_back`` with packet 34 carrying 43 messages. A's
+       late copy of it breaks at its last message, and B's copy of packet
+       32 completes while A's copy still arrives, so it is decided right
+       behind it and is discarded when A's copy ends short. With the table
+       full, the error record must be followed by two abandoned-gap records
+       of cause gap table full, first for A's last unit and then for the
+       five units of B's copy. B's later copies of 34 and 32 must count as
+       late, its copy of 33 must fill the rest of the gap out of order, and
+       33 gap and abandoned-gap records must leave. The test relies on A's
+       copy taking longer to frame its 43 messages than B's copy takes to
+       be decided, and says so when B's copy is emitted instead
 
 Random formats
 --------------
@@ -1029,7 +1042,7 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        4,000 cycles after each fill the output was 0.97 to 0.99 busy with
        feed 0 taking 0.28 to 0.29 of it. No frame was dropped
      - Not built for the small build
-   * - ``table_give_back``, ``split_give_back``
+   * - ``table_give_back``, ``split_give_back``, ``table_give_back_behind``
      - Fail and are listed. The block gives no abandoned-gap record for the
        units and counts the good copy as a duplicate
      - As in the large build
@@ -1120,8 +1133,10 @@ Requirements and review findings
    * - Catch-up of a feed whose share of the record output is small
      - ``catch_up_share``
    * - An out-of-order emit that ends short while the gap table is full
-     - ``table_give_back``, and ``split_give_back`` for a recovered unit
-       that splits a published gap into the last table entry, in both builds
+     - ``table_give_back``, ``table_give_back_behind`` with a second
+       out-of-order emit discarded behind the first, and ``split_give_back``
+       for a recovered unit that splits a published gap into the last table
+       entry, in both builds
    * - The other line's copy of a pending session's units
      - ``reset_session_held``, and ``session_copy_trim`` for a copy that
        reaches beyond the held units, in both builds

@@ -86,10 +86,10 @@ std::vector<RecoveredPacket> recovered_packets(Bench &bench) {
     }
     packet.offered = std::max(due, previous_end + 1);
     packet.refused = logged.prefix_cycle - packet.offered;
-    packet.bytes_before_wait = packet.bytes;
+    packet.bytes_before_wait = packet.refused ? 0 : packet.bytes;
     for (size_t beat = 1; beat < logged.beat_cycles.size(); ++beat) {
       uint64_t wait = logged.beat_cycles[beat] - logged.beat_cycles[beat - 1] - 1;
-      if (wait && packet.bytes_before_wait == packet.bytes) packet.bytes_before_wait = (beat - 1) * 8;
+      if (wait && !packet.refused) packet.bytes_before_wait = (beat - 1) * 8;
       packet.refused += wait;
     }
     previous_end = logged.beat_cycles.back();

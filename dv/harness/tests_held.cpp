@@ -775,6 +775,7 @@ void test_recovery_full(Bench &bench);
 void test_catch_up_share(Bench &bench);
 void test_split_give_back(Bench &bench);
 void test_session_copy_trim(Bench &bench);
+void test_table_give_back_behind(Bench &bench);
 
 const std::vector<TestEntry> &held_tests() {
   static const std::vector<TestEntry> tests = {
@@ -792,6 +793,7 @@ const std::vector<TestEntry> &held_tests() {
       {"catch_up_share", test_catch_up_share},
       {"split_give_back", test_split_give_back},
       {"session_copy_trim", test_session_copy_trim},
+      {"table_give_back_behind", test_table_give_back_behind},
   };
   return tests;
 }

@@ -218,3 +218,90 @@ void test_session_copy_trim(Bench &bench) {
   }
   final_checks(bench);
 }
+
+// Out-of-order emit discarded behind a short one while the table is full
+void test_table_give_back_behind(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("table_give_back_behind")) return;
+  bench.note("configuring");
+  if (!bench.standard_setup(PFH_FEED_CTRL_PUBLISH, 1500, 20000)) return;
+  bench.server.settings.enabled = false;
+  const uint64_t late_cycle = case_param(bench, "late_cycle");
+  const uint64_t broken = case_param(bench, "broken_first");
+  const uint64_t cut = broken + case_param(bench, "broken_count") - 1;
+  const uint64_t behind = case_param(bench, "behind_first");
+  const uint64_t rest = case_param(bench, "rest_first");
+  const uint64_t start = start_planned(bench);
+
+  // Check the table before the late copies
+  bench.run_until([&] { return bench.cycle() >= start + late_cycle - 300; }, late_cycle + 1000, "the late copy");
+  uint32_t state = bench.read(PFH_REG_STATE(0));
+  printf("  before the late copies: %u open gaps\n", PFH_STATE_OPEN_GAPS(state));
+  if (PFH_STATE_OPEN_GAPS(state) != 16) bench.fail("the gap table does not hold 16 gaps, so the case misses its scenario");
+
+  bench.run_until([&] { return bench.idle_inputs(); }, 400000, "the lines to finish");
+  uint64_t broken_end = 0;
+  for (auto &frame : bench.log.frames)
+    if (frame.line == kLineA && frame.beat_cycles.front() >= start + late_cycle - 16) broken_end = frame.beat_cycles.back();
+  bench.run_until([&] { return bench.cycle() >= start + late_cycle + 20000; }, 40000, "the abandon deadlines");
+  bench.drain(4000, 400000);
+
+  // Check the records after the error
+  const Record *error = nullptr;
+  std::vector<const Record *> after;
+  for (auto &record : bench.records) {
+    if (record.feed() != 0) continue;
+    if (!error && record.kind() == PFH_KIND_ERROR) error = &record;
+    else if (error && after.size() < 2 && record.kind() != PFH_KIND_MESSAGE) after.push_back(&record);
+  }
+  if (!error || error->source() != kLineA || error->index() != PFH_CAUSE_LEN_PAST_END || error->sequence() != cut ||
+      error->field64(PFH_REC_BODY) != cut || error->field64(PFH_REC_BODY + 8) != 1)
+    bench.fail("no error record of A's copy giving back unit " + std::to_string(cut));
+  const uint64_t given[2][2] = {{cut, 1}, {behind, rest - behind}};
+  for (unsigned i = 0; i < 2; ++i) {
+    if (i >= after.size()) {
+      bench.fail("fewer than two inserted records follow the error record");
+      break;
+    }
+    printf("  inserted record %u after the error: %s\n", i, after[i]->describe().c_str());
+    if (after[i]->kind() != PFH_KIND_ABANDON || after[i]->index() != PFH_CAUSE_TABLE_FULL ||
+        after[i]->field64(PFH_REC_BODY) != given[i][0] || after[i]->field64(PFH_REC_BODY + 8) != given[i][1])
+      bench.fail("inserted record " + std::to_string(i) + " is not an abandoned-gap record of cause gap table full for " +
+                 std::to_string(given[i][1]) + " units from " + std::to_string(given[i][0]));
+  }
+
+  // Check the units of the last gap
+  std::map<uint64_t, unsigned> from_a, from_b;
+  for (auto &record : bench.records) {
+    if (record.feed() != 0 || record.kind() != PFH_KIND_MESSAGE || record.sequence() < behind || record.sequence() > cut)
+      continue;
+    if (!(record.flags() & PFH_FLAG_OUT_OF_ORDER)) bench.fail("unit of the published gap left in order: " + record.describe());
+    (record.source() == kLineA ? from_a : from_b)[record.sequence()]++;
+  }
+  for (uint64_t unit = behind; unit <= cut; ++unit) {
+    unsigned want_a = unit >= broken && unit < cut ? 1 : 0, want_b = unit >= rest && unit < broken ? 1 : 0;
+    if (from_a[unit] != want_a || from_b[unit] != want_b) {
+      bench.fail("unit " + std::to_string(unit) + " left " + std::to_string(from_a[unit]) + " times from A and " +
+                 std::to_string(from_b[unit]) + " from B, expected " + std::to_string(want_a) + " and " +
+                 std::to_string(want_b) + (unit < rest ? ", so B's first copy was not discarded behind A's" : ""));
+      break;
+    }
+  }
+
+  // Check requests and counters
+  for (auto &request : bench.log.requests) {
+    bool names_cut = request.first <= cut && cut < request.first + request.count;
+    bool names_behind = request.first < rest && behind < request.first + request.count;
+    if (request.cycle > broken_end && (names_cut || names_behind))
+      bench.fail("recovery request for units " + std::to_string(request.first) + " to " +
+                 std::to_string(request.first + request.count - 1) + " after the give-up");
+  }
+  unsigned gap_records = 0;
+  for (auto &record : bench.records)
+    gap_records += record.feed() == 0 && (record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON);
+  expect_value(bench, "feed 0 late counter", bench.read64(PFH_REG_FEED_CNT_LO(0, PFH_CNT_LATE)), 2);
+  expect_value(bench, "line B late counter", bench.read64(PFH_REG_SRC_CNT_LO(kLineB, PFH_CNT_LATE)), 2);
+  expect_value(bench, "gap and abandoned-gap records", gap_records, 16 + 15 + 2);
+  expect_value(bench, "feed 0 gaps counter", bench.read64(PFH_REG_FEED_CNT_LO(0, PFH_CNT_GAPS)), gap_records);
+  final_checks(bench);
+}

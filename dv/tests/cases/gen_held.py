@@ -112,6 +112,37 @@ def table_give_back_case(out, build, seed):
     case.write()
 
 
+def table_give_back_behind_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "table_give_back_behind")
+    case.params["first_seq"] = 100
+    case.feed(0, "le32")
+    counts = [5] * 34 + [43] + [5] * 6
+    messages = [[le32_message("a", rng) for _ in range(count)] for count in counts]
+    firsts = [100 + sum(counts[:n]) for n in range(len(counts))]
+    good = [le32_packet(7, firsts[n], messages[n]) for n in range(len(counts))]
+
+    # Fill the table with 16 gaps, the last of packets 32 to 34
+    lost = set(range(2, 31, 2)) | {32, 33, 34}
+    sent = [n for n in range(len(counts)) if n not in lost]
+    a_plan = [(300 * n, good[n]) for n in sent]
+    b_plan = [(300 * n + 150, good[n]) for n in sent]
+
+    # A's long copy of 34 breaks at its last message. B's copy of 32 completes
+    # while A's copy still arrives, so it is decided right behind it.
+    late = 13000
+    a_plan.append((late, short_packet(firsts[34], messages[34], 42)))
+    b_plan += [(late + 40, good[32]), (late + 1500, good[34]), (late + 1800, good[32]), (late + 2100, good[33])]
+    planned_lines(case, build, a_plan, b_plan)
+    case.params["late_cycle"] = late
+    case.params["broken_first"] = firsts[34]
+    case.params["broken_count"] = counts[34]
+    case.params["behind_first"] = firsts[32]
+    case.params["rest_first"] = firsts[33]
+    case.copies[0] = [frame(0, "A", p) for p in good]
+    case.write()
+
+
 def split_give_back_case(out, build, seed):
     rng = random.Random(seed)
     case = Case(out, build, "split_give_back")
@@ -165,6 +196,7 @@ def write_cases(out, seed):
         recovery_full_case(out, build, base + 1)
         table_give_back_case(out, build, base + 3)
         split_give_back_case(out, build, base + 4)
+        table_give_back_behind_case(out, build, base + 6)
         session_copy_trim_case(out, build, base + 5)
         if build == "large":
             output_share_case(out, build, base + 2)

@@ -691,8 +691,11 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        but for one short packet. One such packet is recovered first alone.
        Then six are lost together, and the record output stalls once their
        request has left, so the first of them stays in the recovery FIFO
-       while the others arrive. The output runs again after the burst's
-       planned time plus 3,000 cycles. Last, a full packet with a short one
+       while the others arrive. The output stays stalled for the server's
+       delay, 300 cycles a packet of the burst and 3,000 cycles more. Every
+       recovered packet whose last beat was taken 64 cycles before a read of
+       the feed's packets counter in the stall must be counted there, as the
+       decision bound requires. Last, a full packet with a short one
        behind it and two full packets are recovered with ``m_rec_tready``
        high in 30% of cycles. The recovery FIFO must hold a whole packet of
        2,048 bytes, because a recovered header completes only at its last

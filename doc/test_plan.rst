@@ -582,9 +582,13 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        new-session packets of line A wait behind the old session's missing
        unit, with no session record yet. The reset state is checked as in
        ``reset_held``, and then the whole case runs again and must match the
-       model, with its session change after the reset. ``HELD`` is not read
-       before the reset, because the specification gives no verdict for the
-       other line's copy of a new-session unit while the change is pending
+       model, with its session change after the reset
+   * - ``reset_session_held``
+     - ``reset_session`` with two reads before the reset. ``HELD`` must equal
+       the blocks of the old-session packets behind the loss plus those of
+       every new-session packet once, and line B's duplicates counter must
+       count every frame B has sent, because a copy of held units is a
+       duplicate at its own decision
    * - ``drained_framing``
      - Stall policy with the le32 format, a hold of 3,000 and an abandon time
        of 6,000 cycles, recovery answers after 500 cycles. Twice, A loses one
@@ -680,6 +684,101 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        cycles before the recovered packet's last beat. The test checks at the
        ports that it completes one to four cycles before that beat, and the
        next packet's records must again come first
+   * - ``recovery_full``
+     - The ``bin64`` pair under the stall policy with a hold of 1,000 cycles
+       and recovery answers after 3,000. Every packet lost on both lines
+       carries 2,048 payload bytes, the most a recovered packet may carry,
+       but for one short packet. One such packet is recovered first alone.
+       Then six are lost together, and the record output stalls once their
+       request has left, so the first of them stays in the recovery FIFO
+       while the others arrive. The output stays stalled for the server's
+       delay, 300 cycles a packet of the burst and 3,000 cycles more. Every
+       recovered packet whose last beat was taken 64 cycles before a read of
+       the feed's packets counter in the stall must be counted there, as the
+       decision bound requires. Last, a full packet with a short one
+       behind it and two full packets are recovered with ``m_rec_tready``
+       high in 30% of cycles. The recovery FIFO must hold a whole packet of
+       2,048 bytes, because a recovered header completes only at its last
+       beat, so a packet offered while no earlier recovered packet is left
+       in the block must be taken with no wait on ``s_rcv_tready``. The test
+       takes an earlier packet as gone 1,000 cycles after its last record,
+       and fails unless at least three packets meet an empty FIFO this way.
+       The burst must meet a wait while the output is stalled and must be
+       taken within 50,000 cycles once it runs. Every message of every lost
+       packet must leave exactly once with the recovered flag. The test
+       prints, for each recovered packet, its waits and the bytes taken
+       before the first of them
+   * - ``catch_up_share``
+     - Large build. Four ``bin64`` feeds at line rate on both lines. Feed 0
+       carries 40-byte trades and feeds 1 to 3 carry 24- and 32-byte
+       messages averaging 30 bytes, so the whole load averages 32 bytes a
+       message and feed 0 has a fifth of the records. Feed 0's line B lags
+       by 2,000 cycles, within the hold time of 4,250, and its line A loses
+       four packets, so feed 0 stores about ten packets behind each loss and
+       drains them while the other feeds take most of the output. The other
+       losses fall on one line only. No line or feed may count a dropped or
+       malformed frame, no beat may wait at a line, every message a line
+       delivered must leave exactly once, and no feed may issue a gap,
+       error or session record. The test prints the blocks stored behind
+       each loss and the output use in the 4,000 cycles after each fill. It
+       fails unless feed 0 stored at least four times ``DRAIN_THRESHOLD``
+       blocks behind one loss and the output was at least 70% busy after
+       every fill
+   * - ``table_give_back``
+     - Publish-through with the ``le32`` format, a hold of 1,500 and an
+       abandon time of 20,000 cycles, and no recovery answers. Both lines
+       lose fifteen single packets and then packets 32 to 34, so the feed
+       has 16 published gaps, which ``STATE`` and the gap records must
+       show. A's late copy of packet 34 then has a length past the end at
+       its third message, so this out-of-order emit releases two units and
+       gives three back while the table is full. Its error record must be
+       followed, before any other inserted record of the feed, by an
+       abandoned-gap record of cause gap table full for exactly those three
+       units. No later request may name them, B's good copy of packet 34
+       must count as late, B's copies of 32 and 33 must fill the rest of the
+       gap out of order, and the gaps counter must equal the 32 gap and
+       abandoned-gap records
+   * - ``split_give_back``
+     - The first counterexample of the message model at the top level.
+       Publish-through with the ``le32`` format, one message a packet, a
+       hold of 1,500 and an abandon time of 20,000 cycles, and no recovery
+       answers. Both lines lose fourteen single units and then units 130 to
+       132, so 15 gaps are published, which ``STATE`` and the gap records
+       must show. The test then returns unit 131 through the recovery input
+       with a first message that runs past the payload. The unit splits its
+       gap into the 16th table entry and ends short before releasing
+       anything, so its error record must be followed at once by an
+       abandoned-gap record of cause gap table full for unit 131 alone. No
+       later request may name it, B's good copy of it must count as late,
+       B's copies of 130 and 132 must fill the two halves out of order, and
+       the gaps counter must equal the 30 gap and abandoned-gap records
+   * - ``session_copy_trim``
+     - The second counterexample of the message model at the top level.
+       Stall policy with the ``le32`` format, two messages a packet, a hold
+       of 3,000 cycles and no recovery answers. Both lines lose old units 3
+       and 4, and A's first packet of the new session starts the change.
+       B's copy of it covers new units 1 to 4, so it must be trimmed to 3
+       and 4 and stored, and A's next packet, which holds only 3 and 4, must
+       be a duplicate. While the change is pending, ``HELD`` must equal the
+       blocks of the two old packets behind the loss, A's first new packet
+       and B's longer copy, line A must count one duplicate and line B
+       three. The feed's records must then be old units 1 and 2, a gap
+       record of cause session change for 3 and 4, old units 5 to 8, the
+       session record from session 7 to 9, and new units 1 to 10 once each,
+       3 and 4 from B
+   * - ``table_give_back_behind``
+     - The variant of the first counterexample with a second out-of-order
+       emit. ``table_give_back`` with packet 34 carrying 43 messages. A's
+       late copy of it breaks at its last message, and B's copy of packet
+       32 completes while A's copy still arrives, so it is decided right
+       behind it and is discarded when A's copy ends short. With the table
+       full, the error record must be followed by two abandoned-gap records
+       of cause gap table full, first for A's last unit and then for the
+       five units of B's copy. B's later copies of 34 and 32 must count as
+       late, its copy of 33 must fill the rest of the gap out of order, and
+       33 gap and abandoned-gap records must leave. The test relies on A's
+       copy taking longer to frame its 43 messages than B's copy takes to
+       be decided, and says so when B's copy is emitted instead
 
 Random formats
 --------------
@@ -924,6 +1023,38 @@ or malformed count appeared. The model comparison stops at the first
 differing record of a feed, so a failing feed is not compared past the
 order fault.
 
+The held-mode corner tests below were run with ``dv/run_tests.sh`` on their
+lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
+``ooo_framing``, which pass. The rest of ``make test`` was not run with them.
+
+.. list-table:: Held-mode corner results
+   :header-rows: 1
+
+   * - Test
+     - Large build
+     - Small build
+   * - ``recovery_full``
+     - Passes. The third packet of the burst waited 4,412 cycles at its
+       prefix beat behind the stalled output, the two before it were taken
+       whole and reached the tracker within the decision bound, and the
+       burst was taken 1,036 cycles after the output ran again
+     - Passes, with a wait of 4,494 cycles at the same beat and the burst
+       taken 1,119 cycles after the output ran again
+   * - ``catch_up_share``
+     - Passes. Feed 0 stored 240 to 264 blocks behind each loss, and in the
+       4,000 cycles after each fill the output was 0.97 to 0.99 busy with
+       feed 0 taking 0.28 to 0.29 of it. No frame was dropped
+     - Not built for the small build
+   * - ``table_give_back``, ``split_give_back``, ``table_give_back_behind``
+     - Fail and are listed. The block gives no abandoned-gap record for the
+       units and counts the good copy as a duplicate
+     - As in the large build
+   * - ``reset_session_held``, ``session_copy_trim``
+     - The block meets every check of the test. The tests fail and are
+       listed because the reference model keeps copies of held new-session
+       units
+     - As in the large build
+
 Requirements and review findings
 --------------------------------
 
@@ -992,14 +1123,26 @@ Requirements and review findings
    * - Reset while the store holds data, in a drain, with a recovered packet
        half taken, with the record output stalled, with a recovery request
        waiting or partly sent, and while a disabled feed flushes
-     - ``reset_held`` in both builds, and ``reset_session`` for a reset while a
-       session change is pending
+     - ``reset_held`` in both builds, and ``reset_session`` and
+       ``reset_session_held`` for a reset while a session change is pending
    * - A drained packet or an out-of-order emit that ends short in a framing
        error
      - ``drained_framing``, ``drained_framing_packet``, ``ooo_framing`` in both
        builds
    * - A frame error on a packet to be stored or emitted out of order
      - ``held_frame_error_stall``, ``held_frame_error_publish`` in both builds
+   * - Recovered packets of 2,048 bytes with the recovery FIFO full
+     - ``recovery_full`` in both builds
+   * - Catch-up of a feed whose share of the record output is small
+     - ``catch_up_share``
+   * - An out-of-order emit that ends short while the gap table is full
+     - ``table_give_back``, ``table_give_back_behind`` with a second
+       out-of-order emit discarded behind the first, and ``split_give_back``
+       for a recovered unit that splits a published gap into the last table
+       entry, in both builds
+   * - The other line's copy of a pending session's units
+     - ``reset_session_held``, and ``session_copy_trim`` for a copy that
+       reaches beyond the held units, in both builds
 
 .. list-table:: Coverage of design review findings
    :header-rows: 1

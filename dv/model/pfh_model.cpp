@@ -116,6 +116,7 @@ struct Packet {
   unsigned blocks = 0;
   unsigned held_runs = 0;
   bool holds_blocks = false;
+  bool stored_in_drain = false;
 };
 using PacketPtr = std::shared_ptr<Packet>;
 
@@ -221,6 +222,8 @@ struct Departure {
   unsigned slot = 0;
   unsigned bank = 0;
   bool drained = false;
+  uint64_t packet = 0;
+  unsigned blocks = 0;  // store blocks of a drained packet, freed by the time its last record leaves
 };
 
 struct MatchEntry {
@@ -281,8 +284,16 @@ struct Model::Impl {
   bool follow_output = false;
   std::vector<std::deque<Departure>> departing;
   std::vector<uint64_t> departed_ahead;
-  // A deferred copy was decided again at a packet end whose records have not all left
-  std::vector<bool> early_redecision;
+  // A deferred copy was decided again at a packet end whose records have not
+  // all left. Its verdict is known once the release count reaches
+  // redecision_until and kDecisionSlack cycles have passed.
+  std::vector<uint64_t> released_count;
+  std::vector<uint64_t> departed_count;
+  std::vector<bool> redecision_open;
+  std::vector<uint64_t> redecision_until;
+  std::vector<uint64_t> redecision_settled;
+  bool seen_known = false;
+  std::set<std::pair<unsigned, uint64_t>> seen_packets;
   std::array<Counters, kSources> source_counts{};
   std::vector<Counters> feed_counts;
   std::map<uint32_t, uint32_t> counter_latch;
@@ -304,7 +315,11 @@ struct Model::Impl {
         requests(b.feeds),
         departing(b.feeds),
         departed_ahead(b.feeds, 0),
-        early_redecision(b.feeds, false),
+        released_count(b.feeds, 0),
+        departed_count(b.feeds, 0),
+        redecision_open(b.feeds, false),
+        redecision_until(b.feeds, 0),
+        redecision_settled(b.feeds, 0),
         feed_counts(b.feeds) {
     reset();
     reset_cycle = 0;
@@ -341,9 +356,7 @@ struct Model::Impl {
       feed_counts[f] = Counters{};
       last_disabled_drop[f] = kNever;
       flush_until[f] = 0;
-      departing[f].clear();
-      departed_ahead[f] = 0;
-      early_redecision[f] = false;
+      clear_departures(f);
     }
     source_counts.fill(Counters{});
     counter_latch.clear();
@@ -383,6 +396,7 @@ struct Model::Impl {
   void release(unsigned f, const Record& record, const Departure& departure = Departure{}) {
     records[f].push_back(record);
     if (!follow_output) return;
+    ++released_count[f];
     if (departed_ahead[f] > 0) {
       --departed_ahead[f];
       return;
@@ -395,7 +409,57 @@ struct Model::Impl {
       ++departed_ahead[f];
     else
       departing[f].pop_front();
-    if (departing[f].empty()) early_redecision[f] = false;
+    ++departed_count[f];
+    if (redecision_open[f] && departed_count[f] >= redecision_until[f]) {
+      redecision_open[f] = false;
+      redecision_settled[f] = now() + 1 + kDecisionSlack;
+    }
+  }
+
+  void clear_departures(unsigned f) {
+    departing[f].clear();
+    departed_ahead[f] = 0;
+    released_count[f] = 0;
+    departed_count[f] = 0;
+    redecision_open[f] = false;
+    redecision_settled[f] = 0;
+  }
+
+  // A deferred copy's verdict may still be pending in the block
+  bool redecision_pending(unsigned f) const {
+    return redecision_open[f] || now() < redecision_settled[f];
+  }
+
+  // Blocks of drained packets that the block may not have read out yet. A
+  // drained packet's blocks are free at the latest when its last record leaves.
+  unsigned draining_blocks(unsigned f) const {
+    std::set<uint64_t> packets;
+    unsigned blocks = 0;
+    for (const Departure& departure : departing[f]) {
+      if (departure.drained && packets.insert(departure.packet).second) blocks += departure.blocks;
+    }
+    return blocks;
+  }
+
+  // The block stores an in-order packet while any block of a drain is held,
+  // unless it is decided before its last byte with fewer than DRAIN_THRESHOLD
+  // blocks left, and then emits it behind the drain. How far the drain has
+  // got is not seen at the ports, and the two differ only for a packet with a
+  // frame error, which is lost when stored. For such a packet the model takes
+  // the block's choice from whether any record of the packet left.
+  bool stored_behind_drain(unsigned f, Packet& packet) {
+    if (packet.stored_in_drain) return true;
+    if (!packet.frame_error || !follow_output) return false;
+    unsigned blocks = draining_blocks(f);
+    if (blocks == 0) return false;
+    if (!seen_known) {
+      warn("feed " + std::to_string(f) + " packet " + std::to_string(packet.id) +
+           " with a frame error decided in order while " + std::to_string(blocks) +
+           " drained blocks may be held, taken as emitted");
+      return false;
+    }
+    packet.stored_in_drain = !seen_packets.count({packet.source, packet.tod});
+    return packet.stored_in_drain;
   }
 
   void flush(unsigned f) {
@@ -1084,7 +1148,9 @@ struct Model::Impl {
       }
 
       // Emit at P in direct mode or at the oldest open gap
-      if (run.start == fs.next && (run.gap_index >= 0 || direct_mode(f))) {
+      bool in_order = run.start == fs.next && (run.gap_index >= 0 || direct_mode(f));
+      if (in_order && run.gap_index < 0 && stored_behind_drain(f, packet)) in_order = false;
+      if (in_order) {
         // A fill that reaches the end of its gap marks the gap as being filled
         Gap filled;
         bool whole = false;
@@ -1109,6 +1175,13 @@ struct Model::Impl {
       if (packet.frame_error) return;
       unsigned need = packet.holds_blocks ? 0 : packet.blocks;
       unsigned held = fs.held_blocks + fs.pending_blocks;
+
+      // The block still counts the blocks of a drain it has not read out
+      unsigned unread = draining_blocks(f);
+      if (unread && (within_high_water(f, held + need) != within_high_water(f, held + need + unread) ||
+                     (held + need > r.quota) != (held + need + unread > r.quota)))
+        warn("feed " + std::to_string(f) + " packet " + std::to_string(packet.id) +
+             " met the quota check while up to " + std::to_string(unread) + " drained blocks may be held");
       if (!quota_declared && within_high_water(f, held + need)) {
         quota_declared = true;
         if (declare_for_quota(f)) continue;
@@ -1140,7 +1213,10 @@ struct Model::Impl {
 
     // The block ends the packet as late as its last record's departure, so the verdicts below
     // are known only once those records have left
-    if (!waiting.empty() && follow_output && !departing[f].empty()) early_redecision[f] = true;
+    if (!waiting.empty() && follow_output && departed_count[f] < released_count[f]) {
+      redecision_open[f] = true;
+      redecision_until[f] = released_count[f];
+    }
     for (const PacketPtr& packet : waiting) {
       packet->deferred = false;
       decide(f, packet, !before(now(), packet->last_cycle));
@@ -1181,6 +1257,14 @@ struct Model::Impl {
     const bool reaches_end = per_packet || end == packet.first + packet.units;
     FrameResult result;
     uint64_t released = 0;
+    Departure departure;
+    departure.drained = item.drained;
+    departure.packet = packet.id;
+    departure.blocks = item.drained ? packet.blocks : 0;
+    Departure engine_use = departure;
+    engine_use.uses_bank = true;
+    engine_use.slot = item.slot;
+    engine_use.bank = item.bank;
 
     // A packet unit stands once any of its messages has left, to avoid repeating records
     auto fault = [&](unsigned cause, uint64_t unit, bool gives_back = true) {
@@ -1200,7 +1284,7 @@ struct Model::Impl {
         record.set_body_word(0, back_from);
         record.set_body_word(1, before(back_from, end) ? end - back_from : 0);
       }
-      insert_direct(f, record);
+      insert_direct(f, record, departure);
       if (gives_back && before(back_from, end)) {
         result.give_back = true;
         result.back_from = back_from;
@@ -1266,7 +1350,7 @@ struct Model::Impl {
           record.set_sequence(unit);
           record.set_body_word(0, unit);
           record.set_body_word(1, 0);
-          insert_direct(f, record);
+          insert_direct(f, record, departure);
           if (!per_packet || released == 0) ++released;
         }
         position += size_t(length);
@@ -1290,7 +1374,7 @@ struct Model::Impl {
           if (outcome.field_error) record.set_flags(record.flags() | PFH_FLAG_FIELD_ERROR);
           for (unsigned i = 0; i < PFH_REC_BODY_BYTES; ++i) record.bytes[PFH_REC_BODY + i] = outcome.body[i];
         }
-        insert_direct(f, record, Departure{true, item.slot, item.bank, item.drained});
+        insert_direct(f, record, engine_use);
         if (!per_packet || released == 0) ++released;
       }
       position += size_t(length);
@@ -1307,7 +1391,7 @@ struct Model::Impl {
       record.set_sequence(unit);
       record.set_body_word(0, end);
       record.set_body_word(1, 0);
-      insert_direct(f, record);
+      insert_direct(f, record, departure);
     }
     return result;
   }
@@ -1703,9 +1787,7 @@ struct Model::Impl {
     }
 
     // Records the block discards never leave, and the flush bound covers their banks
-    departing[f].clear();
-    departed_ahead[f] = 0;
-    early_redecision[f] = false;
+    clear_departures(f);
 
     // Held blocks return at the drain rate, so the flush ends within a bound. Messages of the feed
     // still inside the engines keep their bank busy until then.
@@ -2046,7 +2128,7 @@ struct Model::Impl {
 
   // A feed's status follows only its own packets, decisions, deadlines and drains
   bool feed_status_in_flight(unsigned f) const {
-    if (feed_in_flight(f) || draining(f) || early_redecision[f]) return true;
+    if (feed_in_flight(f) || draining(f) || redecision_pending(f)) return true;
     auto queue = events;
     for (; !queue.empty(); queue.pop()) {
       if (queue.top().packet->feed == f) return true;
@@ -2075,7 +2157,7 @@ struct Model::Impl {
       case Reg::source_counter:
       case Reg::feed_counter:
         for (unsigned f = 0; f < build.feeds; ++f) {
-          if (early_redecision[f]) return false;
+          if (redecision_pending(f)) return false;
         }
         return !in_flight();
       case Reg::feed:
@@ -2161,6 +2243,11 @@ bool Model::flushing(unsigned feed) const { return impl_->flushing(feed); }
 
 void Model::follow_record_output() { impl_->follow_output = true; }
 void Model::record_left(unsigned feed) { impl_->record_left(feed); }
+
+void Model::packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen) {
+  impl_->seen_known = true;
+  impl_->seen_packets = seen;
+}
 
 void Model::flush_seen_done(unsigned feed) {
   uint64_t& until = impl_->flush_until.at(feed);

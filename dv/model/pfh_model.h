@@ -9,6 +9,7 @@
 #include <deque>
 #include <map>
 #include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -274,6 +275,14 @@ class Model {
   // cycles after their packets ended.
   void follow_record_output();
   void record_left(unsigned feed);
+
+  // Sources (line, or kSourceRecovery) and ingress times of every packet
+  // that has a record among the block's output. An in-order packet with a
+  // frame error that is decided while a drain of its feed may still hold
+  // blocks is either stored and lost or emitted behind the drain, depending
+  // on how far the drain has got. Given this set before the replay, the
+  // model follows the block's choice there. Needs follow_record_output.
+  void packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen);
 
   // Carry out every decision, end and deadline due up to and including cycle
   void advance_to(uint64_t cycle);

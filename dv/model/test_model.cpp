@@ -1801,6 +1801,67 @@ void test_random_large(uint32_t seed) {
 
 }  // namespace
 
+// Frame error on an in-order packet while a drain may still hold blocks
+
+void run_drain_frame_error(int seen_variant) {
+  const char* names[] = {"no block answer", "stored by the block", "emitted by the block"};
+  std::string name = std::string("drain frame error, ") + names[seen_variant];
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  if (seen_variant == 1) model.packets_seen({});
+  if (seen_variant == 2) model.packets_seen({{0, 0x1000 + 2100}});
+  configure(model, 0, 3000, 6000);
+
+  // Unit 101 lost on A, 102 to 105 held, B fills 101, and A's 106 errs while the drain's records are still out
+  send(model, 0, 100, 1, 1000);
+  for (unsigned k = 0; k < 4; ++k) send(model, 0, 102 + k, 1, 1100 + 100 * k);
+  send(model, 1, 101, 1, 2000);
+  send(model, 0, 106, 1, 2100, true);
+  send(model, 1, 106, 1, 2300);
+  model.advance_to(3000);
+
+  unsigned errors = 0;
+  bool last_is_copy = false;
+  for (const pfh::Record& record : model.records(0)) {
+    errors += record.kind() == PFH_KIND_ERROR;
+    last_is_copy = record.kind() == PFH_KIND_MESSAGE && record.sequence() == 106 && record.source() == 1;
+  }
+  check_value(model.records(0).size(), 7 + (seen_variant == 1 ? 0 : 1), name + ": records");
+  check_value(errors, seen_variant == 1 ? 0 : 1, name + ": frame error records");
+  check(last_is_copy, name + ": B's copy fills unit 106");
+  bool answer_warning = false;
+  for (const std::string& warning : model.warnings())
+    answer_warning = answer_warning || warning.find("taken as emitted") != std::string::npos;
+  check(answer_warning == (seen_variant == 0), name + ": warning only without the block's answer");
+  check_value(model.warnings().size(), seen_variant == 0 ? 1 : 0, name + ": no other warning");
+}
+
+void test_drain_frame_error() {
+  std::printf("drain frame error\n");
+  for (int variant = 0; variant < 3; ++variant) run_drain_frame_error(variant);
+}
+
+// Counters wait for a deferred copy only until the records it waited on have left
+
+void test_redecision_window() {
+  std::printf("redecision window\n");
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  configure(model, 0, 1000, 5000);
+  send(model, 0, 100, 5, 1000, true);
+  send(model, 1, 100, 5, 1003);
+  model.advance_to(1100);
+  uint32_t duplicates = PFH_REG_FEED_CNT_LO(0, PFH_CNT_DUPLICATES);
+  check(!model.reg_predictable(duplicates), "counters unknown while the errored packet's records are out");
+
+  // The three messages and the frame error record leave, then the copy's own two
+  for (unsigned k = 0; k < 4; ++k) model.record_left(0);
+  model.advance_to(1100 + 64);
+  check(!model.reg_predictable(duplicates), "counters unknown within 64 cycles of the last record");
+  model.advance_to(1100 + 66);
+  check(model.reg_predictable(duplicates), "counters known 64 cycles after the last record");
+}
+
 int main() {
   test_converter();
   test_engine();
@@ -1836,6 +1897,8 @@ int main() {
   test_tail_wait_order();
   test_out_of_order_wait();
   test_filter();
+  test_drain_frame_error();
+  test_redecision_window();
   for (uint32_t seed = 1; seed <= 3; ++seed) {
     test_random(seed, 0);
     test_random(seed, PFH_FEED_CTRL_PUBLISH);

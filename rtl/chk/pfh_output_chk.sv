@@ -38,6 +38,7 @@ module pfh_output_chk #(
   localparam int unsigned FeedBase = 'h2000;
   localparam int unsigned FeedStride = 256;
   localparam int unsigned CtrlEnable = 0;
+  localparam int unsigned CtrlPerPacket = 2;
 
   logic [          7:0]             kind;
   logic [          7:0]             flags;
@@ -62,6 +63,7 @@ module pfh_output_chk #(
   logic [         31:0]             write_data;
   logic [NUM_FEEDS-1:0]             ctrl_write;
   logic [NUM_FEEDS-1:0]             enabled;
+  logic [NUM_FEEDS-1:0]             per_packet;
   logic [NUM_FEEDS-1:0]             restart;
 
   // Decode the accepted record
@@ -77,11 +79,13 @@ module pfh_output_chk #(
   assign live = accepted && feed_known && kind == KindMessage && !flags[FlagOutOfOrder];
   assign session = accepted && feed_known && kind == KindSession;
 
-  // Compare serially against the feed's last live record
+  // Compare serially against the feed's last live record. The index orders
+  // records of one unit only under per-packet numbering, so under per-message
+  // numbering a repeated unit fails whatever its index.
   assign delta = sequence_now - last_sequence[slot];
   assign increases = !have[slot] ||
       (delta != '0 && !delta[SeqW-1]) ||
-      (delta == '0 && index > last_index[slot]);
+      (per_packet[slot] && delta == '0 && index > last_index[slot]);
 
   // Capture register writes from the slave ports
   always_ff @(posedge clk) begin
@@ -106,12 +110,17 @@ module pfh_output_chk #(
   // Restart a feed enabled again, because its units restart at FIRST_SEQ
   assign restart = ctrl_write & ~enabled & {NUM_FEEDS{write_data[CtrlEnable]}};
 
+  // Follow each feed's enable and numbering mode
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enabled <= '0;
+      per_packet <= '0;
     end else begin
       for (int unsigned f = 0; f < NUM_FEEDS; f++) begin
-        if (ctrl_write[f]) enabled[f] <= write_data[CtrlEnable];
+        if (ctrl_write[f]) begin
+          enabled[f] <= write_data[CtrlEnable];
+          per_packet[f] <= write_data[CtrlPerPacket];
+        end
       end
     end
   end

@@ -93,9 +93,13 @@ counters, so that the replay compares them with the model.
        back may leave again, while units it names as released by a frame error
        stand. A session record or a reset starts the check over. The checker
        module ``pfh_output_chk``, bound to ``pfh_top`` in every build, asserts
-       the same order on ``m_rec_tdata`` as records are accepted. It keys a
-       record by unit and message index, skips out-of-order records, and
-       starts over at a session record and in reset.
+       the same order on ``m_rec_tdata`` as records are accepted. It takes
+       each feed's numbering mode from its ``FEED_CTRL`` writes, keys a record
+       by its unit under per-message numbering and by unit and message index
+       under per-packet numbering, skips out-of-order records, and starts over
+       at a session record, at an enable and in reset. ``dv/faults/run.sh``
+       shows that it fires on a repeated unit with a higher index (see
+       `Output checker fault`_)
    * - Every unit below the tracker's pointer is emitted or inside one gap record
      - ``NEXT_SEQ`` is read through the registers, and every unit from
        ``FIRST_SEQ`` (or the first unit seen) up to it must carry a message record
@@ -106,6 +110,34 @@ counters, so that the replay compares them with the model.
    * - Held plus free blocks equal the store
      - ``HELD`` of every feed plus ``STORE_FREE`` must equal 4,096 blocks (large)
        or 512 blocks (small).
+
+Output checker fault
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/faults/run.sh`` copies the tracked files to ``build/faults/copy``,
+renames ``pfh_top`` there to ``pfh_top_core`` and puts
+``dv/faults/pfh_rec_fault_top.sv`` in its place under the name ``pfh_top``.
+The wrapper passes every port through, except that it rewrites the sixth
+live message record of feed 0 to repeat the unit of the record before it
+with the next message index. It then runs ``le32_pair`` (per-message
+numbering) in the small build of the copy and passes when the output
+checker's ``live_units_increase`` assertion names the repeated unit. The
+product is never changed. You can give another checker file in ``CHECKER``
+to compare.
+
+.. list-table:: Planted repeated unit
+   :header-rows: 1
+
+   * - Checker
+     - Result
+   * - Keyed by unit and index in both modes
+     - Missed. The test failed on the testbench's own checks (the model
+       comparison, the ``NEXT_SEQ`` coverage and the tshark match), while the
+       testbench's once-only check, which keys records the same way, also
+       missed the repeat
+   * - Keyed by numbering mode
+     - Fires: ``feed 0 live record unit 5 index 4 does not follow unit 5
+       index 3``
 
 Latency is measured per message from the cycle the line accepted the beat
 holding the message's last byte to the first cycle its record is valid.
@@ -640,31 +672,46 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        which carries ``bin64`` on feed 0, ``le32`` on feeds 1 and 3 and
        ``stopbit`` on feed 2 (large, 400 packets a feed) or ``le32`` on its one
        feed (small, 600 packets), one to five messages a packet, with the
-       ``le32`` feeds starting 1,536 units below the 32-bit wrap. From the seed
-       the test draws, per feed, the policy, a hold of 800 to 4,250 cycles, an
-       abandon time 2,400 to 6,000 cycles longer, and a skew of B behind A of
-       none, the hold less 256 cycles, or anything between. Each line loses
-       0.5 to 3% of its frames independently, with up to two bursts of two to
-       eight frames on one line and one to three bursts of two or three frames
-       lost on both. The recovery server answers each feed's requests at once
-       (20 to 300 cycles), late (a quarter to half the time between the hold
-       and abandon deadlines), 1,000 to 3,000 cycles after the abandon
-       deadline, or never. The line load is 60 to 100% of the load at which the
-       store blocks of two and a half times the abandon time plus the skew
-       reach the quota less the high-water mark and 64 blocks, and at most
-       line rate. When A leads by at least 600 cycles, half the
-       feeds get frame errors on A, kept only where the feed is certain to be
-       in direct mode. The record output is always ready, ready in 70 to 95% of
-       cycles, or stalled in bursts of up to 20 to 150 cycles, and
-       ``m_req_tready`` and ``s_rcv_tvalid`` are random. Every record,
-       request and counter is compared with the model, the three invariants
-       are checked, and every message that either line delivered whole must
-       leave exactly once, live and outside every gap record. Gaps and errors
-       counters must equal the gap and error records, and no frame may be
-       dropped or counted as malformed. Under per-packet numbering the rest of
-       a packet with a frame error on A may be lost, as the specification
-       gives. Seeds 1 to 4 run in both builds, and seed 6 in the small build,
-       which first showed a recovered run ordered against a line header
+       ``le32`` feeds starting 1,536 units below the 32-bit wrap. Every feed
+       runs at full line rate on both lines. From the seed the test draws, per
+       feed, the policy, a hold of 800 to 4,250 cycles and an abandon time at
+       least 1,200 cycles longer, both cut so that two abandon times of line
+       rate fit in the quota less the high-water mark and 64 blocks, and a
+       skew of B behind A of none, the hold less 256 cycles, or anything
+       between. Each line loses 0.5 to 3% of its frames independently, with
+       up to two bursts of two to eight frames on one line and one to three
+       bursts of two or three frames lost on both. Half the feeds get frame
+       errors on 0.2 to 1% of A's frames and up to 0.5% of B's, anywhere in the
+       run. A third of the feeds get a ``QUOTA`` of the high-water mark plus
+       the blocks of 20 to 40% of a hold time at line rate, and two more
+       bursts lost on both lines, one of up to twelve frames, so that the
+       store quota declares gaps well before the hold deadline. A third of the feeds change session in the middle
+       third of the run, with ``FIRST_SEEN`` set and the last packet of the
+       old session and the first of the new one whole on A. A quarter of the
+       other feeds are disabled in the first half of the run and enabled
+       again, with ``FIRST_SEEN``, once ``STATE`` shows the flush over, and a
+       quarter of the seeds reset the block there instead and configure it
+       again. Both lines of a disabled feed, or every line for the reset,
+       pause between frames from 200 cycles before the write or reset until
+       200 cycles after the enable, and so do the recovery answers, so that no
+       packet races the enable. The
+       recovery server answers each feed's requests at once (20 to 300
+       cycles), late (a quarter to half the time between the hold and abandon
+       deadlines), 1,000 to 3,000 cycles after the abandon deadline, or never.
+       The record output is always ready, ready in 80 to 97% of cycles, or
+       stalled in bursts of up to 20 to 150 cycles, and ``m_req_tready`` and
+       ``s_rcv_tvalid`` are random. The duplicates and late counters are read
+       every 5,000 cycles while traffic runs. Every record, request and
+       counter is compared with the model, the three invariants are checked,
+       and every message that either line delivered whole must leave exactly
+       once, live and outside every gap record, unless a gap record of cause
+       quota names it. Gaps and errors counters must equal the gap and error
+       records, no frame may be dropped or counted as malformed, and only a
+       feed with a small quota may drop packets for lack of store room. Under
+       per-packet numbering the rest of a packet with a frame error may be
+       lost, as the specification gives. A disabled feed, and every feed of a
+       seed with a reset, is judged by the model and the invariants alone.
+       Seeds 1 to 8 run in both builds
    * - ``ooo_header_order``
      - The ``le32_pair`` case under publish-through with a hold of 1,000
        cycles. The longest of packets 1 to 20 is lost on both lines and the

@@ -75,6 +75,17 @@ bool Bench::compare_with_model() {
   pfh::Model model(build);
   model.follow_record_output();
 
+  // Tell the model which packets have records, for the frame errors it cannot place alone
+  std::set<std::pair<unsigned, uint64_t>> seen_packets, seen_quota;
+  for (auto &record : records) {
+    bool gap = record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON;
+    if (gap && record.index() == PFH_CAUSE_QUOTA) seen_quota.insert({record.feed(), record.sequence()});
+    if (record.source() == PFH_SOURCE_NONE) continue;
+    unsigned source = record.source() == PFH_SOURCE_RECOVERY ? pfh::kSourceRecovery : record.source();
+    seen_packets.insert({source, record.time()});
+  }
+  model.packets_seen(seen_packets, seen_quota);
+
   // Order every input event by the cycle the block saw it
   std::vector<Event> events;
   for (size_t i = 0; i < log.reset_low_cycles.size(); ++i)

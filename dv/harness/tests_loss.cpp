@@ -11,6 +11,7 @@
 
 #include "frame_parse.h"
 #include "tests.h"
+#include "verilated.h"
 
 extern "C" {
 #include "pfh_regs.h"
@@ -27,9 +28,8 @@ constexpr unsigned kBlockBytes = 64;
 // between a deadline and any packet that could fill its gap
 constexpr uint64_t kMargin = 256;
 
-// Skew at which the leading line's frame errors are allowed, so that the
-// lagging copy never meets the errored packet still in flight
-constexpr uint64_t kErrorSkew = 600;
+// Mid-run counter reads, which the model compares where it can place them
+constexpr uint64_t kReadEvery = 5000;
 
 using UnitKey = std::pair<uint64_t, unsigned>;
 
@@ -66,7 +66,11 @@ struct FeedPlan {
   double loss_b = 0;
   Answer answer = Answer::AtOnce;
   uint64_t answer_delay = 0;
-  std::set<unsigned> lost_a, lost_b, errors_a;
+  uint32_t quota = 0;
+  bool small_quota = false;
+  unsigned session_from = 0;  // first frame of the second session, 0 for none
+  uint64_t disable_at = 0;    // cycles from the first frame, 0 for no disable
+  std::set<unsigned> lost_a, lost_b, errors_a, errors_b;
   std::vector<uint64_t> times;  // frame start from the first frame, in cycles
   std::vector<StoredPacket> server_copy;
 };
@@ -118,6 +122,19 @@ double full_rate_blocks(const std::vector<PcapFrame> &frames, double gbps) {
   return cycles > 0 ? blocks / cycles : 0;
 }
 
+// Give a frame the second session's ID, one above the first
+void next_session(std::vector<uint8_t> &bytes, const FeedFormat &format) {
+  ParsedFrame parsed = parse_frame(bytes);
+  const HeaderField &field = format.session;
+  unsigned width = field.wide ? 8 : 4;
+  uint8_t *payload = bytes.data() + parsed.payload_offset;
+  uint64_t value = field.read(payload) + 1;
+  for (unsigned k = 0; k < width; ++k) {
+    unsigned shift = field.big_endian ? 8 * (width - 1 - k) : 8 * k;
+    payload[field.offset + k] = uint8_t(value >> shift);
+  }
+}
+
 // Lose a burst of consecutive frames on one line
 void lose_burst(std::mt19937_64 &draw, size_t frames, unsigned longest, std::set<unsigned> &lost) {
   unsigned length = unsigned(between(draw, 2, longest));
@@ -137,22 +154,26 @@ FeedPlan draw_plan(Bench &bench, std::mt19937_64 &draw, unsigned feed, double gb
   plan.first_seq = strtoull(first->second.c_str(), nullptr, 0);
   const std::vector<PcapFrame> &frames = bench.case_lines.at(plan.line_a);
 
-  // Policy and timers
+  // Timers that keep the longest hold at line rate inside the quota
   plan.publish = draw() % 2;
-  plan.hold = uint32_t(between(draw, 800, 4250));
-  plan.abandon = plan.hold + uint32_t(between(draw, 2400, 6000));
+  plan.load = 1.0;
+  plan.quota = bench.shape.store_blocks() / bench.shape.feeds - 1;
+  double rate = full_rate_blocks(frames, gbps);
+  double room = double(plan.quota - PFH_HIGH_WATER_RESET - 64);
+  uint64_t budget = std::max<uint64_t>(3000, uint64_t(room / (2.0 * rate)));
+  plan.hold = uint32_t(between(draw, 800, std::min<uint64_t>(4250, budget / 2)));
+  plan.abandon = plan.hold + uint32_t(between(draw, 1200, std::max<uint64_t>(1200, budget - plan.hold)));
 
   // Skew from none to the edge of the hold window
   unsigned skew_kind = unsigned(draw() % 5);
   uint64_t widest = plan.hold - kMargin;
   plan.skew = skew_kind == 0 ? 0 : skew_kind == 1 ? widest : between(draw, 0, widest);
 
-  // Load that keeps the longest hold inside the quota with room to spare
-  uint32_t quota = bench.shape.store_blocks() / bench.shape.feeds - 1;
-  double room = double(quota - PFH_HIGH_WATER_RESET - 64);
-  double held_cycles = 2.5 * double(plan.abandon + plan.skew);
-  double most = std::min(1.0, room / (held_cycles * full_rate_blocks(frames, gbps)));
-  plan.load = most * uniform(draw, 0.6, 1.0);
+  // A feed with a small quota meets the high-water mark behind a long loss,
+  // at most 40% of the hold time after the loss, to stay clear of the hold deadline
+  plan.small_quota = draw() % 3 == 0;
+  if (plan.small_quota)
+    plan.quota = uint32_t(PFH_HIGH_WATER_RESET + rate * double(plan.hold) * uniform(draw, 0.2, 0.4));
 
   // Independent loss per line, bursts, and units lost on both lines
   plan.loss_a = uniform(draw, 0.005, 0.03);
@@ -166,20 +187,33 @@ FeedPlan draw_plan(Bench &bench, std::mt19937_64 &draw, unsigned feed, double gb
     bool on_a = draw() % 2;
     lose_burst(draw, frames.size(), 8, on_a ? plan.lost_a : plan.lost_b);
   }
-  unsigned both = unsigned(between(draw, 1, 3));
+  unsigned both = unsigned(between(draw, 1, 3)) + (plan.small_quota ? 2 : 0);
   for (unsigned k = 0; k < both; ++k) {
     std::set<unsigned> burst;
-    lose_burst(draw, frames.size(), 3, burst);
+    lose_burst(draw, frames.size(), plan.small_quota && k == 0 ? 12 : 3, burst);
     plan.lost_a.insert(burst.begin(), burst.end());
     plan.lost_b.insert(burst.begin(), burst.end());
   }
 
-  // Frame errors on the leading line, when it leads by enough
-  std::set<unsigned> errors;
-  if (plan.skew >= kErrorSkew && draw() % 2) {
-    double rate = uniform(draw, 0.002, 0.01);
-    for (unsigned n = 1; n < frames.size(); ++n)
-      if (!plan.lost_a.count(n) && uniform(draw, 0, 1) < rate) errors.insert(n);
+  // Frame errors on either line, anywhere in the run
+  if (draw() % 2) {
+    double rate_a = uniform(draw, 0.002, 0.01);
+    double rate_b = uniform(draw, 0.0, 0.005);
+    for (unsigned n = 1; n < frames.size(); ++n) {
+      if (!plan.lost_a.count(n) && uniform(draw, 0, 1) < rate_a) plan.errors_a.insert(n);
+      if (!plan.lost_b.count(n) && uniform(draw, 0, 1) < rate_b) plan.errors_b.insert(n);
+    }
+  }
+
+  // A session change in mid-run, with the last old packet and the first new
+  // one whole on A. A lost last packet would end the old session unseen, and
+  // the second session starts at its first packet.
+  if (draw() % 3 == 0) {
+    plan.session_from = unsigned(between(draw, frames.size() / 3, 2 * frames.size() / 3));
+    for (unsigned n : {plan.session_from - 1, plan.session_from}) {
+      plan.lost_a.erase(n);
+      plan.errors_a.erase(n);
+    }
   }
 
   // Recovery server answers, placed well clear of the hold and abandon deadlines
@@ -189,29 +223,25 @@ FeedPlan draw_plan(Bench &bench, std::mt19937_64 &draw, unsigned feed, double gb
   if (plan.answer == Answer::Late) plan.answer_delay = between(draw, span / 4, span / 2);
   if (plan.answer == Answer::AfterAbandon) plan.answer_delay = span + between(draw, 1000, 3000);
 
-  // Place every frame at the feed's load
+  // A disable in mid-run, enabled again once the flush is over. The feed
+  // then starts at its first packet, because FIRST_SEQ lies behind.
+  if (!plan.session_from && draw() % 4 == 0) plan.disable_at = 1;
+
+  // Place every frame at line rate
   double offset = 0;
   for (auto &frame : frames) {
     plan.times.push_back(uint64_t(offset));
     offset += wire_cycles(frame.bytes, gbps) / plan.load;
   }
 
-  // Keep a frame error only where the feed is certain to be in direct mode.
-  // A packet that arrives while a held run drains is stored or emitted
-  // behind the drain depending on how far the drain has got, and a frame
-  // error makes the two differ at the ports.
-  uint64_t settled = plan.skew + plan.abandon + plan.answer_delay + 4000;
-  std::set<unsigned> upsets = plan.lost_a;
-  for (unsigned n : errors) {
-    auto before = upsets.lower_bound(n);
-    if (before != upsets.begin() && plan.times[n] - plan.times[*std::prev(before)] < settled) continue;
-    plan.errors_a.insert(n);
-    upsets.insert(n);
-  }
+  if (plan.disable_at) plan.disable_at = plan.times[between(draw, frames.size() / 4, frames.size() / 2)];
 
-  // Server's own copy of every packet
-  for (auto &frame : bench.case_feeds.at(feed)) {
-    std::vector<uint8_t> payload = payload_of(frame.bytes);
+  // Server's own copy of every packet, in the session the lines carry
+  const std::vector<PcapFrame> &copies = bench.case_feeds.at(feed);
+  for (unsigned n = 0; n < copies.size(); ++n) {
+    std::vector<uint8_t> bytes = copies[n].bytes;
+    if (plan.session_from && n >= plan.session_from) next_session(bytes, *plan.format);
+    std::vector<uint8_t> payload = payload_of(bytes);
     PayloadView view = view_payload(*plan.format, payload);
     if (!view.header_ok) continue;
     uint64_t units = plan.format->per_packet ? 1 : view.count;
@@ -221,10 +251,12 @@ FeedPlan draw_plan(Bench &bench, std::mt19937_64 &draw, unsigned feed, double gb
 }
 
 void print_plan(const FeedPlan &plan) {
-  printf("  feed %u (%s): %s, hold %u, abandon %u, skew %" PRIu64 ", load %.2f, loss A %.3f B %.3f, server %s",
+  printf("  feed %u (%s): %s, hold %u, abandon %u, skew %" PRIu64 ", quota %u, loss A %.3f B %.3f, server %s",
          plan.feed, plan.format->name.c_str(), plan.publish ? "publish-through" : "stall", plan.hold, plan.abandon,
-         plan.skew, plan.load, plan.loss_a, plan.loss_b, answer_name(plan.answer));
+         plan.skew, plan.quota, plan.loss_a, plan.loss_b, answer_name(plan.answer));
   if (plan.answer != Answer::Never) printf(" after %" PRIu64 " cycles", plan.answer_delay);
+  if (plan.session_from) printf(", second session from frame %u", plan.session_from);
+  if (plan.disable_at) printf(", disabled at cycle %" PRIu64, plan.disable_at);
   printf("\n");
   auto list = [](const char *what, const std::set<unsigned> &frames) {
     printf("    %s (%zu):", what, frames.size());
@@ -234,6 +266,7 @@ void print_plan(const FeedPlan &plan) {
   list("lost on A", plan.lost_a);
   list("lost on B", plan.lost_b);
   list("frame errors on A", plan.errors_a);
+  list("frame errors on B", plan.errors_b);
 }
 
 // Units a line delivered whole, and those no line delivered whole. Under
@@ -254,29 +287,49 @@ Delivery expected_delivery(Bench &bench, const FeedPlan &plan) {
   for (unsigned n = 0; n < frames.size(); ++n) {
     PayloadView view = view_payload(format, payload_of(frames[n].bytes));
     bool whole_a = !plan.lost_a.count(n) && !plan.errors_a.count(n);
-    bool whole = whole_a || !plan.lost_b.count(n);
+    bool whole_b = !plan.lost_b.count(n) && !plan.errors_b.count(n);
+    bool whole = whole_a || whole_b;
+    bool errored = plan.errors_a.count(n) || plan.errors_b.count(n);
     for (unsigned i = 0; i < view.message_offset.size(); ++i) {
       uint64_t unit = (format.per_packet ? view.sequence : view.sequence + i) & mask;
       UnitKey key{unit, format.per_packet ? i : 0};
       if (whole) delivery.delivered.insert(key);
       else delivery.missing.insert(unit);
-      if (whole && format.per_packet && plan.errors_a.count(n)) delivery.may_be_lost.insert(key);
+      if (whole && format.per_packet && errored) delivery.may_be_lost.insert(key);
     }
   }
   return delivery;
 }
 
 // Every unit a line delivered leaves exactly once, live, and outside every
-// gap record. Units no line delivered leave at most once.
+// gap record, unless the store quota gave it up. Units no line delivered
+// leave at most once.
 void check_delivery(Bench &bench, const FeedPlan &plan, const Delivery &delivery) {
   unsigned feed = plan.feed;
+  if (plan.disable_at) {
+    printf("  feed %u was disabled and enabled again, so the model and the invariants judge it alone\n", feed);
+    return;
+  }
   const FeedFormat &format = *plan.format;
   uint64_t mask = unit_mask(format);
+  bool errored = !plan.errors_a.empty() || !plan.errors_b.empty();
   std::map<UnitKey, unsigned> seen;
   unsigned reports = 0, gap_records = 0, error_records = 0, recovered = 0, out_of_order = 0;
+  unsigned quota_records = 0, session_records = 0;
   auto report = [&](const std::string &text) {
     if (reports++ < 5) bench.fail("feed " + std::to_string(feed) + " " + text);
   };
+
+  // Collect the units that quota declarations gave up
+  std::set<uint64_t> given_up;
+  for (auto &record : bench.records) {
+    bool gap = record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON;
+    if (record.feed() != feed || !gap || record.index() != PFH_CAUSE_QUOTA) continue;
+    uint64_t first = record.field64(PFH_REC_BODY);
+    uint64_t count = record.field64(PFH_REC_BODY + 8);
+    for (uint64_t i = 0; i < count && i < 100000; ++i) given_up.insert((first + i) & mask);
+  }
+
   for (auto &record : bench.records) {
     if (record.feed() != feed) continue;
     if (record.kind() == PFH_KIND_MESSAGE) {
@@ -285,41 +338,50 @@ void check_delivery(Bench &bench, const FeedPlan &plan, const Delivery &delivery
       recovered += (record.flags() & PFH_FLAG_RECOVERED) != 0;
       out_of_order += (record.flags() & PFH_FLAG_OUT_OF_ORDER) != 0;
       bool whole = delivery.delivered.count(key);
-      if (whole && (record.flags() & PFH_FLAG_OUT_OF_ORDER))
+      if (whole && (record.flags() & PFH_FLAG_OUT_OF_ORDER) && !given_up.count(key.first))
         report("emitted a unit a line delivered out of order: " + record.describe());
       if (!whole && !delivery.missing.count(key.first)) report("emitted a unit nobody sent: " + record.describe());
     } else if (record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON) {
       ++gap_records;
+      if (record.index() == PFH_CAUSE_QUOTA) {
+        ++quota_records;
+        continue;
+      }
       uint64_t first = record.field64(PFH_REC_BODY);
       uint64_t count = record.field64(PFH_REC_BODY + 8);
       for (uint64_t i = 0; i < count; ++i) {
         uint64_t unit = (first + i) & mask;
-        if (delivery.missing.count(unit)) continue;
+        if (delivery.missing.count(unit) || given_up.count(unit)) continue;
         report("gap record covers unit " + std::to_string(unit) + " that a line delivered: " + record.describe());
         break;
       }
-    } else if (record.kind() == PFH_KIND_ERROR && record.index() == PFH_CAUSE_FRAME_ERROR && !plan.errors_a.empty()) {
+    } else if (record.kind() == PFH_KIND_ERROR && record.index() == PFH_CAUSE_FRAME_ERROR && errored) {
       ++error_records;
+    } else if (record.kind() == PFH_KIND_SESSION && plan.session_from) {
+      ++session_records;
     } else {
       report("unexpected record: " + record.describe());
     }
   }
+  if (plan.session_from && session_records != 1)
+    report("emitted " + std::to_string(session_records) + " session records for one session change");
 
   // Count what is missing and what repeats
-  size_t missing = 0, repeated = 0, cut = 0;
+  size_t missing = 0, repeated = 0, cut = 0, dropped_units = 0;
   for (auto &key : delivery.delivered) {
     auto found = seen.find(key);
     if (found == seen.end() && delivery.may_be_lost.count(key)) ++cut;
+    else if (found == seen.end() && given_up.count(key.first)) ++dropped_units;
     else if (found == seen.end()) ++missing;
     else if (found->second > 1) ++repeated;
   }
   for (auto &entry : seen)
     if (!delivery.delivered.count(entry.first) && entry.second > 1) ++repeated;
   printf("  feed %u: %zu messages delivered by a line, %zu missing, %zu repeated, %zu lost behind a frame error, "
-         "%zu units lost on both lines, %u gap records, %u frame error records, %u recovered and %u out-of-order "
-         "records\n",
-         feed, delivery.delivered.size(), missing, repeated, cut, delivery.missing.size(), gap_records, error_records,
-         recovered, out_of_order);
+         "%zu given up to the quota, %zu units lost on both lines, %u gap records (%u of cause quota), %u frame "
+         "error records, %u session records, %u recovered and %u out-of-order records\n",
+         feed, delivery.delivered.size(), missing, repeated, cut, dropped_units, delivery.missing.size(), gap_records,
+         quota_records, error_records, session_records, recovered, out_of_order);
   if (missing) report(std::to_string(missing) + " messages a line delivered were never emitted");
   if (repeated) report(std::to_string(repeated) + " messages were emitted more than once");
 
@@ -330,7 +392,8 @@ void check_delivery(Bench &bench, const FeedPlan &plan, const Delivery &delivery
   uint64_t malformed = bench.read64(PFH_REG_FEED_CNT_LO(feed, PFH_CNT_MALFORMED));
   if (gaps != gap_records) report("gaps counter " + std::to_string(gaps) + " differs from its gap records");
   if (errors != error_records) report("errors counter " + std::to_string(errors) + " differs from its error records");
-  if (dropped) report("dropped " + std::to_string(dropped) + " packets for lack of store room inside its quota");
+  if (dropped && !plan.small_quota)
+    report("dropped " + std::to_string(dropped) + " packets for lack of store room inside its quota");
   if (malformed) report("counted " + std::to_string(malformed) + " malformed packets");
   for (unsigned line : {plan.line_a, plan.line_b}) {
     uint64_t line_dropped = bench.read64(PFH_REG_SRC_CNT_LO(line, PFH_CNT_DROPPED));
@@ -375,12 +438,13 @@ void test_loss_random(Bench &bench) {
   for (auto &plan : plans) print_plan(plan);
 
   // Draw the output and handshake backpressure
+  // Line rate on every feed leaves the output little spare, so the stalls are milder than the loads'
   Sink sink;
   sink.mode = unsigned(draw() % 3);
-  if (sink.mode == 1) bench.sink_ready = uniform(draw, 0.7, 0.95);
+  if (sink.mode == 1) bench.sink_ready = uniform(draw, 0.8, 0.97);
   if (sink.mode == 2) {
     sink.longest = between(draw, 20, 150);
-    sink.stall_start = uniform(draw, 0.001, 0.004);
+    sink.stall_start = uniform(draw, 0.001, 0.003);
   }
   bench.server.settings.enabled = false;
   bench.server.settings.ready = uniform(draw, 0.3, 1.0);
@@ -391,29 +455,49 @@ void test_loss_random(Bench &bench) {
   if (sink.mode == 2) printf(", up to %" PRIu64 " cycles at a chance of %.4f a cycle", sink.longest, sink.stall_start);
   printf(", m_req_tready %.2f, s_rcv_tvalid %.2f\n", bench.server.settings.ready, bench.server.settings.valid);
 
-  // Configure the feeds
-  bench.note("configuring");
-  for (auto &plan : plans) {
-    const FeedFormat &format = *plan.format;
-    if (!bench.programs.count(format.name)) {
-      MicroProgram program;
-      std::string error;
-      if (!assemble_microcode(bench.source_root + "/dv/tests/cases/" + format.microcode, program, error)) {
-        bench.fail(error);
-        return;
-      }
-      bench.programs[format.name] = program;
-    }
-    if (!bench.load_microcode(plan.feed, bench.programs[format.name])) return;
-    uint32_t ctrl = plan.publish ? PFH_FEED_CTRL_PUBLISH : 0;
-    if (!bench.configure_feed(plan.feed, format, ctrl, plan.first_seq, plan.hold, plan.abandon)) return;
+  // A reset in mid-run on a quarter of the seeds, after which every feed
+  // starts at its first packet
+  bool with_reset = draw() % 4 == 0;
+  uint64_t reset_at = 0;
+  if (with_reset) {
+    const FeedPlan &first = plans.front();
+    reset_at = first.times[between(draw, first.times.size() / 4, first.times.size() / 2)];
+    for (auto &plan : plans) plan.disable_at = 0;
+    printf("  reset at cycle %" PRIu64 ", no feed disabled\n", reset_at);
   }
-  if (!bench.program_match(bench.case_match)) return;
-  for (auto &plan : plans)
-    if (!bench.enable_feed(plan.feed, true)) return;
+
+  // Configure the feeds, at the start and after the reset
+  auto configure = [&](bool first_seen) {
+    for (auto &plan : plans) {
+      const FeedFormat &format = *plan.format;
+      if (!bench.programs.count(format.name)) {
+        MicroProgram program;
+        std::string error;
+        if (!assemble_microcode(bench.source_root + "/dv/tests/cases/" + format.microcode, program, error)) {
+          bench.fail(error);
+          return false;
+        }
+        bench.programs[format.name] = program;
+      }
+      if (!bench.load_microcode(plan.feed, bench.programs[format.name])) return false;
+      uint32_t ctrl = plan.publish ? PFH_FEED_CTRL_PUBLISH : 0;
+      if (plan.session_from || first_seen) ctrl |= PFH_FEED_CTRL_FIRST_SEEN;
+      if (!bench.configure_feed(plan.feed, format, ctrl, plan.first_seq, plan.hold, plan.abandon)) return false;
+      if (bench.write(PFH_REG_QUOTA(plan.feed), plan.quota) != PFH_RESP_OKAY) {
+        bench.fail("QUOTA write refused on feed " + std::to_string(plan.feed));
+        return false;
+      }
+    }
+    if (!bench.program_match(bench.case_match)) return false;
+    for (auto &plan : plans)
+      if (!bench.enable_feed(plan.feed, true)) return false;
+    return true;
+  };
+  bench.note("configuring");
+  if (!configure(false)) return;
 
   // Queue every frame at its time, B behind A by the skew
-  bench.note("sending frames");
+  bench.note("sending frames at line rate");
   MacSettings pacing;
   pacing.gbps = gbps;
   for (auto &mac : bench.macs) mac->load({}, pacing, bench.cycle());
@@ -421,12 +505,16 @@ void test_loss_random(Bench &bench) {
   uint64_t last_frame = start;
   for (auto &plan : plans) {
     const std::vector<PcapFrame> &frames = bench.case_lines.at(plan.line_a);
+    const std::vector<PcapFrame> &frames_b = bench.case_lines.at(plan.line_b);
     for (unsigned n = 0; n < frames.size(); ++n) {
       uint64_t at = start + plan.times[n];
-      if (!plan.lost_a.count(n))
-        bench.macs[plan.line_a]->append(frames[n].bytes, at, plan.errors_a.count(n) != 0);
-      if (!plan.lost_b.count(n))
-        bench.macs[plan.line_b]->append(bench.case_lines.at(plan.line_b)[n].bytes, at + plan.skew, false);
+      std::vector<uint8_t> bytes_a = frames[n].bytes, bytes_b = frames_b[n].bytes;
+      if (plan.session_from && n >= plan.session_from) {
+        next_session(bytes_a, *plan.format);
+        next_session(bytes_b, *plan.format);
+      }
+      if (!plan.lost_a.count(n)) bench.macs[plan.line_a]->append(bytes_a, at, plan.errors_a.count(n) != 0);
+      if (!plan.lost_b.count(n)) bench.macs[plan.line_b]->append(bytes_b, at + plan.skew, plan.errors_b.count(n) != 0);
       last_frame = std::max(last_frame, at + plan.skew);
     }
   }
@@ -438,8 +526,107 @@ void test_loss_random(Bench &bench) {
   for (auto &plan : plans) settle = std::max<uint64_t>(settle, plan.abandon + 2 * plan.answer_delay);
   uint64_t quiet_from = last_frame + settle + 4000;
   uint64_t next_report = bench.cycle() + 20000;
+  uint64_t next_read = bench.cycle() + kReadEvery;
+  unsigned reads = 0;
+  // The lines and the recovery answers of a feed pause around its disable
+  // and enable, and all of them around the reset, because a packet decided
+  // within the decision slack of an enable may be taken or dropped
+  std::map<unsigned, unsigned> disable_step;  // 1 pausing, 2 disabled, 3 polled, 4 enabled again, 5 resumed
+  std::map<unsigned, uint64_t> wait_until;
+  uint64_t next_poll = 0;
+  unsigned reset_step = with_reset ? 1 : 0;  // 2 pausing, 3 configured, 4 resumed
+  uint64_t resume_at = 0;
+  auto paused = [&](unsigned feed) {
+    unsigned stage = disable_step.count(feed) ? disable_step[feed] : 0;
+    return reset_step == 2 || reset_step == 3 || (stage >= 1 && stage <= 4);
+  };
+  auto quiet_lines = [&](const std::vector<unsigned> &lines) {
+    for (unsigned line : lines)
+      if (!bench.macs[line]->between_frames()) return false;
+    return true;
+  };
   auto step = [&] {
     sink.step(bench, draw);
+
+    // Pause every line for the reset, reset between frames, configure again and resume
+    std::vector<unsigned> all_lines;
+    for (unsigned line = 0; line < bench.shape.lines; ++line) all_lines.push_back(line);
+    if (reset_step == 1 && bench.cycle() >= start + reset_at) {
+      for (auto &mac : bench.macs) mac->pause_until(~0ull);
+      reset_step = 2;
+      resume_at = bench.cycle() + 200;
+    }
+    if (reset_step == 2 && !quiet_lines(all_lines)) resume_at = bench.cycle() + 200;
+    if (reset_step == 2 && bench.cycle() >= resume_at && bench.server.idle() && bench.axil.idle()) {
+      printf("  cycle %" PRIu64 ": reset\n", bench.cycle() - start);
+      bench.reset();
+
+      // Keep the output ready while configuring, since the sink does not step meanwhile
+      double ready = bench.sink_ready;
+      bench.sink_ready = 1.0;
+      sink.stall_left = 0;
+      configure(true);
+      if (sink.mode == 1) bench.sink_ready = ready;
+      printf("  cycle %" PRIu64 ": configured again after the reset\n", bench.cycle() - start);
+      reset_step = 3;
+      resume_at = bench.cycle() + 200;
+    }
+    if (reset_step == 3 && bench.cycle() >= resume_at) {
+      for (auto &mac : bench.macs) mac->pause_until(0);
+      reset_step = 4;
+    }
+
+    // Disable a feed between its frames, poll FLUSHING, enable it again and resume
+    for (auto &plan : plans) {
+      if (!plan.disable_at || !bench.axil.idle()) continue;
+      unsigned &stage = disable_step[plan.feed];
+      uint64_t &until = wait_until[plan.feed];
+      FeedSetup &setup = bench.feeds[plan.feed];
+      std::vector<unsigned> lines = {plan.line_a, plan.line_b};
+      if (stage == 0 && bench.cycle() >= start + plan.disable_at) {
+        for (unsigned line : lines) bench.macs[line]->pause_until(~0ull);
+        stage = 1;
+        until = bench.cycle() + 200;
+      } else if (stage == 1 && !quiet_lines(lines)) {
+        until = bench.cycle() + 200;
+      } else if (stage == 1 && bench.cycle() >= until && bench.server.idle()) {
+        printf("  cycle %" PRIu64 ": disabling feed %u\n", bench.cycle() - start, plan.feed);
+        bench.axil.post_write(PFH_REG_FEED_CTRL(plan.feed), setup.ctrl);
+        setup.enabled = false;
+        stage = 2;
+        next_poll = bench.cycle() + 500;
+      } else if ((stage == 2 || stage == 3) && bench.cycle() >= next_poll) {
+        const RegisterAccess *last = nullptr;
+        for (auto &access : bench.axil.completed)
+          if (!access.write && access.address == PFH_REG_STATE(plan.feed)) last = &access;
+        if (stage == 3 && last && !(last->data & PFH_STATE_FLUSHING)) {
+          printf("  cycle %" PRIu64 ": feed %u flushed, enabling it again\n", bench.cycle() - start, plan.feed);
+          setup.ctrl |= PFH_FEED_CTRL_FIRST_SEEN;
+          bench.axil.post_write(PFH_REG_FEED_CTRL(plan.feed), setup.ctrl | PFH_FEED_CTRL_ENABLE);
+          setup.enabled = true;
+          stage = 4;
+          until = bench.cycle() + 200;
+        } else {
+          bench.axil.post_read(PFH_REG_STATE(plan.feed));
+          stage = 3;
+          next_poll = bench.cycle() + 500;
+        }
+      } else if (stage == 4 && bench.cycle() >= until) {
+        for (unsigned line : lines) bench.macs[line]->pause_until(0);
+        stage = 5;
+      }
+    }
+
+    // Read a few counters of every feed while traffic runs
+    if (bench.cycle() >= next_read && bench.axil.idle()) {
+      for (auto &plan : plans) {
+        bench.axil.post_read(PFH_REG_FEED_CNT_LO(plan.feed, PFH_CNT_DUPLICATES));
+        bench.axil.post_read(PFH_REG_FEED_CNT_LO(plan.feed, PFH_CNT_LATE));
+        bench.axil.post_read(PFH_REG_SRC_CNT_LO(plan.line_b, PFH_CNT_DUPLICATES));
+        reads += 3;
+      }
+      next_read = bench.cycle() + kReadEvery;
+    }
     for (; requests_seen < bench.log.requests.size(); ++requests_seen) {
       const RecoveryRequest &request = bench.log.requests[requests_seen];
       const FeedPlan *plan = nullptr;
@@ -455,7 +642,7 @@ void test_loss_random(Bench &bench) {
       quiet_from = std::max(quiet_from, request.cycle + plan->answer_delay + 4000);
     }
     for (auto it = answers.begin(); it != answers.end();) {
-      if (it->due > bench.cycle()) {
+      if (it->due > bench.cycle() || paused(it->feed)) {
         ++it;
         continue;
       }
@@ -479,15 +666,19 @@ void test_loss_random(Bench &bench) {
     bench.tick();
   }
   bench.sink_ready = 1.0;
-  printf("  traffic finished at cycle %" PRIu64 ", %zu records, %zu requests, %zu recovered packets\n",
-         bench.cycle() - start, bench.records.size(), bench.log.requests.size(), bench.log.recovered.size());
+  printf("  traffic finished at cycle %" PRIu64 ", %zu records, %zu requests, %zu recovered packets, %u counter "
+         "reads in the run\n",
+         bench.cycle() - start, bench.records.size(), bench.log.requests.size(), bench.log.recovered.size(), reads);
   bench.drain(3000, 400000);
 
   // Check delivery per feed, then the invariants and the model
   uint64_t overruns = 0;
   for (auto &mac : bench.macs) overruns += mac->overrun_cycles;
   if (overruns) bench.fail("s_line_tready was low with a beat waiting for " + std::to_string(overruns) + " cycles");
-  for (auto &plan : plans) check_delivery(bench, plan, expected_delivery(bench, plan));
+  if (with_reset)
+    printf("  the feeds restarted at the reset, so the model and the invariants judge them alone\n");
+  else
+    for (auto &plan : plans) check_delivery(bench, plan, expected_delivery(bench, plan));
 
   // Count what the plans reached
   static const char *answer_points[] = {"loss_answer_at_once", "loss_answer_late", "loss_answer_after_abandon",
@@ -498,10 +689,21 @@ void test_loss_random(Bench &bench) {
     bench.cover_hits[plan.publish ? "loss_publish_feed" : "loss_stall_feed"] += 1;
     if (requested) bench.cover_hits[answer_points[unsigned(plan.answer)]] += 1;
     bench.cover_hits["loss_skew_edge"] += plan.skew == plan.hold - kMargin;
-    bench.cover_hits["loss_frame_errors"] += plan.errors_a.size();
+    bench.cover_hits["loss_frame_errors"] += plan.errors_a.size() + plan.errors_b.size();
+    bench.cover_hits["loss_session_change"] += plan.session_from != 0;
+    bench.cover_hits["loss_small_quota"] += plan.small_quota;
+    bench.cover_hits["loss_feed_disable"] += plan.disable_at != 0;
     bench.cover_hits["loss_late_copies"] += bench.read64(PFH_REG_FEED_CNT_LO(plan.feed, PFH_CNT_LATE));
   }
+  // Print one feed's records, to place a difference by hand
+  std::string dump = bench.context->commandArgsPlusMatch("dump_feed=");
+  if (!dump.empty()) {
+    unsigned feed = unsigned(strtoul(dump.c_str() + 11, nullptr, 0));
+    for (auto &record : bench.records)
+      if (record.feed() == feed) printf("    record %s\n", record.describe().c_str());
+  }
   bench.cover_hits["loss_sink_bursts"] += sink.mode == 2;
+  bench.cover_hits["loss_reset"] += with_reset;
   final_checks(bench);
 }
 

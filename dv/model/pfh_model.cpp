@@ -293,7 +293,10 @@ struct Model::Impl {
   std::vector<uint64_t> redecision_until;
   std::vector<uint64_t> redecision_settled;
   bool seen_known = false;
+  // The block may count an event up to kDecisionSlack cycles after the model
+  uint64_t counters_settled = 0;
   std::set<std::pair<unsigned, uint64_t>> seen_packets;
+  std::set<std::pair<unsigned, uint64_t>> seen_quota;  // feed and first unit of quota gap records
   std::array<Counters, kSources> source_counts{};
   std::vector<Counters> feed_counts;
   std::map<uint32_t, uint32_t> counter_latch;
@@ -950,6 +953,32 @@ struct Model::Impl {
     }
   }
 
+  // Whether the block's records hold the quota declaration that the model
+  // would make now, for a check that drained blocks may decide
+  bool quota_record_seen(unsigned f) {
+    const FeedState& fs = feeds[f];
+    for (const Gap& gap : fs.gaps) {
+      if (gap.published || fs.held.lower_bound(gap.end) == fs.held.end()) continue;
+      if (!seen_known) {
+        warn("feed " + std::to_string(f) + " quota check with drained blocks held, taken without them");
+        return false;
+      }
+      return seen_quota.count({f, gap.start}) != 0;
+    }
+    return false;
+  }
+
+  // Whether a packet the model would store has no record in the block's
+  // output, for a quota check that drained blocks may decide
+  bool packet_unseen(unsigned f, const Packet& packet) {
+    if (!seen_known) {
+      warn("feed " + std::to_string(f) + " packet " + std::to_string(packet.id) +
+           " met the quota while drained blocks may be held, taken as stored");
+      return false;
+    }
+    return !seen_packets.count({packet.source, packet.tod});
+  }
+
   // Declare the oldest gap with held data behind it, cause quota
   bool declare_for_quota(unsigned f) {
     FeedState& fs = feeds[f];
@@ -1176,17 +1205,18 @@ struct Model::Impl {
       unsigned need = packet.holds_blocks ? 0 : packet.blocks;
       unsigned held = fs.held_blocks + fs.pending_blocks;
 
-      // The block still counts the blocks of a drain it has not read out
+      // The block still counts the blocks of a drain it has not read out, so
+      // where they could change a check the model follows the block's records
       unsigned unread = draining_blocks(f);
-      if (unread && (within_high_water(f, held + need) != within_high_water(f, held + need + unread) ||
-                     (held + need > r.quota) != (held + need + unread > r.quota)))
-        warn("feed " + std::to_string(f) + " packet " + std::to_string(packet.id) +
-             " met the quota check while up to " + std::to_string(unread) + " drained blocks may be held");
-      if (!quota_declared && within_high_water(f, held + need)) {
+      bool high = within_high_water(f, held + need);
+      if (!high && unread && within_high_water(f, held + need + unread)) high = quota_record_seen(f);
+      bool full = held + need > r.quota;
+      if (!full && unread && held + need + unread > r.quota) full = packet_unseen(f, packet);
+      if (!quota_declared && high) {
         quota_declared = true;
         if (declare_for_quota(f)) continue;
       }
-      if (held + need > r.quota) {
+      if (full) {
         ++feed_counts[f][PFH_CNT_DROPPED];
         return;
       }
@@ -1563,6 +1593,7 @@ struct Model::Impl {
       if (best == kNever || best > target) break;
       model.now_ = best;
 
+      uint64_t counted = counter_sum();
       if (phase == 0) {
         resolve_head(feed);
       } else if (phase == 1) {
@@ -1576,8 +1607,18 @@ struct Model::Impl {
         check_session(f);
         flush(f);
       }
+      if (counter_sum() != counted) counters_settled = std::max(counters_settled, now() + kDecisionSlack + 1);
     }
     if (target > model.now_) model.now_ = target;
+  }
+
+  uint64_t counter_sum() const {
+    uint64_t sum = 0;
+    for (const Counters& counts : source_counts)
+      for (uint64_t value : counts.value) sum += value;
+    for (const Counters& counts : feed_counts)
+      for (uint64_t value : counts.value) sum += value;
+    return sum;
   }
 
   // Filter a line frame
@@ -1590,6 +1631,9 @@ struct Model::Impl {
       warn("line " + std::to_string(line) + " frame has too few beat cycles");
       return;
     }
+
+    // The filter counts the frame by its last beat, the model at once
+    counters_settled = std::max(counters_settled, beat_cycle.back() + kDecisionSlack + 1);
 
     // Keep only the beats after a reset that cut the frame
     if (beat_cycle.front() < reset_cycle && beat_cycle.back() >= reset_cycle) {
@@ -1739,6 +1783,7 @@ struct Model::Impl {
       warn("recovered packet has too few beat cycles");
       return;
     }
+    counters_settled = std::max(counters_settled, beat_cycle.back() + kDecisionSlack + 1);
     // Host software must abandon a packet cut by reset, so its remaining beats are outside the contract
     if (beat_cycle.front() < reset_cycle && beat_cycle.back() >= reset_cycle) {
       warn("recovered packet cut by reset was continued after it instead of being abandoned");
@@ -2159,7 +2204,12 @@ struct Model::Impl {
         for (unsigned f = 0; f < build.feeds; ++f) {
           if (redecision_pending(f)) return false;
         }
-        return !in_flight();
+
+        // Gap and error records are counted as the block places them, which an output stall delays
+        if (a.reg == Reg::feed_counter && (a.sub == PFH_CNT_GAPS || a.sub == PFH_CNT_ERRORS) &&
+            !departing[a.index].empty())
+          return false;
+        return !in_flight() && now() >= counters_settled;
       case Reg::feed:
         if (a.sub >= kNextSeqLo) return !feed_status_in_flight(a.index) && !flushing(a.index);
         if (a.sub == kFeedCtrl || a.sub == kQuota || a.sub == kDrainThreshold ||
@@ -2244,9 +2294,11 @@ bool Model::flushing(unsigned feed) const { return impl_->flushing(feed); }
 void Model::follow_record_output() { impl_->follow_output = true; }
 void Model::record_left(unsigned feed) { impl_->record_left(feed); }
 
-void Model::packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen) {
+void Model::packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
+                         const std::set<std::pair<unsigned, uint64_t>>& quota) {
   impl_->seen_known = true;
   impl_->seen_packets = seen;
+  impl_->seen_quota = quota;
 }
 
 void Model::flush_seen_done(unsigned feed) {

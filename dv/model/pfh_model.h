@@ -277,12 +277,14 @@ class Model {
   void record_left(unsigned feed);
 
   // Sources (line, or kSourceRecovery) and ingress times of every packet
-  // that has a record among the block's output. An in-order packet with a
-  // frame error that is decided while a drain of its feed may still hold
-  // blocks is either stored and lost or emitted behind the drain, depending
-  // on how far the drain has got. Given this set before the replay, the
-  // model follows the block's choice there. Needs follow_record_output.
-  void packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen);
+  // that has a record among the block's output, and the feed and first unit
+  // of every gap or abandoned-gap record of cause quota. How far a drain has
+  // got decides whether the block stores an in-order packet with a frame
+  // error or emits it behind the drain, and whether the drain's blocks still
+  // count against HIGH_WATER and QUOTA. Given these sets before the replay,
+  // the model follows the block's choice there. Needs follow_record_output.
+  void packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
+                    const std::set<std::pair<unsigned, uint64_t>>& quota = {});
 
   // Carry out every decision, end and deadline due up to and including cycle
   void advance_to(uint64_t cycle);

@@ -196,10 +196,12 @@ Faults found by reasoning or by a test that still passes:
   already dropped as duplicates. The specification states this outcome,
   because both lines normally carry the same payload, and
   `drained_framing` and `drained_framing_packet` check it.
-- The reference model does not model the drain, so it emits an in-order
-  packet that arrives during a drain where the block may store it. The two
-  differ only when that packet carries a frame error, so `loss_random`
-  places frame errors only where the feed is in direct mode.
+- How far a drain has got is not seen at the ports, so the reference model
+  cannot tell alone whether the block stores an in-order packet during a
+  drain or emits it behind the drain. The two differ only when that packet
+  carries a frame error, and there the model follows the block's choice,
+  which the records show, within the bound that the records of the drain
+  give.
 - The tracker holds a recovered head back for 12 cycles after its stamp, so
   that a line header that completed first reaches it first, and younger
   heads wait behind it. No assertion checks that 12 cycles cover the line
@@ -217,9 +219,11 @@ Faults found by reasoning or by a test that still passes:
   table. A later copy of them is counted as a duplicate, and no request or
   abandoned-gap record names them. The specification does not say what a
   full table does here.
-- The bound output checker keys records by unit and message index, so
-  under per-message numbering it misses a repeated unit that carries a
-  higher index. The harness checks that case.
+- The testbench's once-only check keys records by unit and message index in
+  both numbering modes, so under per-message numbering it misses a repeated
+  unit that carries a higher index, as the planted fault of
+  `dv/faults/run.sh` shows. The bound output checker and the model
+  comparison catch that case.
 - A head whose source has no room in its verdict queue is not eligible and
   holds back no younger head of another source, so a younger packet of the
   feed can be decided first. A head in its first shown cycle is not aged

@@ -1015,10 +1015,11 @@ struct Model::Impl {
       fs.gaps.erase(fs.gaps.begin());
       settle(f);
     }
-    while (!fs.held.empty()) {
+    while (!fs.held.empty() && !filling(fs)) {
       fs.next = fs.held.begin()->first;
       settle(f);
     }
+    if (!fs.held.empty()) warn("feed " + std::to_string(f) + " session ended with a fill in flight and data held");
 
     insert(f, inserted_record(f, PFH_KIND_SESSION, PFH_CAUSE_SESSION, new_start, old_session,
                               new_session));
@@ -1066,7 +1067,7 @@ struct Model::Impl {
       settle(f);
       bool unpublished = false;
       for (const Gap& gap : fs.gaps) unpublished = unpublished || !gap.published;
-      if (!declared || !unpublished) {
+      if ((!declared || !unpublished) && !filling(fs)) {
         complete_change(f, fs.new_session, fs.new_start);
         decide(f, packet, true);
         return;
@@ -1080,9 +1081,13 @@ struct Model::Impl {
     fs.pending_blocks += packet->blocks;
   }
 
+  // An early end of the change acts up to kDeadlineSlack cycles late in the
+  // block, like a deadline, so decisions near it are flagged
   void check_session(unsigned f) {
     FeedState& fs = feeds[f];
-    if (fs.changing && fs.gaps.empty()) complete_change(f, fs.new_session, fs.new_start);
+    if (!fs.changing || !fs.gaps.empty() || filling(fs)) return;
+    fs.last_deadline = now();
+    complete_change(f, fs.new_session, fs.new_start);
   }
 
   // Decide a packet
@@ -1123,7 +1128,8 @@ struct Model::Impl {
         return;
       }
       uint64_t start = r.first_seen() ? first_seen_unit(packet, r) : r.first_sequence();
-      if (fs.gaps.empty()) {
+      // The old session's held data drains behind a fill in flight, so the change waits for it
+      if (fs.gaps.empty() && !filling(fs)) {
         complete_change(f, packet.session_id, start);
       } else {
         fs.changing = true;

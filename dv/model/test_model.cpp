@@ -1862,6 +1862,35 @@ void test_redecision_window() {
   check(model.reg_predictable(duplicates), "counters known 64 cycles after the last record");
 }
 
+// Session change while the fill of the oldest gap is in flight
+
+void test_session_during_fill() {
+  std::printf("session change during a fill\n");
+  pfh::Model model(pfh::Build::small());
+  Options options;
+  options.session = true;
+  configure(model, 0, 3000, 6000, options);
+
+  // Unit 101 lost on A, 102 and 103 held, B's long copy of 101 fills while A starts session 2
+  send(model, 0, 100, 1, 1000, false, 1);
+  send(model, 0, 102, 1, 1100, false, 1);
+  send(model, 0, 103, 1, 1200, false, 1);
+  std::vector<uint8_t> fill = frame(payload(101, messages(101, 1), 1));
+  std::vector<uint64_t> slow;
+  for (size_t k = 0; k < (fill.size() + 7) / 8; ++k) slow.push_back(1400 + 40 * k);
+  model.line_frame(1, fill, slow, false, 0x1000 + 1400);
+  std::vector<uint8_t> bytes = frame(payload(5, messages(5, 1), 2));
+  model.line_frame(0, bytes, beats(bytes.size(), 1403), false, 0x1000 + 1403);
+  model.advance_to(3000);
+  std::vector<unsigned> kinds;
+  for (const pfh::Record& record : model.records(0)) kinds.push_back(record.kind());
+  std::vector<unsigned> expected = {PFH_KIND_MESSAGE, PFH_KIND_MESSAGE, PFH_KIND_MESSAGE, PFH_KIND_MESSAGE,
+                                    PFH_KIND_SESSION, PFH_KIND_MESSAGE};
+  check(kinds == expected, "old session drains behind the fill before the session record");
+  check_value(model.session(0), 2, "new session current");
+  check_value(model.held_blocks(0), 0, "nothing held");
+}
+
 int main() {
   test_converter();
   test_engine();
@@ -1898,6 +1927,7 @@ int main() {
   test_out_of_order_wait();
   test_filter();
   test_drain_frame_error();
+  test_session_during_fill();
   test_redecision_window();
   for (uint32_t seed = 1; seed <= 3; ++seed) {
     test_random(seed, 0);

@@ -711,7 +711,9 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        per-packet numbering the rest of a packet with a frame error may be
        lost, as the specification gives. A disabled feed, and every feed of a
        seed with a reset, is judged by the model and the invariants alone.
-       Seeds 1 to 8 run in both builds
+       Seeds 1 to 8 run in both builds, and every seed that failed in the
+       random loss sweep under Measured targets runs in the builds where it
+       failed
    * - ``ooo_header_order``
      - The ``le32_pair`` case under publish-through with a hold of 1,000
        cycles. The longest of packets 1 to 20 is lost on both lines and the
@@ -936,40 +938,82 @@ the last byte of its message.
      - Passes, every record agrees with the model
      - Passes, 66 frames without FIFO room, 5 on both lines
 
-The random loss results below follow the decision order in which a
-recovered header counts as complete at its last beat. They come from
-``dv/run_tests.sh`` run on the ``loss_random`` and ``ooo_header_order``
-lines of ``tests.list`` with ``loss_skew``, ``recovery_stall`` and
-``recovery_publish``, and from runs by hand with the runner's command line.
-The rest of ``make test`` was not run with them.
+The random loss sweep below ran ``loss_random`` on seeds 1 to 40 in both
+builds with ``dv/run_tests.sh``, two tests at a time, from a list with one
+line ``loss_random.N both N`` per seed. The seeds in ``tests.list`` (1 to 8
+in both builds, and every failing seed of the sweep) are part of it. Every
+run is compared record for record, request for request and counter for
+counter with the model, as described under Test cases.
 
-.. list-table:: Random loss results
+.. list-table:: Random loss sweep, seeds 1 to 40
    :header-rows: 1
 
-   * - Run
-     - Large build
-     - Small build
-   * - ``loss_random`` on seeds 1 to 4 (and 6, small)
+   * - Build
      - Pass
-     - Seeds 1 to 4 and 6 pass
-   * - ``ooo_header_order``
-     - Passes
-     - Passes
-   * - ``recovered_tail_order``
-     - Passes
-     - Passes
-   * - ``loss_random`` by hand
-     - The 15 seeds of 1 to 40 that failed under the earlier order rule: 13
-       pass, and 10 and 31 fail on the same order. The other 25 seeds were
-       run only under the earlier rule
-     - Seeds 1 to 40: 38 pass, and 4 and 14 fail on the same order
+     - Fail
+     - Passing seeds
+   * - Large
+     - 5
+     - 35
+     - 2, 7, 26, 29, 30
+   * - Small
+     - 28
+     - 12
+     - All but 3, 4, 6, 10, 15, 16, 18, 21, 29, 31, 38 and 39
 
-In every run every message that a line delivered whole left exactly once,
-live and outside every gap record, the three invariants held, the gaps and
-errors counters matched the records, and no quota declaration, dropped frame
-or malformed count appeared. The model comparison stops at the first
-differing record of a feed, so a failing feed is not compared past the
-order fault.
+Every failing seed is in ``tests.list`` and in ``known_issues.txt``. The
+causes were assigned from the first differences of each log, by the pattern
+of the differing records, requests and counters. A seed often shows several.
+Only large seed 3, small seed 10 (quota requests), small seed 4 (header
+order), large seed 4 (session start) and large seed 6 (duplicate or late)
+were followed record by record.
+
+.. list-table:: Causes of the failing seeds
+   :header-rows: 1
+
+   * - Cause
+     - Large seeds
+     - Small seeds
+   * - The block requests a gap as soon as a quota declaration publishes it
+       under publish-through, and the specification sends the request at the
+       hold deadline
+     - 3, 4, 5, 8, 9, 10, 13, 14, 15, 16, 17, 19, 21, 23, 25, 27, 31, 33,
+       34, 35, 36, 38, 40
+     - 6, 10, 16, 21, 31, 38
+   * - Copies whose headers complete one cycle apart on the two lines of a
+       pair are taken out of header order
+     - 9, 11, 12, 13, 14, 16, 18, 19, 22, 25, 27, 28, 34, 37, 38, 39, 40
+     - 4, 39
+   * - Copies of old-session units counted as duplicates by the block and as
+       late by the model
+     - 1, 4, 6, 8, 10, 12, 17, 18, 21, 23, 27, 31, 32, 35
+     - 3, 15, 18, 29
+   * - A gap record of cause quota placed elsewhere than in the model
+     - 5, 6, 17, 21, 25, 27, 31, 38
+     - 38
+   * - Recovery requests that the model does not send, on a feed without a
+       small quota under publish-through
+     - 1, 32
+     -
+   * - A new session started by a recovered packet after a reset begins at
+       ``FIRST_SEQ`` although ``FIRST_SEEN`` is set
+     - 4
+     -
+   * - A line FIFO overflows under output stalls, and the test does not tell
+       the model which frames it dropped
+     - 20
+     -
+   * - A recovered out-of-order run and a line packet leave in the other
+       order
+     - 24
+     -
+
+The quota gap records and the recovered runs that leave in another order
+may follow from the early requests, whose answers arrive before the model
+expects them. The duplicate or late swaps of one or two copies fit the
+64-cycle tolerance of an early session end, which the model cannot place,
+while larger ones (34 copies on large seed 6) point to an old session that
+the block keeps open longer.
 
 Requirements and review findings
 --------------------------------

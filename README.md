@@ -171,8 +171,31 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-No test is on the known-issue list of the top-level suite or of either unit
-testbench.
+The failing seeds of `loss_random` are on the known-issue list of the
+top-level suite, each with its cause among those below. No other test is on
+the known-issue list of the top-level suite or of either unit testbench.
+
+Faults and gaps that the `loss_random` seeds show:
+
+- Under publish-through the block sends a recovery request as soon as a
+  quota declaration publishes a gap, where the specification sends it at
+  the gap's hold deadline. The early answers also reorder recovered runs
+  against line packets.
+- Two copies of one unit whose headers complete one cycle apart on the two
+  lines of a pair can be decided in the wrong order, as the header-order
+  weakness below allows, so the other line's copy is emitted and the
+  lines' duplicate counters differ by one.
+- Copies of old-session units that the model drops as late are counted as
+  duplicates by the block, by up to 34 copies on one feed, so the block
+  seems to keep the old session open after nothing of it is missing. Swaps
+  of one or two copies can also come from the 64-cycle tolerance of an
+  early end, which the model cannot place.
+- After a reset with `FIRST_SEEN` set, a recovered packet of an earlier
+  session starts a session change whose new session begins at `FIRST_SEQ`
+  instead of the packet's sequence.
+- With the record output stalled in bursts at full line rate on all four
+  feeds, a line FIFO can overflow (large seed 20). The test does not tell the
+  model which frames found no room, so the comparison fails there.
 
 A cover point that no test reaches, listed in `dv/coverage/known_issues.txt`:
 

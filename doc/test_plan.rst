@@ -1015,9 +1015,12 @@ expects them. The duplicate or late swaps of one or two copies fit the
 while larger ones (34 copies on large seed 6) point to an old session that
 the block keeps open longer.
 
-With the same testbench, ``ooo_header_order``, ``recovered_tail_order`` and
-``loss_skew`` pass in both builds, run with ``dv/run_tests.sh``. The rest of
-``make test`` was not run with these changes.
+With the same testbench and model, ``ooo_header_order``,
+``recovered_tail_order`` and ``loss_skew`` pass in both builds, and so do
+the 28 held-mode, session, disable, reset and full-rate lines of
+``tests.list`` from ``two_ranges`` to ``reset_session`` that use the model
+most (55 runs), all run with ``dv/run_tests.sh``. The rest of ``make test``
+was not run with these changes.
 
 Requirements and review findings
 --------------------------------

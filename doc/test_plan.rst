@@ -1017,9 +1017,10 @@ the block keeps open longer.
 
 With the same testbench and model, ``ooo_header_order``,
 ``recovered_tail_order`` and ``loss_skew`` pass in both builds, and so do
-the 28 held-mode, session, disable, reset and full-rate lines of
-``tests.list`` from ``two_ranges`` to ``reset_session`` that use the model
-most (55 runs), all run with ``dv/run_tests.sh``. The rest of ``make test``
+28 held-mode, recovery, session, disable, reset and full-rate tests of
+``tests.list`` that use the model most, from ``reset_traffic`` and
+``frame_error_leading`` to ``reset_session`` (55 runs), all run with
+``dv/run_tests.sh``. The rest of ``make test``
 was not run with these changes.
 
 Requirements and review findings

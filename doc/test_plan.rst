@@ -93,9 +93,13 @@ counters, so that the replay compares them with the model.
        back may leave again, while units it names as released by a frame error
        stand. A session record or a reset starts the check over. The checker
        module ``pfh_output_chk``, bound to ``pfh_top`` in every build, asserts
-       the same order on ``m_rec_tdata`` as records are accepted. It keys a
-       record by unit and message index, skips out-of-order records, and
-       starts over at a session record and in reset.
+       the same order on ``m_rec_tdata`` as records are accepted. It takes
+       each feed's numbering mode from its ``FEED_CTRL`` writes, keys a record
+       by its unit under per-message numbering and by unit and message index
+       under per-packet numbering, skips out-of-order records, and starts over
+       at a session record, at an enable and in reset. ``dv/faults/run.sh``
+       shows that it fires on a repeated unit with a higher index (see
+       `Output checker fault`_)
    * - Every unit below the tracker's pointer is emitted or inside one gap record
      - ``NEXT_SEQ`` is read through the registers, and every unit from
        ``FIRST_SEQ`` (or the first unit seen) up to it must carry a message record
@@ -106,6 +110,34 @@ counters, so that the replay compares them with the model.
    * - Held plus free blocks equal the store
      - ``HELD`` of every feed plus ``STORE_FREE`` must equal 4,096 blocks (large)
        or 512 blocks (small).
+
+Output checker fault
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/faults/run.sh`` copies the tracked files to ``build/faults/copy``,
+renames ``pfh_top`` there to ``pfh_top_core`` and puts
+``dv/faults/pfh_rec_fault_top.sv`` in its place under the name ``pfh_top``.
+The wrapper passes every port through, except that it rewrites the sixth
+live message record of feed 0 to repeat the unit of the record before it
+with the next message index. It then runs ``le32_pair`` (per-message
+numbering) in the small build of the copy and passes when the output
+checker's ``live_units_increase`` assertion names the repeated unit. The
+product is never changed. You can give another checker file in ``CHECKER``
+to compare.
+
+.. list-table:: Planted repeated unit
+   :header-rows: 1
+
+   * - Checker
+     - Result
+   * - Keyed by unit and index in both modes
+     - Missed. The test failed on the testbench's own checks (the model
+       comparison, the ``NEXT_SEQ`` coverage and the tshark match), while the
+       testbench's once-only check, which keys records the same way, also
+       missed the repeat
+   * - Keyed by numbering mode
+     - Fires: ``feed 0 live record unit 5 index 4 does not follow unit 5
+       index 3``
 
 Latency is measured per message from the cycle the line accepted the beat
 holding the message's last byte to the first cycle its record is valid.
@@ -644,31 +676,48 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        which carries ``bin64`` on feed 0, ``le32`` on feeds 1 and 3 and
        ``stopbit`` on feed 2 (large, 400 packets a feed) or ``le32`` on its one
        feed (small, 600 packets), one to five messages a packet, with the
-       ``le32`` feeds starting 1,536 units below the 32-bit wrap. From the seed
-       the test draws, per feed, the policy, a hold of 800 to 4,250 cycles, an
-       abandon time 2,400 to 6,000 cycles longer, and a skew of B behind A of
-       none, the hold less 256 cycles, or anything between. Each line loses
-       0.5 to 3% of its frames independently, with up to two bursts of two to
-       eight frames on one line and one to three bursts of two or three frames
-       lost on both. The recovery server answers each feed's requests at once
-       (20 to 300 cycles), late (a quarter to half the time between the hold
-       and abandon deadlines), 1,000 to 3,000 cycles after the abandon
-       deadline, or never. The line load is 60 to 100% of the load at which the
-       store blocks of two and a half times the abandon time plus the skew
-       reach the quota less the high-water mark and 64 blocks, and at most
-       line rate. When A leads by at least 600 cycles, half the
-       feeds get frame errors on A, kept only where the feed is certain to be
-       in direct mode. The record output is always ready, ready in 70 to 95% of
-       cycles, or stalled in bursts of up to 20 to 150 cycles, and
-       ``m_req_tready`` and ``s_rcv_tvalid`` are random. Every record,
-       request and counter is compared with the model, the three invariants
-       are checked, and every message that either line delivered whole must
-       leave exactly once, live and outside every gap record. Gaps and errors
-       counters must equal the gap and error records, and no frame may be
-       dropped or counted as malformed. Under per-packet numbering the rest of
-       a packet with a frame error on A may be lost, as the specification
-       gives. Seeds 1 to 4 run in both builds, and seed 6 in the small build,
-       which first showed a recovered run ordered against a line header
+       ``le32`` feeds starting 1,536 units below the 32-bit wrap. Every feed
+       runs at full line rate on both lines. From the seed the test draws, per
+       feed, the policy, a hold of 800 to 4,250 cycles and an abandon time at
+       least 1,200 cycles longer, both cut so that two abandon times of line
+       rate fit in the quota less the high-water mark and 64 blocks, and a
+       skew of B behind A of none, the hold less 256 cycles, or anything
+       between. Each line loses 0.5 to 3% of its frames independently, with
+       up to two bursts of two to eight frames on one line and one to three
+       bursts of two or three frames lost on both. Half the feeds get frame
+       errors on 0.2 to 1% of A's frames and up to 0.5% of B's, anywhere in the
+       run. A third of the feeds get a ``QUOTA`` of the high-water mark plus
+       the blocks of 20 to 40% of a hold time at line rate, and two more
+       bursts lost on both lines, one of up to twelve frames, so that the
+       store quota declares gaps well before the hold deadline. A third of the feeds change session in the middle
+       third of the run, with ``FIRST_SEEN`` set and the last packet of the
+       old session and the first of the new one whole on A. A quarter of the
+       other feeds are disabled in the first half of the run and enabled
+       again, with ``FIRST_SEEN``, once ``STATE`` shows the flush over, and a
+       quarter of the seeds reset the block there instead and configure it
+       again. Both lines of a disabled feed, or every line for the reset,
+       pause between frames from 200 cycles before the write or reset until
+       200 cycles after the enable, and so do the recovery answers, so that no
+       packet races the enable. The
+       recovery server answers each feed's requests at once (20 to 300
+       cycles), late (a quarter to half the time between the hold and abandon
+       deadlines), 1,000 to 3,000 cycles after the abandon deadline, or never.
+       The record output is always ready, ready in 80 to 97% of cycles, or
+       stalled in bursts of up to 20 to 150 cycles, and ``m_req_tready`` and
+       ``s_rcv_tvalid`` are random. The duplicates and late counters are read
+       every 5,000 cycles while traffic runs. Every record, request and
+       counter is compared with the model, the three invariants are checked,
+       and every message that either line delivered whole must leave exactly
+       once, live and outside every gap record, unless a gap record of cause
+       quota names it. Gaps and errors counters must equal the gap and error
+       records, no frame may be dropped or counted as malformed, and only a
+       feed with a small quota may drop packets for lack of store room. Under
+       per-packet numbering the rest of a packet with a frame error may be
+       lost, as the specification gives. A disabled feed, and every feed of a
+       seed with a reset, is judged by the model and the invariants alone.
+       Seeds 1 to 8 run in both builds, and every seed that failed in the
+       random loss sweep under Measured targets runs in the builds where it
+       failed
    * - ``ooo_header_order``
      - The ``le32_pair`` case under publish-through with a hold of 1,000
        cycles. The longest of packets 1 to 20 is lost on both lines and the
@@ -988,40 +1037,90 @@ the last byte of its message.
      - Passes, every record agrees with the model
      - Passes, 66 frames without FIFO room, 5 on both lines
 
-The random loss results below follow the decision order in which a
-recovered header counts as complete at its last beat. They come from
-``dv/run_tests.sh`` run on the ``loss_random`` and ``ooo_header_order``
-lines of ``tests.list`` with ``loss_skew``, ``recovery_stall`` and
-``recovery_publish``, and from runs by hand with the runner's command line.
-The rest of ``make test`` was not run with them.
+The random loss sweep below ran ``loss_random`` on seeds 1 to 40 in both
+builds with ``dv/run_tests.sh``, two tests at a time, from a list with one
+line ``loss_random.N both N`` per seed. The seeds in ``tests.list`` (1 to 8
+in both builds, and every failing seed of the sweep) are part of it. Every
+run is compared record for record, request for request and counter for
+counter with the model, as described under Test cases.
 
-.. list-table:: Random loss results
+.. list-table:: Random loss sweep, seeds 1 to 40
    :header-rows: 1
 
-   * - Run
-     - Large build
-     - Small build
-   * - ``loss_random`` on seeds 1 to 4 (and 6, small)
+   * - Build
      - Pass
-     - Seeds 1 to 4 and 6 pass
-   * - ``ooo_header_order``
-     - Passes
-     - Passes
-   * - ``recovered_tail_order``
-     - Passes
-     - Passes
-   * - ``loss_random`` by hand
-     - The 15 seeds of 1 to 40 that failed under the earlier order rule: 13
-       pass, and 10 and 31 fail on the same order. The other 25 seeds were
-       run only under the earlier rule
-     - Seeds 1 to 40: 38 pass, and 4 and 14 fail on the same order
+     - Fail
+     - Passing seeds
+   * - Large
+     - 5
+     - 35
+     - 2, 7, 26, 29, 30
+   * - Small
+     - 28
+     - 12
+     - All but 3, 4, 6, 10, 15, 16, 18, 21, 29, 31, 38 and 39
 
-In every run every message that a line delivered whole left exactly once,
-live and outside every gap record, the three invariants held, the gaps and
-errors counters matched the records, and no quota declaration, dropped frame
-or malformed count appeared. The model comparison stops at the first
-differing record of a feed, so a failing feed is not compared past the
-order fault.
+Every failing seed is in ``tests.list`` and in ``known_issues.txt``. The
+causes were assigned from the first differences of each log, by the pattern
+of the differing records, requests and counters. A seed often shows several.
+Only large seed 3, small seed 10 (quota requests), small seed 4 (header
+order), large seed 4 (session start) and large seed 6 (duplicate or late)
+were followed record by record.
+
+.. list-table:: Causes of the failing seeds
+   :header-rows: 1
+
+   * - Cause
+     - Large seeds
+     - Small seeds
+   * - The block requests a gap as soon as a quota declaration publishes it
+       under publish-through, and the specification sends the request at the
+       hold deadline
+     - 3, 4, 5, 8, 9, 10, 13, 14, 15, 16, 17, 19, 21, 23, 25, 27, 31, 33,
+       34, 35, 36, 38, 40
+     - 6, 10, 16, 21, 31, 38
+   * - Copies whose headers complete one cycle apart on the two lines of a
+       pair are taken out of header order
+     - 9, 11, 12, 13, 14, 16, 18, 19, 22, 25, 27, 28, 34, 37, 38, 39, 40
+     - 4, 39
+   * - Copies of old-session units counted as duplicates by the block and as
+       late by the model
+     - 1, 4, 6, 8, 10, 12, 17, 18, 21, 23, 27, 31, 32, 35
+     - 3, 15, 18, 29
+   * - A gap record of cause quota placed elsewhere than in the model
+     - 5, 6, 17, 21, 25, 27, 31, 38
+     - 38
+   * - Recovery requests that the model does not send, on a feed without a
+       small quota under publish-through
+     - 1, 32
+     -
+   * - A new session started by a recovered packet after a reset begins at
+       ``FIRST_SEQ`` although ``FIRST_SEEN`` is set
+     - 4
+     -
+   * - A line FIFO overflows under output stalls, and the test does not tell
+       the model which frames it dropped
+     - 20
+     -
+   * - A recovered out-of-order run and a line packet leave in the other
+       order
+     - 24
+     -
+
+The quota gap records and the recovered runs that leave in another order
+may follow from the early requests, whose answers arrive before the model
+expects them. The duplicate or late swaps of one or two copies fit the
+64-cycle tolerance of an early session end, which the model cannot place,
+while larger ones (34 copies on large seed 6) point to an old session that
+the block keeps open longer.
+
+With the same testbench and model, ``ooo_header_order``,
+``recovered_tail_order`` and ``loss_skew`` pass in both builds, and so do
+28 held-mode, recovery, session, disable, reset and full-rate tests of
+``tests.list`` that use the model most, from ``reset_traffic`` and
+``frame_error_leading`` to ``reset_session`` (55 runs), all run with
+``dv/run_tests.sh``. The rest of ``make test``
+was not run with these changes.
 
 The held-mode corner tests below were run with ``dv/run_tests.sh`` on their
 lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and

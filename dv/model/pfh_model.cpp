@@ -116,6 +116,7 @@ struct Packet {
   unsigned blocks = 0;
   unsigned held_runs = 0;
   bool holds_blocks = false;
+  bool stored_in_drain = false;
 };
 using PacketPtr = std::shared_ptr<Packet>;
 
@@ -221,6 +222,8 @@ struct Departure {
   unsigned slot = 0;
   unsigned bank = 0;
   bool drained = false;
+  uint64_t packet = 0;
+  unsigned blocks = 0;  // store blocks of a drained packet, freed by the time its last record leaves
 };
 
 struct MatchEntry {
@@ -281,8 +284,19 @@ struct Model::Impl {
   bool follow_output = false;
   std::vector<std::deque<Departure>> departing;
   std::vector<uint64_t> departed_ahead;
-  // A deferred copy was decided again at a packet end whose records have not all left
-  std::vector<bool> early_redecision;
+  // A deferred copy was decided again at a packet end whose records have not
+  // all left. Its verdict is known once the release count reaches
+  // redecision_until and kDecisionSlack cycles have passed.
+  std::vector<uint64_t> released_count;
+  std::vector<uint64_t> departed_count;
+  std::vector<bool> redecision_open;
+  std::vector<uint64_t> redecision_until;
+  std::vector<uint64_t> redecision_settled;
+  bool seen_known = false;
+  // The block may count an event up to kDecisionSlack cycles after the model
+  uint64_t counters_settled = 0;
+  std::set<std::pair<unsigned, uint64_t>> seen_packets;
+  std::set<std::pair<unsigned, uint64_t>> seen_quota;  // feed and first unit of quota gap records
   std::array<Counters, kSources> source_counts{};
   std::vector<Counters> feed_counts;
   std::map<uint32_t, uint32_t> counter_latch;
@@ -304,7 +318,11 @@ struct Model::Impl {
         requests(b.feeds),
         departing(b.feeds),
         departed_ahead(b.feeds, 0),
-        early_redecision(b.feeds, false),
+        released_count(b.feeds, 0),
+        departed_count(b.feeds, 0),
+        redecision_open(b.feeds, false),
+        redecision_until(b.feeds, 0),
+        redecision_settled(b.feeds, 0),
         feed_counts(b.feeds) {
     reset();
     reset_cycle = 0;
@@ -341,9 +359,7 @@ struct Model::Impl {
       feed_counts[f] = Counters{};
       last_disabled_drop[f] = kNever;
       flush_until[f] = 0;
-      departing[f].clear();
-      departed_ahead[f] = 0;
-      early_redecision[f] = false;
+      clear_departures(f);
     }
     source_counts.fill(Counters{});
     counter_latch.clear();
@@ -383,6 +399,7 @@ struct Model::Impl {
   void release(unsigned f, const Record& record, const Departure& departure = Departure{}) {
     records[f].push_back(record);
     if (!follow_output) return;
+    ++released_count[f];
     if (departed_ahead[f] > 0) {
       --departed_ahead[f];
       return;
@@ -395,7 +412,57 @@ struct Model::Impl {
       ++departed_ahead[f];
     else
       departing[f].pop_front();
-    if (departing[f].empty()) early_redecision[f] = false;
+    ++departed_count[f];
+    if (redecision_open[f] && departed_count[f] >= redecision_until[f]) {
+      redecision_open[f] = false;
+      redecision_settled[f] = now() + 1 + kDecisionSlack;
+    }
+  }
+
+  void clear_departures(unsigned f) {
+    departing[f].clear();
+    departed_ahead[f] = 0;
+    released_count[f] = 0;
+    departed_count[f] = 0;
+    redecision_open[f] = false;
+    redecision_settled[f] = 0;
+  }
+
+  // A deferred copy's verdict may still be pending in the block
+  bool redecision_pending(unsigned f) const {
+    return redecision_open[f] || now() < redecision_settled[f];
+  }
+
+  // Blocks of drained packets that the block may not have read out yet. A
+  // drained packet's blocks are free at the latest when its last record leaves.
+  unsigned draining_blocks(unsigned f) const {
+    std::set<uint64_t> packets;
+    unsigned blocks = 0;
+    for (const Departure& departure : departing[f]) {
+      if (departure.drained && packets.insert(departure.packet).second) blocks += departure.blocks;
+    }
+    return blocks;
+  }
+
+  // The block stores an in-order packet while any block of a drain is held,
+  // unless it is decided before its last byte with fewer than DRAIN_THRESHOLD
+  // blocks left, and then emits it behind the drain. How far the drain has
+  // got is not seen at the ports, and the two differ only for a packet with a
+  // frame error, which is lost when stored. For such a packet the model takes
+  // the block's choice from whether any record of the packet left.
+  bool stored_behind_drain(unsigned f, Packet& packet) {
+    if (packet.stored_in_drain) return true;
+    if (!packet.frame_error || !follow_output) return false;
+    unsigned blocks = draining_blocks(f);
+    if (blocks == 0) return false;
+    if (!seen_known) {
+      warn("feed " + std::to_string(f) + " packet " + std::to_string(packet.id) +
+           " with a frame error decided in order while " + std::to_string(blocks) +
+           " drained blocks may be held, taken as emitted");
+      return false;
+    }
+    packet.stored_in_drain = !seen_packets.count({packet.source, packet.tod});
+    return packet.stored_in_drain;
   }
 
   void flush(unsigned f) {
@@ -886,6 +953,32 @@ struct Model::Impl {
     }
   }
 
+  // Whether the block's records hold the quota declaration that the model
+  // would make now, for a check that drained blocks may decide
+  bool quota_record_seen(unsigned f) {
+    const FeedState& fs = feeds[f];
+    for (const Gap& gap : fs.gaps) {
+      if (gap.published || fs.held.lower_bound(gap.end) == fs.held.end()) continue;
+      if (!seen_known) {
+        warn("feed " + std::to_string(f) + " quota check with drained blocks held, taken without them");
+        return false;
+      }
+      return seen_quota.count({f, gap.start}) != 0;
+    }
+    return false;
+  }
+
+  // Whether a packet the model would store has no record in the block's
+  // output, for a quota check that drained blocks may decide
+  bool packet_unseen(unsigned f, const Packet& packet) {
+    if (!seen_known) {
+      warn("feed " + std::to_string(f) + " packet " + std::to_string(packet.id) +
+           " met the quota while drained blocks may be held, taken as stored");
+      return false;
+    }
+    return !seen_packets.count({packet.source, packet.tod});
+  }
+
   // Declare the oldest gap with held data behind it, cause quota
   bool declare_for_quota(unsigned f) {
     FeedState& fs = feeds[f];
@@ -922,10 +1015,11 @@ struct Model::Impl {
       fs.gaps.erase(fs.gaps.begin());
       settle(f);
     }
-    while (!fs.held.empty()) {
+    while (!fs.held.empty() && !filling(fs)) {
       fs.next = fs.held.begin()->first;
       settle(f);
     }
+    if (!fs.held.empty()) warn("feed " + std::to_string(f) + " session ended with a fill in flight and data held");
 
     insert(f, inserted_record(f, PFH_KIND_SESSION, PFH_CAUSE_SESSION, new_start, old_session,
                               new_session));
@@ -973,7 +1067,7 @@ struct Model::Impl {
       settle(f);
       bool unpublished = false;
       for (const Gap& gap : fs.gaps) unpublished = unpublished || !gap.published;
-      if (!declared || !unpublished) {
+      if ((!declared || !unpublished) && !filling(fs)) {
         complete_change(f, fs.new_session, fs.new_start);
         decide(f, packet, true);
         return;
@@ -987,9 +1081,13 @@ struct Model::Impl {
     fs.pending_blocks += packet->blocks;
   }
 
+  // An early end of the change acts up to kDeadlineSlack cycles late in the
+  // block, like a deadline, so decisions near it are flagged
   void check_session(unsigned f) {
     FeedState& fs = feeds[f];
-    if (fs.changing && fs.gaps.empty()) complete_change(f, fs.new_session, fs.new_start);
+    if (!fs.changing || !fs.gaps.empty() || filling(fs)) return;
+    fs.last_deadline = now();
+    complete_change(f, fs.new_session, fs.new_start);
   }
 
   // Decide a packet
@@ -1030,7 +1128,8 @@ struct Model::Impl {
         return;
       }
       uint64_t start = r.first_seen() ? first_seen_unit(packet, r) : r.first_sequence();
-      if (fs.gaps.empty()) {
+      // The old session's held data drains behind a fill in flight, so the change waits for it
+      if (fs.gaps.empty() && !filling(fs)) {
         complete_change(f, packet.session_id, start);
       } else {
         fs.changing = true;
@@ -1084,7 +1183,9 @@ struct Model::Impl {
       }
 
       // Emit at P in direct mode or at the oldest open gap
-      if (run.start == fs.next && (run.gap_index >= 0 || direct_mode(f))) {
+      bool in_order = run.start == fs.next && (run.gap_index >= 0 || direct_mode(f));
+      if (in_order && run.gap_index < 0 && stored_behind_drain(f, packet)) in_order = false;
+      if (in_order) {
         // A fill that reaches the end of its gap marks the gap as being filled
         Gap filled;
         bool whole = false;
@@ -1109,11 +1210,19 @@ struct Model::Impl {
       if (packet.frame_error) return;
       unsigned need = packet.holds_blocks ? 0 : packet.blocks;
       unsigned held = fs.held_blocks + fs.pending_blocks;
-      if (!quota_declared && within_high_water(f, held + need)) {
+
+      // The block still counts the blocks of a drain it has not read out, so
+      // where they could change a check the model follows the block's records
+      unsigned unread = draining_blocks(f);
+      bool high = within_high_water(f, held + need);
+      if (!high && unread && within_high_water(f, held + need + unread)) high = quota_record_seen(f);
+      bool full = held + need > r.quota;
+      if (!full && unread && held + need + unread > r.quota) full = packet_unseen(f, packet);
+      if (!quota_declared && high) {
         quota_declared = true;
         if (declare_for_quota(f)) continue;
       }
-      if (held + need > r.quota) {
+      if (full) {
         ++feed_counts[f][PFH_CNT_DROPPED];
         return;
       }
@@ -1140,7 +1249,10 @@ struct Model::Impl {
 
     // The block ends the packet as late as its last record's departure, so the verdicts below
     // are known only once those records have left
-    if (!waiting.empty() && follow_output && !departing[f].empty()) early_redecision[f] = true;
+    if (!waiting.empty() && follow_output && departed_count[f] < released_count[f]) {
+      redecision_open[f] = true;
+      redecision_until[f] = released_count[f];
+    }
     for (const PacketPtr& packet : waiting) {
       packet->deferred = false;
       decide(f, packet, !before(now(), packet->last_cycle));
@@ -1181,6 +1293,14 @@ struct Model::Impl {
     const bool reaches_end = per_packet || end == packet.first + packet.units;
     FrameResult result;
     uint64_t released = 0;
+    Departure departure;
+    departure.drained = item.drained;
+    departure.packet = packet.id;
+    departure.blocks = item.drained ? packet.blocks : 0;
+    Departure engine_use = departure;
+    engine_use.uses_bank = true;
+    engine_use.slot = item.slot;
+    engine_use.bank = item.bank;
 
     // A packet unit stands once any of its messages has left, to avoid repeating records
     auto fault = [&](unsigned cause, uint64_t unit, bool gives_back = true) {
@@ -1200,7 +1320,7 @@ struct Model::Impl {
         record.set_body_word(0, back_from);
         record.set_body_word(1, before(back_from, end) ? end - back_from : 0);
       }
-      insert_direct(f, record);
+      insert_direct(f, record, departure);
       if (gives_back && before(back_from, end)) {
         result.give_back = true;
         result.back_from = back_from;
@@ -1266,7 +1386,7 @@ struct Model::Impl {
           record.set_sequence(unit);
           record.set_body_word(0, unit);
           record.set_body_word(1, 0);
-          insert_direct(f, record);
+          insert_direct(f, record, departure);
           if (!per_packet || released == 0) ++released;
         }
         position += size_t(length);
@@ -1290,7 +1410,7 @@ struct Model::Impl {
           if (outcome.field_error) record.set_flags(record.flags() | PFH_FLAG_FIELD_ERROR);
           for (unsigned i = 0; i < PFH_REC_BODY_BYTES; ++i) record.bytes[PFH_REC_BODY + i] = outcome.body[i];
         }
-        insert_direct(f, record, Departure{true, item.slot, item.bank, item.drained});
+        insert_direct(f, record, engine_use);
         if (!per_packet || released == 0) ++released;
       }
       position += size_t(length);
@@ -1307,7 +1427,7 @@ struct Model::Impl {
       record.set_sequence(unit);
       record.set_body_word(0, end);
       record.set_body_word(1, 0);
-      insert_direct(f, record);
+      insert_direct(f, record, departure);
     }
     return result;
   }
@@ -1479,6 +1599,7 @@ struct Model::Impl {
       if (best == kNever || best > target) break;
       model.now_ = best;
 
+      uint64_t counted = counter_sum();
       if (phase == 0) {
         resolve_head(feed);
       } else if (phase == 1) {
@@ -1492,8 +1613,18 @@ struct Model::Impl {
         check_session(f);
         flush(f);
       }
+      if (counter_sum() != counted) counters_settled = std::max(counters_settled, now() + kDecisionSlack + 1);
     }
     if (target > model.now_) model.now_ = target;
+  }
+
+  uint64_t counter_sum() const {
+    uint64_t sum = 0;
+    for (const Counters& counts : source_counts)
+      for (uint64_t value : counts.value) sum += value;
+    for (const Counters& counts : feed_counts)
+      for (uint64_t value : counts.value) sum += value;
+    return sum;
   }
 
   // Filter a line frame
@@ -1506,6 +1637,9 @@ struct Model::Impl {
       warn("line " + std::to_string(line) + " frame has too few beat cycles");
       return;
     }
+
+    // The filter counts the frame by its last beat, the model at once
+    counters_settled = std::max(counters_settled, beat_cycle.back() + kDecisionSlack + 1);
 
     // Keep only the beats after a reset that cut the frame
     if (beat_cycle.front() < reset_cycle && beat_cycle.back() >= reset_cycle) {
@@ -1655,6 +1789,7 @@ struct Model::Impl {
       warn("recovered packet has too few beat cycles");
       return;
     }
+    counters_settled = std::max(counters_settled, beat_cycle.back() + kDecisionSlack + 1);
     // Host software must abandon a packet cut by reset, so its remaining beats are outside the contract
     if (beat_cycle.front() < reset_cycle && beat_cycle.back() >= reset_cycle) {
       warn("recovered packet cut by reset was continued after it instead of being abandoned");
@@ -1703,9 +1838,7 @@ struct Model::Impl {
     }
 
     // Records the block discards never leave, and the flush bound covers their banks
-    departing[f].clear();
-    departed_ahead[f] = 0;
-    early_redecision[f] = false;
+    clear_departures(f);
 
     // Held blocks return at the drain rate, so the flush ends within a bound. Messages of the feed
     // still inside the engines keep their bank busy until then.
@@ -2046,7 +2179,7 @@ struct Model::Impl {
 
   // A feed's status follows only its own packets, decisions, deadlines and drains
   bool feed_status_in_flight(unsigned f) const {
-    if (feed_in_flight(f) || draining(f) || early_redecision[f]) return true;
+    if (feed_in_flight(f) || draining(f) || redecision_pending(f)) return true;
     auto queue = events;
     for (; !queue.empty(); queue.pop()) {
       if (queue.top().packet->feed == f) return true;
@@ -2075,9 +2208,14 @@ struct Model::Impl {
       case Reg::source_counter:
       case Reg::feed_counter:
         for (unsigned f = 0; f < build.feeds; ++f) {
-          if (early_redecision[f]) return false;
+          if (redecision_pending(f)) return false;
         }
-        return !in_flight();
+
+        // Gap and error records are counted as the block places them, which an output stall delays
+        if (a.reg == Reg::feed_counter && (a.sub == PFH_CNT_GAPS || a.sub == PFH_CNT_ERRORS) &&
+            !departing[a.index].empty())
+          return false;
+        return !in_flight() && now() >= counters_settled;
       case Reg::feed:
         if (a.sub >= kNextSeqLo) return !feed_status_in_flight(a.index) && !flushing(a.index);
         if (a.sub == kFeedCtrl || a.sub == kQuota || a.sub == kDrainThreshold ||
@@ -2161,6 +2299,13 @@ bool Model::flushing(unsigned feed) const { return impl_->flushing(feed); }
 
 void Model::follow_record_output() { impl_->follow_output = true; }
 void Model::record_left(unsigned feed) { impl_->record_left(feed); }
+
+void Model::packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
+                         const std::set<std::pair<unsigned, uint64_t>>& quota) {
+  impl_->seen_known = true;
+  impl_->seen_packets = seen;
+  impl_->seen_quota = quota;
+}
 
 void Model::flush_seen_done(unsigned feed) {
   uint64_t& until = impl_->flush_until.at(feed);

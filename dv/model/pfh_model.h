@@ -9,6 +9,7 @@
 #include <deque>
 #include <map>
 #include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -274,6 +275,16 @@ class Model {
   // cycles after their packets ended.
   void follow_record_output();
   void record_left(unsigned feed);
+
+  // Sources (line, or kSourceRecovery) and ingress times of every packet
+  // that has a record among the block's output, and the feed and first unit
+  // of every gap or abandoned-gap record of cause quota. How far a drain has
+  // got decides whether the block stores an in-order packet with a frame
+  // error or emits it behind the drain, and whether the drain's blocks still
+  // count against HIGH_WATER and QUOTA. Given these sets before the replay,
+  // the model follows the block's choice there. Needs follow_record_output.
+  void packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
+                    const std::set<std::pair<unsigned, uint64_t>>& quota = {});
 
   // Carry out every decision, end and deadline due up to and including cycle
   void advance_to(uint64_t cycle);

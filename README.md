@@ -171,8 +171,31 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-No test is on the known-issue list of the top-level suite or of either unit
-testbench.
+The failing seeds of `loss_random` are on the known-issue list of the
+top-level suite, each with its cause among those below. No other test is on
+the known-issue list of the top-level suite or of either unit testbench.
+
+Faults and gaps that the `loss_random` seeds show:
+
+- Under publish-through the block sends a recovery request as soon as a
+  quota declaration publishes a gap, where the specification sends it at
+  the gap's hold deadline. The early answers also reorder recovered runs
+  against line packets.
+- Two copies of one unit whose headers complete one cycle apart on the two
+  lines of a pair can be decided in the wrong order, as the header-order
+  weakness below allows, so the other line's copy is emitted and the
+  lines' duplicate counters differ by one.
+- Copies of old-session units that the model drops as late are counted as
+  duplicates by the block, by up to 34 copies on one feed, so the block
+  seems to keep the old session open after nothing of it is missing. Swaps
+  of one or two copies can also come from the 64-cycle tolerance of an
+  early end, which the model cannot place.
+- After a reset with `FIRST_SEEN` set, a recovered packet of an earlier
+  session starts a session change whose new session begins at `FIRST_SEQ`
+  instead of the packet's sequence.
+- With the record output stalled in bursts at full line rate on all four
+  feeds, a line FIFO can overflow (large seed 20). The test does not tell the
+  model which frames found no room, so the comparison fails there.
 
 A cover point that no test reaches, listed in `dv/coverage/known_issues.txt`:
 
@@ -196,10 +219,12 @@ Faults found by reasoning or by a test that still passes:
   already dropped as duplicates. The specification states this outcome,
   because both lines normally carry the same payload, and
   `drained_framing` and `drained_framing_packet` check it.
-- The reference model does not model the drain, so it emits an in-order
-  packet that arrives during a drain where the block may store it. The two
-  differ only when that packet carries a frame error, so `loss_random`
-  places frame errors only where the feed is in direct mode.
+- How far a drain has got is not seen at the ports, so the reference model
+  cannot tell alone whether the block stores an in-order packet during a
+  drain or emits it behind the drain. The two differ only when that packet
+  carries a frame error, and there the model follows the block's choice,
+  which the records show, within the bound that the records of the drain
+  give.
 - The tracker holds a recovered head back for 12 cycles after its stamp, so
   that a line header that completed first reaches it first, and younger
   heads wait behind it. No assertion checks that 12 cycles cover the line
@@ -217,9 +242,11 @@ Faults found by reasoning or by a test that still passes:
   table. A later copy of them is counted as a duplicate, and no request or
   abandoned-gap record names them. The specification does not say what a
   full table does here.
-- The bound output checker keys records by unit and message index, so
-  under per-message numbering it misses a repeated unit that carries a
-  higher index. The harness checks that case.
+- The testbench's once-only check keys records by unit and message index in
+  both numbering modes, so under per-message numbering it misses a repeated
+  unit that carries a higher index, as the planted fault of
+  `dv/faults/run.sh` shows. The bound output checker and the model
+  comparison catch that case.
 - A head whose source has no room in its verdict queue is not eligible and
   holds back no younger head of another source, so a younger packet of the
   feed can be decided first. A head in its first shown cycle is not aged

@@ -2,13 +2,7 @@
 
 module pfh_ingress_filter
   import pfh_pkg::*;
-#(
-    // Kept for the common instance signature
-    /* verilator lint_off UNUSEDPARAM */
-    parameter int unsigned NUM_LINES  = 8,
-    /* verilator lint_on UNUSEDPARAM */
-    parameter int unsigned LINE_INDEX = 0
-) (
+(
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  logic                   [LINE_DW-1:0] s_tdata,
@@ -18,7 +12,7 @@ module pfh_ingress_filter
     input  logic                                 s_tvalid,
     output logic                                 s_tready,
     input  logic                   [ TIME_W-1:0] ptp_tod,
-           pfh_match_if.filter                   match,
+           pfh_cfg_if.unit                       cfg,
            pfh_match_req_if.filter               match_req,
            pfh_ingress_if.filter                 out,
            pfh_cnt_evt_if.src                    cnt
@@ -166,10 +160,10 @@ module pfh_ingress_filter
   match_result_t hit_cur;
 
   always_ff @(posedge clk) begin
-    if (match.resp_valid[LINE_INDEX]) hit_q <= match.resp[LINE_INDEX];
+    if (match_req.resp_valid) hit_q <= match_req.resp;
   end
 
-  assign hit_cur = match.resp_valid[LINE_INDEX] ? match.resp[LINE_INDEX] : hit_q;
+  assign hit_cur = match_req.resp_valid ? match_req.resp : hit_q;
 
   // Decide admission
   logic   [16:0] fold;
@@ -197,14 +191,11 @@ module pfh_ingress_filter
   logic cut_first;
   logic cut_later;
 
-  // Count line cycles for the header stamps. The count starts two below the decoders' cycle count,
-  // so it gives the port cycle of the beat now in the second stage.
+  // Stamp the beat in the second stage with the cycle it entered the port, two before the shared
+  // cycle count
   cyc_t v2_stamp;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) v2_stamp <= '1 - cyc_t'(1);
-    else v2_stamp <= v2_stamp + cyc_t'(1);
-  end
+  assign v2_stamp = cfg.cycle - cyc_t'(2);
 
   pfh_ingress_realign u_realign (
       .clk             (clk),

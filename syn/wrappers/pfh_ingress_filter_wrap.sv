@@ -18,6 +18,7 @@ module pfh_ingress_filter_wrap
     input  logic                        s_tvalid,
     output logic                        s_tready,
     input  logic          [ TIME_W-1:0] ptp_tod,
+    input  cyc_t                        cfg_cycle,
     output logic                        match_req_valid,
     output logic          [       31:0] match_req_group,
     output logic          [       15:0] match_req_port,
@@ -36,19 +37,30 @@ module pfh_ingress_filter_wrap
     output cnt_evt_t                    cnt_src_ingress
 );
 
-  pfh_match_if #(.NUM_LINES(NUM_LINES)) match ();
+  pfh_cfg_if #(.NUM_FEEDS(NUM_FEEDS)) cfg ();
   pfh_ingress_if out ();
   pfh_match_req_if match_req ();
   pfh_cnt_evt_if cnt ();
 
-  // Connect match lookup of line 0
-  assign match_req_valid  = match_req.valid;
-  assign match_req_group  = match_req.group;
-  assign match_req_port   = match_req.port;
-  assign match.resp_valid = {{(NUM_LINES - 1) {1'b0}}, match_resp_valid};
-  for (genvar line = 0; line < NUM_LINES; line++) begin : g_resp
-    assign match.resp[line] = match_resp;
+  // Connect the match lookup
+  assign match_req_valid      = match_req.valid;
+  assign match_req_group      = match_req.group;
+  assign match_req_port       = match_req.port;
+  assign match_req.resp_valid = match_resp_valid;
+  assign match_req.resp       = match_resp;
+
+  // Drive configuration, only the cycle count is read
+  for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_feed
+    assign cfg.feed[feed] = '0;
   end
+  for (genvar slot = 0; slot < PROTO_SLOTS; slot++) begin : g_slot
+    assign cfg.slot[slot] = '0;
+  end
+  assign cfg.cycle       = cfg_cycle;
+  assign cfg.step_limit  = '0;
+  assign cfg.mt_wr_valid = 1'b0;
+  assign cfg.mt_wr_index = '0;
+  assign cfg.mt_wr_entry = '0;
 
   // Connect line FIFO side
   assign out.free_bytes  = out_free_bytes;
@@ -63,10 +75,7 @@ module pfh_ingress_filter_wrap
   assign out_beat_error  = out.beat_error;
   assign cnt_src_ingress = cnt.events;
 
-  pfh_ingress_filter #(
-      .NUM_LINES (NUM_LINES),
-      .LINE_INDEX(0)
-  ) u_filter (
+  pfh_ingress_filter u_filter (
       .clk      (clk),
       .rst_n    (rst_n),
       .s_tdata  (s_tdata),
@@ -76,7 +85,7 @@ module pfh_ingress_filter_wrap
       .s_tvalid (s_tvalid),
       .s_tready (s_tready),
       .ptp_tod  (ptp_tod),
-      .match    (match),
+      .cfg      (cfg),
       .match_req(match_req),
       .out      (out),
       .cnt      (cnt)

@@ -8,11 +8,11 @@ module pfh_hdr_decoder
     parameter int unsigned NUM_SRC   = 9,
     /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned NUM_FEEDS = 4,
-    parameter int unsigned SRC_INDEX = 0,
     parameter logic        RECOVERY  = 1'b0
 ) (
     input logic                clk,
     input logic                rst_n,
+    input src_t                src,
           pfh_ingress_if.snoop in,
           pfh_cfg_if.unit      cfg,
           pfh_desc_if.decoder  desc,
@@ -203,18 +203,25 @@ module pfh_hdr_decoder
   end
 
   // Register the extracted header
-  logic               y_valid;
-  logic  [   Q_W-1:0] y_idx;
-  logic               y_short;
-  feed_t              y_feed;
-  logic               y_side_b;
-  len_t               y_len;
-  time_t              y_time;
-  cyc_t               y_stamp;
-  logic  [      63:0] y_session;
-  logic  [      63:0] y_seq;
-  logic  [      63:0] y_count;
-  logic  [PROD_W-1:0] y_needed;
+  logic                y_valid;
+  logic  [    Q_W-1:0] y_idx;
+  logic                y_short;
+  feed_t               y_feed;
+  logic                y_side_b;
+  len_t                y_len;
+  time_t               y_time;
+  cyc_t                y_stamp;
+  logic  [       63:0] y_session;
+  logic  [       63:0] y_seq;
+  logic  [COUNT_W-1:0] y_count;
+  logic  [ PROD_W-1:0] y_needed;
+  logic                y_seq_wide;
+  logic                y_count_bad;
+  logic                y_len_short;
+  logic  [  LEN_W-1:0] y_room;
+  len_t                len_now;
+
+  assign len_now = RECOVERY ? len_t'(bytes_after) : (start ? in.start.pay_len : pk_len);
 
   always_ff @(posedge clk) begin
     if (!rst_n) y_valid <= 1'b0;
@@ -227,38 +234,31 @@ module pfh_hdr_decoder
       y_short   <= bytes_after < BYTES_W'(cur_hdr_len);
       y_feed    <= cur_feed;
       y_side_b  <= start ? in.start.side_b : pk_side_b;
-      y_len     <= RECOVERY ? len_t'(bytes_after) : (start ? in.start.pay_len : pk_len);
+      y_len     <= len_now;
       y_time    <= start ? in.start.ingress_time : pk_time;
       y_stamp   <= stamp_now;
       y_session <= cur_session_field.present ? field_value(session_bytes, cur_session_field) : '0;
       y_seq     <= field_value(seq_bytes, cur_seq_field);
-      y_count   <= count_now;
+      y_count   <= count_now[COUNT_W-1:0];
       y_needed  <= needed_now;
     end
   end
 
+  // Sample the feed settings of the length checks once, as the header completes, so that the
+  // malformed flag never starts at the configuration registers
+  always_ff @(posedge clk) begin
+    if (complete) begin
+      y_seq_wide  <= cur_seq_field.wide;
+      y_count_bad <= cur_count_field.wide && (count_now[63:32] != '0);
+      y_len_short <= len_now < LEN_W'(cur_hdr_len);
+      y_room      <= len_now - LEN_W'(cur_hdr_len);
+    end
+  end
+
   // Check the count against the payload
-  logic                  y_seq_wide;
-  logic                  y_count_wide;
-  logic      [      7:0] y_hdr_len;
-  logic      [LEN_W-1:0] room;
-  logic                  count_wide_bad;
-  pkt_desc_t             y_desc;
+  pkt_desc_t y_desc;
 
   always_comb begin
-    y_seq_wide = cfg.feed[0].seq.wide;
-    y_count_wide = cfg.feed[0].count.wide;
-    y_hdr_len = cfg.feed[0].hdr_len;
-    for (int f = 1; f < NUM_FEEDS; f++) begin
-      if (y_feed == FEED_W'(f)) begin
-        y_seq_wide = cfg.feed[f].seq.wide;
-        y_count_wide = cfg.feed[f].count.wide;
-        y_hdr_len = cfg.feed[f].hdr_len;
-      end
-    end
-    count_wide_bad = y_count_wide && (y_count[63:32] != '0);
-    room = y_len - LEN_W'(y_hdr_len);
-
     y_desc = '0;
     y_desc.feed = y_feed;
     y_desc.side_b = y_side_b;
@@ -266,19 +266,18 @@ module pfh_hdr_decoder
     y_desc.session = y_session;
     y_desc.seq = y_seq;
     y_desc.seq_wide = y_seq_wide;
-    y_desc.count = y_count[COUNT_W-1:0];
+    y_desc.count = y_count;
     y_desc.pay_len = y_len;
     y_desc.ingress_time = y_time;
     y_desc.stamp = y_stamp;
-    y_desc.malformed = y_short || (y_len < LEN_W'(y_hdr_len)) || count_wide_bad
-        || (y_needed > PROD_W'(room));
+    y_desc.malformed = y_short || y_len_short || y_count_bad || (y_needed > PROD_W'(y_room));
   end
 
   // Keep the queue
   always_comb begin
     pop = 1'b0;
     for (int f = 0; f < NUM_FEEDS; f++) begin
-      if (desc.pop_valid[f] && (desc.pop_src[f] == SRC_W'(SRC_INDEX))) pop = 1'b1;
+      if (desc.pop_valid[f] && (desc.pop_src[f] == src)) pop = 1'b1;
     end
   end
 

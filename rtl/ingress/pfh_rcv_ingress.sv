@@ -3,11 +3,6 @@
 module pfh_rcv_ingress
   import pfh_pkg::*;
 #(
-    // Kept for the common instance signature
-    /* verilator lint_off UNUSEDPARAM */
-    parameter int unsigned NUM_SRC   = 9,
-    parameter int unsigned SRC_INDEX = 8,
-    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned NUM_FEEDS = FEEDS_MAX
 ) (
     input  logic                               clk,

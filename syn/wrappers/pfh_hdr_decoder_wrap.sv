@@ -13,6 +13,7 @@ module pfh_hdr_decoder_wrap
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
+    input  src_t                       src,
     input  cyc_t                       cfg_cycle,
     input  logic                       in_start_valid,
     input  pkt_start_t                 in_start,
@@ -76,11 +77,11 @@ module pfh_hdr_decoder_wrap
   pfh_hdr_decoder #(
       .NUM_SRC  (NUM_SRC),
       .NUM_FEEDS(NUM_FEEDS),
-      .SRC_INDEX(0),
       .RECOVERY (1'b0)
   ) u_decoder (
       .clk  (clk),
       .rst_n(rst_n),
+      .src  (src),
       .in   (in),
       .cfg  (cfg),
       .desc (desc),

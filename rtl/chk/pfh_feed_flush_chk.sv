@@ -18,7 +18,7 @@ endmodule
 bind pfh_feed_flush pfh_feed_flush_chk u_chk (
     .clk     (clk),
     .rst_n   (rst_n),
-    .enable  (cfg.feed[FEED_INDEX].enable),
+    .enable  (feed_cfg.enable),
     .enable_q(enable_q),
     .pending (pending),
     .busy    (busy)

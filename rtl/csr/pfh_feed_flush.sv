@@ -2,20 +2,16 @@
 
 module pfh_feed_flush
   import pfh_pkg::*;
-#(
-    parameter int unsigned NUM_FEEDS  = 4,
-    parameter int unsigned FEED_INDEX = 0
-) (
+(
     input  logic                clk,
     input  logic                rst_n,
-           pfh_cfg_if.unit      cfg,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the enable bit is read
+    input  feed_cfg_t           feed_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
            pfh_flush_if.monitor flush,
     output logic                flushing
 );
-
-  if (FEED_INDEX >= NUM_FEEDS) begin : g_bad_index
-    $error("FEED_INDEX out of range");
-  end
 
   // Records still between the framer and the output register hold tickets
   logic records_inside;
@@ -31,7 +27,7 @@ module pfh_feed_flush
   logic pending;
   logic active;
 
-  assign active   = !cfg.feed[FEED_INDEX].enable && (enable_q || pending);
+  assign active   = !feed_cfg.enable && (enable_q || pending);
   assign flushing = active && busy;
 
   always_ff @(posedge clk) begin
@@ -39,7 +35,7 @@ module pfh_feed_flush
       enable_q <= 1'b0;
       pending  <= 1'b0;
     end else begin
-      enable_q <= cfg.feed[FEED_INDEX].enable;
+      enable_q <= feed_cfg.enable;
       pending  <= flushing;
     end
   end

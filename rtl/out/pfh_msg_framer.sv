@@ -2,13 +2,14 @@
 
 module pfh_msg_framer
   import pfh_pkg::*;
-#(
-    parameter int unsigned NUM_FEEDS  = 4,
-    parameter int unsigned FEED_INDEX = 0
-) (
+(
     input logic                  clk,
     input logic                  rst_n,
-          pfh_cfg_if.unit        cfg,
+    input feed_t                 feed,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The framer reads the framing and enable fields of its feed only
+    input feed_cfg_t             feed_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
           pfh_path_if.dst        in,
           pfh_msg_if.src         msg,
           pfh_ins_if.src         ins,
@@ -23,10 +24,6 @@ module pfh_msg_framer
   localparam int unsigned BEAT_W = POS_W - 4;
   localparam int unsigned LANES = PATH_BYTES;
   localparam int unsigned CHUNKS = MSG_MAX_BYTES / PATH_BYTES;
-
-  if (FEED_INDEX >= NUM_FEEDS) begin : g_index_check
-    $error("FEED_INDEX must be below NUM_FEEDS");
-  end
 
   typedef enum logic {
     ASM_RUN,
@@ -234,8 +231,8 @@ module pfh_msg_framer
   always_ff @(posedge clk) begin
     if (load && in.first) begin
       ctx           <= in.meta;
-      ctx_numbering <= cfg.feed[FEED_INDEX].numbering;
-      ctx_slot      <= cfg.feed[FEED_INDEX].slot;
+      ctx_numbering <= feed_cfg.numbering;
+      ctx_slot      <= feed_cfg.slot;
     end
   end
 
@@ -259,11 +256,11 @@ module pfh_msg_framer
       .rst_n         (rst_n),
       .start         (walk_start),
       .start_active  (walk_start_active),
-      .hdr_len       (cfg.feed[FEED_INDEX].hdr_len),
-      .len_offset    (cfg.feed[FEED_INDEX].len_offset),
-      .len_width     (cfg.feed[FEED_INDEX].len_width),
-      .len_big_endian(cfg.feed[FEED_INDEX].len_big_endian),
-      .len_adjust    (cfg.feed[FEED_INDEX].len_adjust),
+      .hdr_len       (feed_cfg.hdr_len),
+      .len_offset    (feed_cfg.len_offset),
+      .len_width     (feed_cfg.len_width),
+      .len_big_endian(feed_cfg.len_big_endian),
+      .len_adjust    (feed_cfg.len_adjust),
       .last_idx      (in.meta.last_idx),
       .old_valid     (old_valid),
       .old_data      (old_data),
@@ -294,7 +291,7 @@ module pfh_msg_framer
   );
 
   // Find per-packet units without messages
-  assign start_empty = (cfg.feed[FEED_INDEX].numbering == NUMBER_PER_PACKET) && !in.meta.insert
+  assign start_empty = (feed_cfg.numbering == NUMBER_PER_PACKET) && !in.meta.insert
       && !in.meta.fence && (in.meta.count == '0);
   assign empty_unit = per_packet && ctx_data && (ctx.count == '0);
 
@@ -375,7 +372,7 @@ module pfh_msg_framer
   // Inserted and error records
   always_comb begin
     ins_next              = '0;
-    ins_next.feed         = feed_t'(FEED_INDEX);
+    ins_next.feed         = feed;
     ins_next.ticket       = ticket;
     ins_next.source       = source;
     ins_next.slot         = ctx_slot;
@@ -467,7 +464,7 @@ module pfh_msg_framer
 
   always_comb begin
     msg_next              = '0;
-    msg_next.feed         = feed_t'(FEED_INDEX);
+    msg_next.feed         = feed;
     msg_next.ticket       = ticket;
     msg_next.source       = source;
     msg_next.slot         = ctx_slot;
@@ -496,8 +493,7 @@ module pfh_msg_framer
       bank_latched  <= 1'b0;
     end else begin
       // A disabled feed's fence is discarded, so stop waiting for it once the last packet is out
-      discard   <= discard_next && (cfg.feed[FEED_INDEX].enable || packet_open || old_valid ||
-                                    new_valid);
+      discard   <= discard_next && (feed_cfg.enable || packet_open || old_valid || new_valid);
       seq_fresh <= load && in.first;
       if (emit_msg || emit_ins) begin
         ticket <= ticket + 1'b1;
@@ -530,7 +526,7 @@ module pfh_msg_framer
         asm_state    <= start_empty ? ASM_DONE : ASM_RUN;
         asm_idx      <= '0;
         asm_in_range <= (in.meta.first_idx == '0);
-        asm_start    <= POS_W'(cfg.feed[FEED_INDEX].hdr_len);
+        asm_start    <= POS_W'(feed_cfg.hdr_len);
         fault_seen   <= 1'b0;
         tail_armed   <= 1'b0;
         bank_valid   <= 1'b0;

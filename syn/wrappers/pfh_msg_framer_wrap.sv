@@ -9,46 +9,40 @@ module pfh_msg_framer_wrap
     parameter int unsigned STORE_KIB   = 256,
     parameter int unsigned STORE_BANKS = 4
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  cyc_t                            cfg_cycle,
-    input  feed_cfg_t    [   NUM_FEEDS-1:0] cfg_feed,
-    input  slot_cfg_t    [ PROTO_SLOTS-1:0] cfg_slot,
-    input  logic         [STEP_LIMIT_W-1:0] cfg_step_limit,
-    input  logic                            cfg_mt_wr_valid,
-    input  logic         [ MATCH_IDX_W-1:0] cfg_mt_wr_index,
-    input  match_entry_t                    cfg_mt_wr_entry,
-    input  logic                            in_valid,
-    output logic                            in_ready,
-    input  logic         [     PATH_DW-1:0] in_data,
-    input  logic         [   PATH_NB_W-1:0] in_nbytes,
-    input  logic                            in_first,
-    input  logic                            in_last,
-    input  logic                            in_error,
-    input  path_meta_t                      in_meta,
-    output logic                            msg_valid,
-    input  logic                            msg_ready,
-    output msg_meta_t                       msg_meta,
-    output logic         [      MSG_DW-1:0] msg_data,
-    output logic                            ins_valid,
-    input  logic                            ins_ready,
-    output ins_meta_t                       ins_meta,
-    output logic                            end_valid,
-    input  logic                            end_ready,
-    output end_report_t                     end_report,
-    input  logic         [ PROTO_SLOTS-1:0] active_bank,
-    output logic                            pkt_busy,
-    output slot_t                           pkt_slot,
-    output logic                            pkt_bank,
-    output logic                            issue_valid,
-    output slot_t                           issue_slot,
-    output logic                            issue_bank,
-    output cnt_evt_t                        cnt_feed_framer,
-    output logic                            framer_busy,
-    output ticket_t                         framer_ticket
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  feed_t                         feed,
+    input  feed_cfg_t                     feed_cfg,
+    input  logic                          in_valid,
+    output logic                          in_ready,
+    input  logic        [    PATH_DW-1:0] in_data,
+    input  logic        [  PATH_NB_W-1:0] in_nbytes,
+    input  logic                          in_first,
+    input  logic                          in_last,
+    input  logic                          in_error,
+    input  path_meta_t                    in_meta,
+    output logic                          msg_valid,
+    input  logic                          msg_ready,
+    output msg_meta_t                     msg_meta,
+    output logic        [     MSG_DW-1:0] msg_data,
+    output logic                          ins_valid,
+    input  logic                          ins_ready,
+    output ins_meta_t                     ins_meta,
+    output logic                          end_valid,
+    input  logic                          end_ready,
+    output end_report_t                   end_report,
+    input  logic        [PROTO_SLOTS-1:0] active_bank,
+    output logic                          pkt_busy,
+    output slot_t                         pkt_slot,
+    output logic                          pkt_bank,
+    output logic                          issue_valid,
+    output slot_t                         issue_slot,
+    output logic                          issue_bank,
+    output cnt_evt_t                      cnt_feed_framer,
+    output logic                          framer_busy,
+    output ticket_t                       framer_ticket
 );
 
-  pfh_cfg_if #(.NUM_FEEDS(NUM_FEEDS)) cfg ();
   pfh_path_if in ();
   pfh_msg_if msg ();
   pfh_ins_if ins ();
@@ -60,19 +54,6 @@ module pfh_msg_framer_wrap
   pfh_bank_use_if bank_use ();
   pfh_cnt_evt_if cnt ();
   pfh_flush_if flush ();
-
-  // Drive configuration
-  for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_feed
-    assign cfg.feed[feed] = cfg_feed[feed];
-  end
-  for (genvar slot = 0; slot < PROTO_SLOTS; slot++) begin : g_slot
-    assign cfg.slot[slot] = cfg_slot[slot];
-  end
-  assign cfg.cycle         = cfg_cycle;
-  assign cfg.step_limit    = cfg_step_limit;
-  assign cfg.mt_wr_valid   = cfg_mt_wr_valid;
-  assign cfg.mt_wr_index   = cfg_mt_wr_index;
-  assign cfg.mt_wr_entry   = cfg_mt_wr_entry;
 
   // Connect packet path
   assign in.valid          = in_valid;
@@ -96,7 +77,7 @@ module pfh_msg_framer_wrap
   assign end_rep.ready     = end_ready;
   assign end_report        = end_rep.report;
 
-  // Connect bank use of feed 0
+  // Connect bank use
   assign ucode.active_bank = active_bank;
   assign pkt_busy          = bank_use.pkt_busy;
   assign pkt_slot          = bank_use.pkt_slot;
@@ -108,13 +89,11 @@ module pfh_msg_framer_wrap
   assign framer_busy       = flush.framer_busy;
   assign framer_ticket     = flush.framer_ticket;
 
-  pfh_msg_framer #(
-      .NUM_FEEDS (NUM_FEEDS),
-      .FEED_INDEX(0)
-  ) u_framer (
+  pfh_msg_framer u_framer (
       .clk     (clk),
       .rst_n   (rst_n),
-      .cfg     (cfg),
+      .feed    (feed),
+      .feed_cfg(feed_cfg),
       .in      (in),
       .msg     (msg),
       .ins     (ins),

@@ -132,9 +132,11 @@ module pfh_top
 
   // Gather line lookups
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line_bus
-    assign match.req_valid[line] = match_req[line].valid;
-    assign match.req_group[line] = match_req[line].group;
-    assign match.req_port[line]  = match_req[line].port;
+    assign match.req_valid[line]      = match_req[line].valid;
+    assign match.req_group[line]      = match_req[line].group;
+    assign match.req_port[line]       = match_req[line].port;
+    assign match_req[line].resp_valid = match.resp_valid[line];
+    assign match_req[line].resp       = match.resp[line];
   end
 
   // Gather source heads, verdict room, read ports and ingress events
@@ -262,10 +264,7 @@ module pfh_top
 
   // Line front ends
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
-    pfh_ingress_filter #(
-        .NUM_LINES (NUM_LINES),
-        .LINE_INDEX(line)
-    ) u_filter (
+    pfh_ingress_filter u_filter (
         .clk      (clk),
         .rst_n    (rst_n),
         .s_tdata  (s_line_tdata[line]),
@@ -275,7 +274,7 @@ module pfh_top
         .s_tvalid (s_line_tvalid[line]),
         .s_tready (line_tready[line]),
         .ptp_tod  (ptp_tod),
-        .match    (match),
+        .cfg      (cfg),
         .match_req(match_req[line]),
         .out      (ingress[line]),
         .cnt      (ingress_events[line])
@@ -299,11 +298,11 @@ module pfh_top
     pfh_hdr_decoder #(
         .NUM_SRC  (NUM_SRC),
         .NUM_FEEDS(NUM_FEEDS),
-        .SRC_INDEX(line),
         .RECOVERY (1'b0)
     ) u_decoder (
         .clk  (clk),
         .rst_n(rst_n),
+        .src  (src_t'(line)),
         .in   (ingress[line]),
         .cfg  (cfg),
         .desc (desc),
@@ -313,9 +312,7 @@ module pfh_top
 
   // Recovery input
   pfh_rcv_ingress #(
-      .NUM_SRC  (NUM_SRC),
-      .NUM_FEEDS(NUM_FEEDS),
-      .SRC_INDEX(RCV_SRC)
+      .NUM_FEEDS(NUM_FEEDS)
   ) u_rcv_ingress (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -348,11 +345,11 @@ module pfh_top
   pfh_hdr_decoder #(
       .NUM_SRC  (NUM_SRC),
       .NUM_FEEDS(NUM_FEEDS),
-      .SRC_INDEX(RCV_SRC),
       .RECOVERY (1'b1)
   ) u_rcv_decoder (
       .clk  (clk),
       .rst_n(rst_n),
+      .src  (src_t'(RCV_SRC)),
       .in   (ingress[RCV_SRC]),
       .cfg  (cfg),
       .desc (desc),
@@ -411,13 +408,11 @@ module pfh_top
         .backlog   (backlog[feed])
     );
 
-    pfh_msg_framer #(
-        .NUM_FEEDS (NUM_FEEDS),
-        .FEED_INDEX(feed)
-    ) u_framer (
+    pfh_msg_framer u_framer (
         .clk     (clk),
         .rst_n   (rst_n),
-        .cfg     (cfg),
+        .feed    (feed_t'(feed)),
+        .feed_cfg(cfg.feed[feed]),
         .in      (framer_in[feed]),
         .msg     (framed[feed]),
         .ins     (inserted[feed]),
@@ -428,13 +423,10 @@ module pfh_top
         .flush   (flush[feed])
     );
 
-    pfh_feed_flush #(
-        .NUM_FEEDS (NUM_FEEDS),
-        .FEED_INDEX(feed)
-    ) u_flush (
+    pfh_feed_flush u_flush (
         .clk     (clk),
         .rst_n   (rst_n),
-        .cfg     (cfg),
+        .feed_cfg(cfg.feed[feed]),
         .flush   (flush[feed]),
         .flushing(status.feed_flushing[feed])
     );

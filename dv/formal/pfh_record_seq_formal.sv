@@ -259,8 +259,25 @@ module pfh_record_seq_formal
     assign skid_record = u_dut.u_out.skid_data;
     assign skid_valid  = u_dut.u_out.skid_valid;
 
-    eng_result_t res_entry[NUM_ENGINES][QUEUE_DEPTH];
-    ins_meta_t ins_entry[NUM_FEEDS][QUEUE_DEPTH];
+    // Fields of the sequencer's queue entries that the invariants read. The stamp fields between
+    // ticket and sequence are 51 bits in a result and 35 bits in an inserted record.
+    typedef struct packed {
+      feed_t                    feed;
+      ticket_t                  ticket;
+      logic [50:0]              stamp;
+      seq_t                     seq;
+      logic [TIME_W+BODY_W-1:0] rest;
+    } res_view_t;
+
+    typedef struct packed {
+      ticket_t             ticket;
+      logic [34:0]         stamp;
+      seq_t                seq;
+      logic [TIME_W+127:0] rest;
+    } ins_view_t;
+
+    res_view_t res_entry[NUM_ENGINES][QUEUE_DEPTH];
+    ins_view_t ins_entry[NUM_FEEDS][QUEUE_DEPTH];
     logic [2:0] res_fill[NUM_ENGINES];
     logic [2:0] ins_fill[NUM_FEEDS];
 
@@ -312,13 +329,11 @@ module pfh_record_seq_formal
       // Result queues
       for (int e = 0; e < NUM_ENGINES; e++) begin
         for (int j = 0; j < QUEUE_DEPTH; j++) begin
-          eng_result_t entry;
+          res_view_t entry;
           entry = res_entry[e][j];
           if (32'(j) < 32'(res_fill[e])) begin
-            if (32'(entry.meta.feed) >= NUM_FEEDS || entry.meta.seq != seq_t'(entry.meta.ticket))
-              malformed = 1'b1;
-            else
-              in_flight[FEED_IDX_W'(entry.meta.feed)] = in_flight[FEED_IDX_W'(entry.meta.feed)] + 1'b1;
+            if (32'(entry.feed) >= NUM_FEEDS || entry.seq != seq_t'(entry.ticket)) malformed = 1'b1;
+            else in_flight[FEED_IDX_W'(entry.feed)] = in_flight[FEED_IDX_W'(entry.feed)] + 1'b1;
           end
         end
       end
@@ -326,10 +341,10 @@ module pfh_record_seq_formal
       // Inserted-record queues
       for (int q = 0; q < NUM_FEEDS; q++) begin
         for (int j = 0; j < QUEUE_DEPTH; j++) begin
-          ins_meta_t entry;
+          ins_view_t entry;
           entry = ins_entry[q][j];
           if (32'(j) < 32'(ins_fill[q])) begin
-            if (32'(entry.feed) != q || entry.seq != seq_t'(entry.ticket)) malformed = 1'b1;
+            if (entry.seq != seq_t'(entry.ticket)) malformed = 1'b1;
             else in_flight[q] = in_flight[q] + 1'b1;
           end
         end

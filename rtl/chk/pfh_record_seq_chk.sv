@@ -12,29 +12,29 @@ module pfh_record_seq_chk
     localparam int unsigned RES_COUNT_W = $clog2(RES_DEPTH + 1),
     localparam int unsigned INS_COUNT_W = $clog2(INS_DEPTH + 1)
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic      [      REC_W-1:0] m_tdata,
-    input logic                        m_tvalid,
-    input logic                        m_tready,
-    input logic                        skid_full,
-    input logic      [NUM_ENGINES-1:0] res_push,
-    input logic      [  NUM_FEEDS-1:0] ins_push,
-    input logic      [RES_COUNT_W-1:0] res_count     [NUM_ENGINES],
-    input logic      [INS_COUNT_W-1:0] ins_count     [  NUM_FEEDS],
-    input logic      [NUM_ENGINES-1:0] res_head_valid,
-    input logic      [  NUM_FEEDS-1:0] ins_head_valid,
-    input ins_meta_t                   ins_head      [  NUM_FEEDS],
-    input feed_t                       cand_feed     [   NUM_CAND],
-    input ticket_t                     cand_ticket   [   NUM_CAND],
-    input ticket_t                     next_ticket   [  NUM_FEEDS],
-    input logic      [   NUM_CAND-1:0] eligible,
-    input logic      [   NUM_CAND-1:0] grant,
-    input logic                        take,
-    input logic                        take_drop,
-    input logic      [ FEED_IDX_W-1:0] take_feed,
-    input ticket_t                     take_ticket,
-    input logic      [      REC_W-1:0] take_record
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic    [      REC_W-1:0] m_tdata,
+    input logic                      m_tvalid,
+    input logic                      m_tready,
+    input logic                      skid_full,
+    input logic    [NUM_ENGINES-1:0] res_push,
+    input logic    [  NUM_FEEDS-1:0] ins_push,
+    input logic    [RES_COUNT_W-1:0] res_count     [NUM_ENGINES],
+    input logic    [INS_COUNT_W-1:0] ins_count     [  NUM_FEEDS],
+    input logic    [NUM_ENGINES-1:0] res_head_valid,
+    input logic    [  NUM_FEEDS-1:0] ins_head_valid,
+    input feed_t                     ins_feed      [  NUM_FEEDS],
+    input feed_t                     cand_feed     [   NUM_CAND],
+    input ticket_t                   cand_ticket   [   NUM_CAND],
+    input ticket_t                   next_ticket   [  NUM_FEEDS],
+    input logic    [   NUM_CAND-1:0] eligible,
+    input logic    [   NUM_CAND-1:0] grant,
+    input logic                      take,
+    input logic                      take_drop,
+    input logic    [ FEED_IDX_W-1:0] take_feed,
+    input ticket_t                   take_ticket,
+    input logic    [      REC_W-1:0] take_record
 );
 
   localparam int unsigned HELD_W = 16;
@@ -165,7 +165,7 @@ module pfh_record_seq_chk
     assert property (@(posedge clk) disable iff (!rst_n) ins_count[feed] <= INS_COUNT_W'(INS_DEPTH));
 
     a_ins_feed :
-    assert property (@(posedge clk) disable iff (!rst_n) ins_head_valid[feed] |-> 32'(ins_head[feed].feed) == feed);
+    assert property (@(posedge clk) disable iff (!rst_n) ins_push[feed] |-> 32'(ins_feed[feed]) == feed);
 
     a_ins_window :
     assert property (@(posedge clk) disable iff (!rst_n) ins_head_valid[feed] |-> ticket_t'(
@@ -221,7 +221,7 @@ bind pfh_record_seq pfh_record_seq_chk #(
     .ins_count     (ins_count),
     .res_head_valid(res_head_valid),
     .ins_head_valid(ins_head_valid),
-    .ins_head      (ins_head),
+    .ins_feed      (ins_feed),
     .cand_feed     (cand_feed),
     .cand_ticket   (cand_ticket),
     .next_ticket   (next_ticket),

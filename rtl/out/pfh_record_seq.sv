@@ -34,8 +34,6 @@ module pfh_record_seq
   localparam int unsigned NUM_CAND = NUM_ENGINES + NUM_FEEDS;
   localparam int unsigned CAND_W = (NUM_CAND > 1) ? $clog2(NUM_CAND) : 1;
   localparam int unsigned FEED_IDX_W = (NUM_FEEDS > 1) ? $clog2(NUM_FEEDS) : 1;
-  localparam int unsigned RES_W = $bits(eng_result_t);
-  localparam int unsigned INS_W = $bits(ins_meta_t);
   localparam int unsigned RES_COUNT_W = $clog2(RES_DEPTH + 1);
   localparam int unsigned INS_COUNT_W = $clog2(INS_DEPTH + 1);
 
@@ -43,91 +41,161 @@ module pfh_record_seq
     $error("tickets in flight per feed can reach 2^(TICKET_W-1)");
   end
 
-  eng_result_t                   res_head       [NUM_ENGINES];
-  logic        [NUM_ENGINES-1:0] res_head_valid;
-  logic        [NUM_ENGINES-1:0] res_pop;
-  logic        [NUM_ENGINES-1:0] res_room;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Queue fill levels are read by the bound checker only
-  logic        [RES_COUNT_W-1:0] res_count      [NUM_ENGINES];
-  logic        [INS_COUNT_W-1:0] ins_count      [  NUM_FEEDS];
-  logic        [NUM_ENGINES-1:0] res_push;
-  logic        [  NUM_FEEDS-1:0] ins_push;
-  /* verilator lint_on UNUSEDSIGNAL */
-  ins_meta_t                     ins_head       [  NUM_FEEDS];
-  logic        [  NUM_FEEDS-1:0] ins_head_valid;
-  logic        [  NUM_FEEDS-1:0] ins_pop;
-  logic        [  NUM_FEEDS-1:0] ins_room;
+  // Queue entries hold only the record fields that leave, stamped on the way in
+  typedef struct packed {
+    feed_t             feed;
+    ticket_t           ticket;
+    rec_kind_e         kind;
+    flags_t            flags;
+    logic [3:0]        source;
+    slot_t             slot;
+    logic [7:0]        msg_type;
+    logic [7:0]        action;
+    idx_t              index;
+    seq_t              seq;
+    time_t             ingress_time;
+    logic [BODY_W-1:0] body;
+  } res_entry_t;
 
-  ticket_t                       next_ticket    [  NUM_FEEDS];
-  logic        [   NUM_CAND-1:0] eligible;
-  feed_t                         cand_feed      [   NUM_CAND];
-  ticket_t                       cand_ticket    [   NUM_CAND];
-  record_t                       cand_record    [   NUM_CAND];
-  logic        [   NUM_CAND-1:0] grant;
-  logic        [     CAND_W-1:0] grant_index;
-  logic                          grant_valid;
-  logic                          take;
-  logic                          take_drop;
-  logic        [ FEED_IDX_W-1:0] take_feed;
-  ticket_t                       take_ticket;
-  record_t                       take_record;
-  logic                          out_ready;
+  typedef struct packed {
+    ticket_t     ticket;
+    rec_kind_e   kind;
+    flags_t      flags;
+    logic [3:0]  source;
+    slot_t       slot;
+    idx_t        index;
+    seq_t        seq;
+    time_t       ingress_time;
+    logic [63:0] body_low;
+    logic [63:0] body_high;
+  } ins_entry_t;
+
+  localparam int unsigned RES_W = $bits(res_entry_t);
+  localparam int unsigned INS_W = $bits(ins_entry_t);
+
+  res_entry_t                   res_head       [NUM_ENGINES];
+  logic       [NUM_ENGINES-1:0] res_head_valid;
+  logic       [NUM_ENGINES-1:0] res_pop;
+  logic       [NUM_ENGINES-1:0] res_room;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Queue fill levels and the feed of an arriving inserted record are read by the bound checker only
+  logic       [RES_COUNT_W-1:0] res_count      [NUM_ENGINES];
+  logic       [INS_COUNT_W-1:0] ins_count      [  NUM_FEEDS];
+  logic       [NUM_ENGINES-1:0] res_push;
+  logic       [  NUM_FEEDS-1:0] ins_push;
+  feed_t                        ins_feed       [  NUM_FEEDS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  ins_entry_t                   ins_head       [  NUM_FEEDS];
+  logic       [  NUM_FEEDS-1:0] ins_head_valid;
+  logic       [  NUM_FEEDS-1:0] ins_pop;
+  logic       [  NUM_FEEDS-1:0] ins_room;
+
+  ticket_t                      next_ticket    [  NUM_FEEDS];
+  logic       [   NUM_CAND-1:0] eligible;
+  feed_t                        cand_feed      [   NUM_CAND];
+  ticket_t                      cand_ticket    [   NUM_CAND];
+  record_t                      cand_record    [   NUM_CAND];
+  logic       [   NUM_CAND-1:0] grant;
+  logic       [     CAND_W-1:0] grant_index;
+  logic                         grant_valid;
+  logic                         take;
+  logic                         take_drop;
+  logic       [ FEED_IDX_W-1:0] take_feed;
+  ticket_t                      take_ticket;
+  record_t                      take_record;
+  logic                         out_ready;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the kind and feed of a leaving record are counted
-  record_t                       out_record;
+  record_t                      out_record;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          out_fire;
+  logic                         out_fire;
 
   // Stamp an engine result
-  function automatic record_t stamp_result(eng_result_t result);
-    record_t record;
-    record                         = '0;
-    record.kind                    = result.kind;
-    record.flags                   = result.meta.flags;
-    record.flags[FLAG_FIELD_ERROR] = result.meta.flags[FLAG_FIELD_ERROR] | result.field_error;
-    record.feed                    = 4'(result.meta.feed);
-    record.source                  = result.meta.source;
-    record.slot                    = result.meta.slot;
-    record.msg_type                = result.msg_type;
-    record.action                  = result.action;
-    record.seq                     = result.meta.seq;
-    record.ingress_time            = result.meta.ingress_time;
+  function automatic res_entry_t stamp_result(eng_result_t result);
+    res_entry_t entry;
+    entry                         = '0;
+    entry.feed                    = result.meta.feed;
+    entry.ticket                  = result.meta.ticket;
+    entry.kind                    = result.kind;
+    entry.flags                   = result.meta.flags;
+    entry.flags[FLAG_FIELD_ERROR] = result.meta.flags[FLAG_FIELD_ERROR] | result.field_error;
+    entry.source                  = result.meta.source;
+    entry.slot                    = result.meta.slot;
+    entry.msg_type                = result.msg_type;
+    entry.action                  = result.action;
+    entry.seq                     = result.meta.seq;
+    entry.ingress_time            = result.meta.ingress_time;
     if (result.kind == REC_MESSAGE) begin
-      record.index = result.meta.index;
-      record.body  = result.body;
+      entry.index = result.meta.index;
+      entry.body  = result.body;
     end else begin
-      record.index = result.cause;
+      entry.index = result.cause;
     end
-    return record;
+    return entry;
   endfunction
 
   // Stamp an inserted record. A session record carries the old session ID in rec.count and the
   // new one in rec.aux, every other kind its first unit and unit count in rec.first and rec.count.
   /* verilator lint_off UNUSEDSIGNAL */
-  // The ticket was matched before stamping
-  function automatic record_t stamp_inserted(ins_meta_t meta);
+  // The queue gives the feed, and the cause already sits in the index
+  function automatic ins_entry_t stamp_inserted(ins_meta_t meta);
     /* verilator lint_on UNUSEDSIGNAL */
+    ins_entry_t entry;
+    entry.ticket       = meta.ticket;
+    entry.kind         = meta.rec.kind;
+    entry.flags        = meta.flags;
+    entry.source       = meta.source;
+    entry.slot         = meta.slot;
+    entry.index        = meta.index;
+    entry.seq          = meta.seq;
+    entry.ingress_time = meta.ingress_time;
+    if (meta.rec.kind == REC_SESSION) begin
+      entry.body_low  = meta.rec.count;
+      entry.body_high = meta.rec.aux;
+    end else begin
+      entry.body_low  = meta.rec.first;
+      entry.body_high = meta.rec.count;
+    end
+    return entry;
+  endfunction
+
+  // Build the record of a queue head
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The ticket was matched before the record is built
+  function automatic record_t result_record(res_entry_t entry);
     record_t record;
     record              = '0;
-    record.kind         = meta.rec.kind;
-    record.flags        = meta.flags;
-    record.feed         = 4'(meta.feed);
-    record.source       = meta.source;
-    record.slot         = meta.slot;
-    record.index        = meta.index;
-    record.seq          = meta.seq;
-    record.ingress_time = meta.ingress_time;
-    if (meta.rec.kind == REC_SESSION) begin
-      record.body[63:0]   = meta.rec.count;
-      record.body[127:64] = meta.rec.aux;
-    end else begin
-      record.body[63:0]   = meta.rec.first;
-      record.body[127:64] = meta.rec.count;
-    end
+    record.kind         = entry.kind;
+    record.flags        = entry.flags;
+    record.feed         = 4'(entry.feed);
+    record.source       = entry.source;
+    record.slot         = entry.slot;
+    record.msg_type     = entry.msg_type;
+    record.action       = entry.action;
+    record.index        = entry.index;
+    record.seq          = entry.seq;
+    record.ingress_time = entry.ingress_time;
+    record.body         = entry.body;
     return record;
   endfunction
+
+  function automatic record_t inserted_record(ins_entry_t entry, feed_t feed);
+    record_t record;
+    record              = '0;
+    record.kind         = entry.kind;
+    record.flags        = entry.flags;
+    record.feed         = 4'(feed);
+    record.source       = entry.source;
+    record.slot         = entry.slot;
+    record.index        = entry.index;
+    record.seq          = entry.seq;
+    record.ingress_time = entry.ingress_time;
+    record.body[63:0]   = entry.body_low;
+    record.body[127:64] = entry.body_high;
+    return record;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Engine output queues
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_res
@@ -139,16 +207,16 @@ module pfh_record_seq
         .rst_n    (rst_n),
         .in_valid (res[engine].valid),
         .in_ready (res_room[engine]),
-        .in_data  (res[engine].result),
+        .in_data  (stamp_result(res[engine].result)),
         .out_valid(res_head_valid[engine]),
         .out_ready(res_pop[engine]),
         .out_data (res_head[engine]),
         .count    (res_count[engine])
     );
 
-    assign cand_feed[engine]   = res_head[engine].meta.feed;
-    assign cand_ticket[engine] = res_head[engine].meta.ticket;
-    assign cand_record[engine] = stamp_result(res_head[engine]);
+    assign cand_feed[engine]   = res_head[engine].feed;
+    assign cand_ticket[engine] = res_head[engine].ticket;
+    assign cand_record[engine] = result_record(res_head[engine]);
     assign res[engine].ready   = rst_n && res_room[engine];
     assign res_pop[engine]     = take && grant[engine];
     assign res_push[engine]    = res[engine].valid && res[engine].ready;
@@ -164,7 +232,7 @@ module pfh_record_seq
         .rst_n    (rst_n),
         .in_valid (ins[feed].valid),
         .in_ready (ins_room[feed]),
-        .in_data  (ins[feed].meta),
+        .in_data  (stamp_inserted(ins[feed].meta)),
         .out_valid(ins_head_valid[feed]),
         .out_ready(ins_pop[feed]),
         .out_data (ins_head[feed]),
@@ -173,10 +241,11 @@ module pfh_record_seq
 
     assign cand_feed[NUM_ENGINES+feed]   = feed_t'(feed);
     assign cand_ticket[NUM_ENGINES+feed] = ins_head[feed].ticket;
-    assign cand_record[NUM_ENGINES+feed] = stamp_inserted(ins_head[feed]);
+    assign cand_record[NUM_ENGINES+feed] = inserted_record(ins_head[feed], feed_t'(feed));
     assign ins[feed].ready               = rst_n && ins_room[feed];
     assign ins_pop[feed]                 = take && grant[NUM_ENGINES+feed];
     assign ins_push[feed]                = ins[feed].valid && ins[feed].ready;
+    assign ins_feed[feed]                = ins[feed].meta.feed;
   end
 
   // Match each head against its feed's next ticket

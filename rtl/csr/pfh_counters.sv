@@ -34,7 +34,6 @@ module pfh_counters
   cnt_evt_t             feed_tracker_q[NUM_FEEDS];
   cnt_evt_t             src_tracker_q [NUM_FEEDS];
   src_t                 tracker_src_q [NUM_FEEDS];
-  cnt_evt_t             feed_framer_q [NUM_FEEDS];
   cnt_evt_t             feed_output_q [NUM_FEEDS];
 
   // Counter state
@@ -63,7 +62,6 @@ module pfh_counters
         feed_tracker_q[f] <= '0;
         src_tracker_q[f]  <= '0;
         tracker_src_q[f]  <= '0;
-        feed_framer_q[f]  <= '0;
         feed_output_q[f]  <= '0;
       end
     end else begin
@@ -72,7 +70,6 @@ module pfh_counters
         feed_tracker_q[f] <= cnt.feed_tracker[f];
         src_tracker_q[f]  <= cnt.src_tracker[f] & SRC_KEPT;
         tracker_src_q[f]  <= cnt.tracker_src[f];
-        feed_framer_q[f]  <= cnt.feed_framer[f];
         feed_output_q[f]  <= cnt.feed_output[f];
       end
     end
@@ -92,8 +89,7 @@ module pfh_counters
     end
     for (int f = 0; f < NUM_FEEDS; f++) begin
       for (int k = 0; k < CNT_KINDS; k++) begin
-        feed_inc[f][k] = INC_W'(feed_tracker_q[f][k]) + INC_W'(feed_framer_q[f][k]) +
-            INC_W'(feed_output_q[f][k]);
+        feed_inc[f][k] = INC_W'(feed_tracker_q[f][k]) + INC_W'(feed_output_q[f][k]);
       end
     end
   end

@@ -14,9 +14,6 @@ interface pfh_cnt_if #(
   cnt_evt_t src_tracker [NUM_FEEDS];
   src_t     tracker_src [NUM_FEEDS];
 
-  // Framer events per feed
-  cnt_evt_t feed_framer [NUM_FEEDS];
-
   // Records leaving, per feed
   cnt_evt_t feed_output [NUM_FEEDS];
 
@@ -26,7 +23,6 @@ interface pfh_cnt_if #(
       input feed_tracker,
       input src_tracker,
       input tracker_src,
-      input feed_framer,
       input feed_output
   );
 endinterface

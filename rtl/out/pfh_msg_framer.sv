@@ -16,7 +16,6 @@ module pfh_msg_framer
           pfh_end_if.framer      end_rep,
           pfh_ucode_if.framer    ucode,
           pfh_bank_use_if.framer bank_use,
-          pfh_cnt_evt_if.src     cnt,
           pfh_flush_if.framer    flush
 );
 
@@ -617,8 +616,6 @@ module pfh_msg_framer
   assign bank_use.issue_slot  = msg_meta_q.slot;
   assign bank_use.issue_bank  = msg_meta_q.bank;
 
-  // Error and gap counts are taken at the record output
-  assign cnt.events           = '0;
   assign flush.framer_busy    = window_busy || output_busy;
   assign flush.framer_ticket  = ticket;
 

@@ -121,7 +121,6 @@ module pfh_top
   pfh_backlog_if backlog[NUM_FEEDS] ();
   pfh_tracker_status_if tracker_status[NUM_FEEDS] ();
   pfh_tracker_cnt_if tracker_events[NUM_FEEDS] ();
-  pfh_cnt_evt_if framer_events[NUM_FEEDS] ();
   pfh_bank_use_if bank_use[NUM_FEEDS] ();
   pfh_flush_if flush[NUM_FEEDS] ();
 
@@ -180,7 +179,6 @@ module pfh_top
     assign cnt.feed_tracker[feed]    = tracker_events[feed].feed_events;
     assign cnt.src_tracker[feed]     = tracker_events[feed].src_events;
     assign cnt.tracker_src[feed]     = tracker_events[feed].src;
-    assign cnt.feed_framer[feed]     = framer_events[feed].events;
     assign ucode.pkt_busy[feed]      = bank_use[feed].pkt_busy;
     assign ucode.pkt_slot[feed]      = bank_use[feed].pkt_slot;
     assign ucode.pkt_bank[feed]      = bank_use[feed].pkt_bank;
@@ -419,7 +417,6 @@ module pfh_top
         .end_rep (end_rep[feed]),
         .ucode   (ucode),
         .bank_use(bank_use[feed]),
-        .cnt     (framer_events[feed]),
         .flush   (flush[feed])
     );
 

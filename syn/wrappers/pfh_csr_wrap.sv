@@ -68,7 +68,6 @@ module pfh_csr_wrap
     input  cnt_evt_t     [   NUM_FEEDS-1:0]              cnt_feed_tracker,
     input  cnt_evt_t     [   NUM_FEEDS-1:0]              cnt_src_tracker,
     input  src_t         [   NUM_FEEDS-1:0]              cnt_tracker_src,
-    input  cnt_evt_t     [   NUM_FEEDS-1:0]              cnt_feed_framer,
     input  cnt_evt_t     [   NUM_FEEDS-1:0]              cnt_feed_output
 );
 
@@ -124,7 +123,6 @@ module pfh_csr_wrap
     assign cnt.feed_tracker[feed]   = cnt_feed_tracker[feed];
     assign cnt.src_tracker[feed]    = cnt_src_tracker[feed];
     assign cnt.tracker_src[feed]    = cnt_tracker_src[feed];
-    assign cnt.feed_framer[feed]    = cnt_feed_framer[feed];
     assign cnt.feed_output[feed]    = cnt_feed_output[feed];
   end
   assign status.feed_direct   = status_feed_direct;

@@ -38,7 +38,6 @@ module pfh_msg_framer_wrap
     output logic                          issue_valid,
     output slot_t                         issue_slot,
     output logic                          issue_bank,
-    output cnt_evt_t                      cnt_feed_framer,
     output logic                          framer_busy,
     output ticket_t                       framer_ticket
 );
@@ -52,7 +51,6 @@ module pfh_msg_framer_wrap
       .NUM_ENGINES(NUM_ENGINES)
   ) ucode ();
   pfh_bank_use_if bank_use ();
-  pfh_cnt_evt_if cnt ();
   pfh_flush_if flush ();
 
   // Connect packet path
@@ -85,7 +83,6 @@ module pfh_msg_framer_wrap
   assign issue_valid       = bank_use.issue_valid;
   assign issue_slot        = bank_use.issue_slot;
   assign issue_bank        = bank_use.issue_bank;
-  assign cnt_feed_framer   = cnt.events;
   assign framer_busy       = flush.framer_busy;
   assign framer_ticket     = flush.framer_ticket;
 
@@ -100,7 +97,6 @@ module pfh_msg_framer_wrap
       .end_rep (end_rep),
       .ucode   (ucode),
       .bank_use(bank_use),
-      .cnt     (cnt),
       .flush   (flush)
   );
 endmodule

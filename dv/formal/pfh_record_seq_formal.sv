@@ -7,6 +7,8 @@ module pfh_record_seq_formal
     parameter  int unsigned NUM_ENGINES    = 2,
     parameter  bit          CHECK_ORDER    = 1'b1,
     parameter  bit          CHECK_PROGRESS = 1'b1,
+    parameter  int unsigned RES_DEPTH      = 3,
+    parameter  int unsigned INS_DEPTH      = 2,
     localparam int unsigned NUM_SRC        = NUM_ENGINES + NUM_FEEDS,
     localparam int unsigned SRC_W          = $clog2(NUM_SRC)
 ) (
@@ -48,7 +50,9 @@ module pfh_record_seq_formal
 
   pfh_record_seq #(
       .NUM_FEEDS  (NUM_FEEDS),
-      .NUM_ENGINES(NUM_ENGINES)
+      .NUM_ENGINES(NUM_ENGINES),
+      .RES_DEPTH  (RES_DEPTH),
+      .INS_DEPTH  (INS_DEPTH)
   ) u_dut (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -246,7 +250,6 @@ module pfh_record_seq_formal
 
   // Count the records in flight and place each output-stage record, which lets induction close
   if (CHECK_ORDER) begin : g_flight
-    localparam int unsigned QUEUE_DEPTH = 4;
 
     record_t skid_record;
     logic skid_valid;
@@ -276,29 +279,45 @@ module pfh_record_seq_formal
       logic [TIME_W+127:0] rest;
     } ins_view_t;
 
-    res_view_t res_entry[NUM_ENGINES][QUEUE_DEPTH];
-    ins_view_t ins_entry[NUM_FEEDS][QUEUE_DEPTH];
+    res_view_t res_entry[NUM_ENGINES][RES_DEPTH];
+    ins_view_t ins_entry[NUM_FEEDS][INS_DEPTH];
     logic [2:0] res_fill[NUM_ENGINES];
     logic [2:0] ins_fill[NUM_FEEDS];
 
+    // Read entry j behind each queue head and check the pointers, both modulo the queue's depth.
+    // A full queue has equal pointers.
     for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_res_ptr
-      assign res_fill[e] = u_dut.g_res[e].u_queue.count;
-      for (genvar j = 0; j < QUEUE_DEPTH; j++) begin : g_entry
+      int unsigned rd;
+      int unsigned wr;
+      int unsigned fill;
+
+      assign rd = 32'(u_dut.g_res[e].u_queue.rd_ptr);
+      assign wr = 32'(u_dut.g_res[e].u_queue.wr_ptr);
+      assign fill = 32'(u_dut.g_res[e].u_queue.count);
+      assign res_fill[e] = 3'(fill);
+      for (genvar j = 0; j < RES_DEPTH; j++) begin : g_entry
         assign res_entry[e][j] =
-            u_dut.g_res[e].u_queue.mem[2'(u_dut.g_res[e].u_queue.rd_ptr + 2'(j))];
+            u_dut.g_res[e].u_queue.mem[(rd + j >= RES_DEPTH) ? rd + j - RES_DEPTH : rd + j];
       end
-      assign res_ptr_ok[e] = 2'(u_dut.g_res[e].u_queue.wr_ptr - u_dut.g_res[e].u_queue.rd_ptr) ==
-          2'(u_dut.g_res[e].u_queue.count) && u_dut.g_res[e].u_queue.count <= 3'(QUEUE_DEPTH);
+      assign res_ptr_ok[e] = rd < RES_DEPTH && wr < RES_DEPTH && fill <= RES_DEPTH &&
+          ((wr >= rd) ? wr - rd : wr + RES_DEPTH - rd) == ((fill == RES_DEPTH) ? 0 : fill);
     end
 
     for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_ins_ptr
-      assign ins_fill[f] = u_dut.g_ins[f].u_queue.count;
-      for (genvar j = 0; j < QUEUE_DEPTH; j++) begin : g_entry
+      int unsigned rd;
+      int unsigned wr;
+      int unsigned fill;
+
+      assign rd = 32'(u_dut.g_ins[f].u_queue.rd_ptr);
+      assign wr = 32'(u_dut.g_ins[f].u_queue.wr_ptr);
+      assign fill = 32'(u_dut.g_ins[f].u_queue.count);
+      assign ins_fill[f] = 3'(fill);
+      for (genvar j = 0; j < INS_DEPTH; j++) begin : g_entry
         assign ins_entry[f][j] =
-            u_dut.g_ins[f].u_queue.mem[2'(u_dut.g_ins[f].u_queue.rd_ptr + 2'(j))];
+            u_dut.g_ins[f].u_queue.mem[(rd + j >= INS_DEPTH) ? rd + j - INS_DEPTH : rd + j];
       end
-      assign ins_ptr_ok[f] = 2'(u_dut.g_ins[f].u_queue.wr_ptr - u_dut.g_ins[f].u_queue.rd_ptr) ==
-          2'(u_dut.g_ins[f].u_queue.count) && u_dut.g_ins[f].u_queue.count <= 3'(QUEUE_DEPTH);
+      assign ins_ptr_ok[f] = rd < INS_DEPTH && wr < INS_DEPTH && fill <= INS_DEPTH &&
+          ((wr >= rd) ? wr - rd : wr + INS_DEPTH - rd) == ((fill == INS_DEPTH) ? 0 : fill);
     end
 
     always_comb begin
@@ -328,7 +347,7 @@ module pfh_record_seq_formal
 
       // Result queues
       for (int e = 0; e < NUM_ENGINES; e++) begin
-        for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        for (int j = 0; j < RES_DEPTH; j++) begin
           res_view_t entry;
           entry = res_entry[e][j];
           if (32'(j) < 32'(res_fill[e])) begin
@@ -340,7 +359,7 @@ module pfh_record_seq_formal
 
       // Inserted-record queues
       for (int q = 0; q < NUM_FEEDS; q++) begin
-        for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        for (int j = 0; j < INS_DEPTH; j++) begin
           ins_view_t entry;
           entry = ins_entry[q][j];
           if (32'(j) < 32'(ins_fill[q])) begin

@@ -4,7 +4,9 @@ module pfh_record_seq
   import pfh_pkg::*;
 #(
     parameter int unsigned NUM_FEEDS   = 4,
-    parameter int unsigned NUM_ENGINES = 4
+    parameter int unsigned NUM_ENGINES = 4,
+    parameter int unsigned RES_DEPTH   = 3,
+    parameter int unsigned INS_DEPTH   = 2
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -23,11 +25,9 @@ module pfh_record_seq
   // A record holds its ticket from the framer until it leaves here. Per feed that is at most the
   // framer's two output registers, the dispatch skid and engine registers (1 + NUM_ENGINES), what
   // each engine holds (ENGINE_HELD, taken as twice its four result contexts), and these queues.
-  // With the large build this is 2 + 5 + 4 * 8 + 4 * RES_DEPTH + INS_DEPTH = 59 tickets, below
+  // With the large build this is 2 + 5 + 4 * 8 + 4 * RES_DEPTH + INS_DEPTH = 53 tickets, below
   // 2^(TICKET_W-1) = 128, so the equality match on a wrapping ticket never sees two records of one
   // feed with the same value. The bound checker asserts the distance at every queue head.
-  localparam int unsigned RES_DEPTH = 4;
-  localparam int unsigned INS_DEPTH = 4;
   localparam int unsigned ENGINE_HELD = 8;
   localparam int unsigned IN_FLIGHT_MAX = 2 + 1 + NUM_ENGINES + NUM_ENGINES * ENGINE_HELD
       + NUM_ENGINES * RES_DEPTH + INS_DEPTH;

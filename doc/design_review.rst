@@ -402,3 +402,29 @@ checked again in the pipeline model.
        are discarded uncounted, and ``FLUSHING`` in ``STATE`` reads 1 until
        the feed holds nothing. An enable is refused while it reads 1.
      - Top-level test ``feed_disable`` (both builds).
+
+Record sequencer queue depths
+-----------------------------
+
+Each engine result queue of the record sequencer keeps three entries and each
+inserted-record queue two, down from four, to bring the unit within its cell
+budget. The change was reviewed before it was built, with this finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A result queue of depth 3 after three pushes without a pop holds
+       equal pointers and a count of 3. The proof wrapper read entries and
+       checked pointers modulo 4, so its invariant failed in the base case,
+       and at depth 2 it read an entry past the end of the queue.
+     - Major
+     - The proof wrapper takes both depths as parameters, passes them to the
+       sequencer, and reads entries and checks pointers modulo each queue's
+       own depth, with equal pointers for a full queue.
+     - ``record_seq/order`` and ``record_seq/progress`` at depths 3 and 2,
+       which pass.

@@ -1279,7 +1279,8 @@ file) or a missing tool fails the target. Work folders go to
      - Bounded, depth 13, smtbmc with bitwuzla
      - No failure to depth 13
    * - ``record_seq/order``
-     - ``pfh_record_seq``, 2 feeds, 2 engines
+     - ``pfh_record_seq``, 2 feeds, 2 engines, result queues of 3 and
+       inserted-record queues of 2 entries as in the builds
      - Each feed's records leave in ticket order, none twice and none
        skipped (``a_out_order``, ``a_out_feed``), and the records of a feed
        inside the sequencer and its sources always number the tickets issued
@@ -1288,7 +1289,7 @@ file) or a missing tool fails the target. Work folders go to
      - k-induction, depth 2, smtbmc with bitwuzla
      - Proved
    * - ``record_seq/progress``
-     - ``pfh_record_seq``, 2 feeds, 2 engines
+     - ``pfh_record_seq``, 2 feeds, 2 engines, queue depths as above
      - An eligible queue head is taken before as many takes of other heads
        as there are queues, 4 at this size (``a_eligible_taken``), and an eligible record is taken by the second
        of two cycles in which ``m_tready`` is high (``a_take_when_ready``)
@@ -1336,8 +1337,9 @@ that no property reads. The order task also asserts that every queued record
 is well formed (feed in range, sequence field equal to its ticket), that the
 feed's next ticket runs ahead of the emitted count by the records in the
 output register and skid, and that those records carry the next tickets in
-order. These invariants read internal state and let induction close at depth
-2. Without them abc pdr ran out its 600 s time-out and bmc3 slowed down
+order. It reads each queue's entries and checks its pointers modulo that
+queue's depth, which it passes to the sequencer. These invariants read
+internal state and let induction close at depth 2. Without them abc pdr ran out its 600 s time-out and bmc3 slowed down
 sharply past 10 cycles. The progress properties run in a task of their own,
 because pdr closes them there and k-induction does not. The bound checker
 carries the order through the output stage (``a_out_order``) and the ticket

@@ -137,7 +137,7 @@ printed by the tests themselves in `make test`.
 | Worst and mean latency at full line rate, mixed sizes averaging 32 bytes | 35 / 25.2 cycles | 28 / 25.1 cycles | 40 | `make test` (`full_rate`) |
 | Records a cycle at full line rate, no frame dropped | 0.859 | 0.086 | four feeds at 25 GbE (large), one pair at 10 GbE (small) | `make test` (`full_rate`) |
 | Engines' busy fraction at full line rate, from the model's microword count | 0.349 | 0.171 | | `make test` (`full_rate`) |
-| Other feeds' worst latency while one catches up | 35 cycles | | 40 | `make test` (`catch_up`) |
+| Other feeds' worst latency while one catches up | 36 cycles | | 40 | `make test` (`catch_up`) |
 | Skew and 1% loss per line, no gap record on delivered units (skew 0, half and just under the hold window) | passes at all three | passes at all three | all three | `make test` (`skew_loss_none`, `skew_loss_half`, `skew_loss_edge`) |
 | Random formats agreeing with the model | 40 of 40 | 200 of 200 | 95% | `make test` (`random_formats`) |
 | Engine, three microwords a message | 3.0 cycles a message | | 4.6 | `make test-unit-fx` (`performance`) |

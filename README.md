@@ -260,8 +260,13 @@ Open design work:
   modules, after 186 and 49 modules and 2 hours 23 minutes and 2 hours 18
   minutes. Its units were synthesized alone at full size instead: the
   tracker with its gap controller (+56 ps), the store (+100 ps), the record
-  sequencer (+863 ps), the control block (+994 ps) and the line FIFO
-  (+469 ps), each against the port budgets of `constraint.sdc`.
+  sequencer (+863 ps, and +832 ps with its shallower queues and submodules
+  kept), the control block (+994 ps), the line FIFO (+469 ps), the header
+  decoder (+337 ps) and the framer (+620 ps), each against the port budgets
+  of `constraint.sdc`.
+- The control block was last synthesized before the framers' counter input
+  was removed, at 59,857 cells with submodules kept, and its timing after
+  that change has not been run.
 
 - The tracker never sets `wr_fresh` on a gap table write, so the branch of
   `pfh_gap_ctrl.sv` that gives a written entry fresh deadlines is dead. It

@@ -264,6 +264,10 @@ Open design work:
   kept), the control block (+994 ps), the line FIFO (+469 ps), the header
   decoder (+337 ps) and the framer (+620 ps), each against the port budgets
   of `constraint.sdc`.
+- The engine dispatch is 63,888 cells in the large build (synthesized alone,
+  see `syn/README.rst`), above the 60,000-cell limit of a unit that
+  `make pnr` lays out whole, and has no submodules. Its skid entries and
+  engine registers hold 9,616 flops, and no cut has been made.
 - The control block was last synthesized before the framers' counter input
   was removed, at 59,857 cells with submodules kept, and its timing after
   that change has not been run.

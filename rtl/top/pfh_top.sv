@@ -121,7 +121,6 @@ module pfh_top
   pfh_backlog_if backlog[NUM_FEEDS] ();
   pfh_tracker_status_if tracker_status[NUM_FEEDS] ();
   pfh_tracker_cnt_if tracker_events[NUM_FEEDS] ();
-  pfh_cnt_evt_if framer_events[NUM_FEEDS] ();
   pfh_bank_use_if bank_use[NUM_FEEDS] ();
   pfh_flush_if flush[NUM_FEEDS] ();
 
@@ -132,9 +131,11 @@ module pfh_top
 
   // Gather line lookups
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line_bus
-    assign match.req_valid[line] = match_req[line].valid;
-    assign match.req_group[line] = match_req[line].group;
-    assign match.req_port[line]  = match_req[line].port;
+    assign match.req_valid[line]      = match_req[line].valid;
+    assign match.req_group[line]      = match_req[line].group;
+    assign match.req_port[line]       = match_req[line].port;
+    assign match_req[line].resp_valid = match.resp_valid[line];
+    assign match_req[line].resp       = match.resp[line];
   end
 
   // Gather source heads, verdict room, read ports and ingress events
@@ -178,7 +179,6 @@ module pfh_top
     assign cnt.feed_tracker[feed]    = tracker_events[feed].feed_events;
     assign cnt.src_tracker[feed]     = tracker_events[feed].src_events;
     assign cnt.tracker_src[feed]     = tracker_events[feed].src;
-    assign cnt.feed_framer[feed]     = framer_events[feed].events;
     assign ucode.pkt_busy[feed]      = bank_use[feed].pkt_busy;
     assign ucode.pkt_slot[feed]      = bank_use[feed].pkt_slot;
     assign ucode.pkt_bank[feed]      = bank_use[feed].pkt_bank;
@@ -262,10 +262,7 @@ module pfh_top
 
   // Line front ends
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
-    pfh_ingress_filter #(
-        .NUM_LINES (NUM_LINES),
-        .LINE_INDEX(line)
-    ) u_filter (
+    pfh_ingress_filter u_filter (
         .clk      (clk),
         .rst_n    (rst_n),
         .s_tdata  (s_line_tdata[line]),
@@ -275,7 +272,7 @@ module pfh_top
         .s_tvalid (s_line_tvalid[line]),
         .s_tready (line_tready[line]),
         .ptp_tod  (ptp_tod),
-        .match    (match),
+        .cfg      (cfg),
         .match_req(match_req[line]),
         .out      (ingress[line]),
         .cnt      (ingress_events[line])
@@ -299,11 +296,11 @@ module pfh_top
     pfh_hdr_decoder #(
         .NUM_SRC  (NUM_SRC),
         .NUM_FEEDS(NUM_FEEDS),
-        .SRC_INDEX(line),
         .RECOVERY (1'b0)
     ) u_decoder (
         .clk  (clk),
         .rst_n(rst_n),
+        .src  (src_t'(line)),
         .in   (ingress[line]),
         .cfg  (cfg),
         .desc (desc),
@@ -313,9 +310,7 @@ module pfh_top
 
   // Recovery input
   pfh_rcv_ingress #(
-      .NUM_SRC  (NUM_SRC),
-      .NUM_FEEDS(NUM_FEEDS),
-      .SRC_INDEX(RCV_SRC)
+      .NUM_FEEDS(NUM_FEEDS)
   ) u_rcv_ingress (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -348,11 +343,11 @@ module pfh_top
   pfh_hdr_decoder #(
       .NUM_SRC  (NUM_SRC),
       .NUM_FEEDS(NUM_FEEDS),
-      .SRC_INDEX(RCV_SRC),
       .RECOVERY (1'b1)
   ) u_rcv_decoder (
       .clk  (clk),
       .rst_n(rst_n),
+      .src  (src_t'(RCV_SRC)),
       .in   (ingress[RCV_SRC]),
       .cfg  (cfg),
       .desc (desc),
@@ -411,30 +406,24 @@ module pfh_top
         .backlog   (backlog[feed])
     );
 
-    pfh_msg_framer #(
-        .NUM_FEEDS (NUM_FEEDS),
-        .FEED_INDEX(feed)
-    ) u_framer (
+    pfh_msg_framer u_framer (
         .clk     (clk),
         .rst_n   (rst_n),
-        .cfg     (cfg),
+        .feed    (feed_t'(feed)),
+        .feed_cfg(cfg.feed[feed]),
         .in      (framer_in[feed]),
         .msg     (framed[feed]),
         .ins     (inserted[feed]),
         .end_rep (end_rep[feed]),
         .ucode   (ucode),
         .bank_use(bank_use[feed]),
-        .cnt     (framer_events[feed]),
         .flush   (flush[feed])
     );
 
-    pfh_feed_flush #(
-        .NUM_FEEDS (NUM_FEEDS),
-        .FEED_INDEX(feed)
-    ) u_flush (
+    pfh_feed_flush u_flush (
         .clk     (clk),
         .rst_n   (rst_n),
-        .cfg     (cfg),
+        .feed_cfg(cfg.feed[feed]),
         .flush   (flush[feed]),
         .flushing(status.feed_flushing[feed])
     );

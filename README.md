@@ -137,7 +137,7 @@ printed by the tests themselves in `make test`.
 | Worst and mean latency at full line rate, mixed sizes averaging 32 bytes | 35 / 25.2 cycles | 28 / 25.1 cycles | 40 | `make test` (`full_rate`) |
 | Records a cycle at full line rate, no frame dropped | 0.859 | 0.086 | four feeds at 25 GbE (large), one pair at 10 GbE (small) | `make test` (`full_rate`) |
 | Engines' busy fraction at full line rate, from the model's microword count | 0.349 | 0.171 | | `make test` (`full_rate`) |
-| Other feeds' worst latency while one catches up | 35 cycles | | 40 | `make test` (`catch_up`) |
+| Other feeds' worst latency while one catches up | 36 cycles | | 40 | `make test` (`catch_up`) |
 | Skew and 1% loss per line, no gap record on delivered units (skew 0, half and just under the hold window) | passes at all three | passes at all three | all three | `make test` (`skew_loss_none`, `skew_loss_half`, `skew_loss_edge`) |
 | Random formats agreeing with the model | 40 of 40 | 200 of 200 | 95% | `make test` (`random_formats`) |
 | Engine, three microwords a message | 3.0 cycles a message | | 4.6 | `make test-unit-fx` (`performance`) |
@@ -287,8 +287,17 @@ Open design work:
   modules, after 186 and 49 modules and 2 hours 23 minutes and 2 hours 18
   minutes. Its units were synthesized alone at full size instead: the
   tracker with its gap controller (+56 ps), the store (+100 ps), the record
-  sequencer (+863 ps), the control block (+994 ps) and the line FIFO
-  (+469 ps), each against the port budgets of `constraint.sdc`.
+  sequencer (+863 ps, and +832 ps with its shallower queues and submodules
+  kept), the control block (+994 ps), the line FIFO (+469 ps), the header
+  decoder (+337 ps) and the framer (+620 ps), each against the port budgets
+  of `constraint.sdc`.
+- The engine dispatch is 63,888 cells in the large build (synthesized alone,
+  see `syn/README.rst`), above the 60,000-cell limit of a unit that
+  `make pnr` lays out whole, and has no submodules. Its skid entries and
+  engine registers hold 9,616 flops, and no cut has been made.
+- The control block was last synthesized before the framers' counter input
+  was removed, at 59,857 cells with submodules kept, and its timing after
+  that change has not been run.
 
 - The tracker never sets `wr_fresh` on a gap table write, so the branch of
   `pfh_gap_ctrl.sv` that gives a written entry fresh deadlines is dead. It

@@ -2,10 +2,7 @@
 
 module pfh_fx_engine
   import pfh_pkg::*;
-#(
-    parameter int unsigned NUM_ENGINES  = 4,
-    parameter int unsigned ENGINE_INDEX = 0
-) (
+(
     input logic                     clk,
     input logic                     rst_n,
           pfh_cfg_if.unit           cfg,
@@ -25,10 +22,6 @@ module pfh_fx_engine
   localparam int unsigned POS_W = MSG_LEN_W;
   localparam int unsigned ADDR_W = MSG_LEN_W + 1;
   localparam logic [POS_W-1:0] POS_MAX = '1;
-
-  if (ENGINE_INDEX >= NUM_ENGINES) begin : g_index_check
-    $error("ENGINE_INDEX must be below NUM_ENGINES");
-  end
 
   // Buffer and run state, read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */

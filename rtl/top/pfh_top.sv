@@ -480,10 +480,7 @@ module pfh_top
   );
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
-    pfh_fx_engine #(
-        .NUM_ENGINES (NUM_ENGINES),
-        .ENGINE_INDEX(engine)
-    ) u_engine (
+    pfh_fx_engine u_engine (
         .clk  (clk),
         .rst_n(rst_n),
         .cfg  (cfg),

@@ -82,10 +82,7 @@ module pfh_fx_engine_wrap
   assign res.ready         = res_ready;
   assign res_result        = res.result;
 
-  pfh_fx_engine #(
-      .NUM_ENGINES (NUM_ENGINES),
-      .ENGINE_INDEX(0)
-  ) u_engine (
+  pfh_fx_engine u_engine (
       .clk  (clk),
       .rst_n(rst_n),
       .cfg  (cfg),

@@ -3,9 +3,8 @@
 module pfh_fx_tb
   import pfh_pkg::*;
 #(
-    parameter int unsigned NUM_FEEDS    = 4,
-    parameter int unsigned NUM_ENGINES  = 4,
-    parameter int unsigned ENGINE_INDEX = 1
+    parameter int unsigned NUM_FEEDS   = 4,
+    parameter int unsigned NUM_ENGINES = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -142,10 +141,7 @@ module pfh_fx_tb
   assign res_flags = res.result.meta.flags;
   assign res_len = res.result.meta.len;
 
-  pfh_fx_engine #(
-      .NUM_ENGINES (NUM_ENGINES),
-      .ENGINE_INDEX(ENGINE_INDEX)
-  ) u_engine (
+  pfh_fx_engine u_engine (
       .clk  (clk),
       .rst_n(rst_n),
       .cfg  (cfg.unit),

@@ -72,6 +72,7 @@ rtl/fx/pfh_fx_fetch.sv
 rtl/fx/pfh_fx_field_find.sv
 rtl/fx/pfh_fx_gather.sv
 rtl/fx/pfh_fx_msg_buffers.sv
+rtl/fx/pfh_fx_place.sv
 rtl/fx/pfh_fx_rescale.sv
 rtl/fx/pfh_fx_results.sv
 rtl/fx/pfh_fx_stop_prefix.sv

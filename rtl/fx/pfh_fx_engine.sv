@@ -40,7 +40,7 @@ module pfh_fx_engine
   msg_meta_t                          start_meta;
   logic      [              7:0]      start_type;
   logic      [       MSG_DW-1:0]      run_data;
-  logic      [MSG_MAX_BYTES-1:0]      run_in_msg;
+  logic      [    MSG_LEN_W-1:0]      run_len;
   logic      [MSG_MAX_BYTES-1:0]      run_stops;
   logic      [MSG_MAX_BYTES-1:0][6:0] run_before;
   logic      [        POS_W-1:0]      run_total;
@@ -116,14 +116,10 @@ module pfh_fx_engine
   logic                                       conv_pending_now;
   logic     [   POS_W-1:0]                    conv_advance;
   logic     [   POS_W-1:0]                    late_fixed;
-  logic     [   POS_W-1:0]                    base_pos;
-  logic     [         5:0]                    step_bytes;
-  logic                                       direct_count;
-  logic     [     POS_W:0]                    early;
+  logic     [     POS_W:0]                    late_total;
+  logic     [     POS_W:0]                    base_pos;
   logic     [     POS_W:0]                    moved;
   logic     [   POS_W-1:0]                    next_cursor;
-  logic     [   POS_W-1:0]                    next_count;
-  logic     [     POS_W:0]                    field_target;
 
   pfh_fx_msg_buffers #(
       .BUFFERS(BUFFERS)
@@ -147,7 +143,7 @@ module pfh_fx_engine
       .start_error  (start_error),
       .run_done     (e1_last),
       .run_data     (run_data),
-      .run_in_msg   (run_in_msg),
+      .run_len      (run_len),
       .run_stops    (run_stops),
       .run_before   (run_before),
       .run_total    (run_total),
@@ -204,10 +200,9 @@ module pfh_fx_engine
     end
   end
 
-  function automatic logic [POS_W-1:0] stops_before_pos(logic [POS_W-1:0] pos);
-    if (pos >= POS_W'(MSG_MAX_BYTES)) return run_total;
-    return POS_W'(run_before[pos[6:0]]);
-  endfunction
+  // Count the stops before the cursor. A field advance that finds no field leaves the
+  // cursor at the end, where the total counts every stop, so no later field is found.
+  assign field_count = (cursor >= POS_W'(MSG_MAX_BYTES)) ? run_total : POS_W'(run_before[cursor[6:0]]);
 
   // Find the field starts each slot, the converter and a field advance ask for
   logic [FINDS-1:0][ADDR_W-1:0] find_index;
@@ -258,7 +253,7 @@ module pfh_fx_engine
         .OUT_BYTES(FIELD_BYTES)
     ) u_gather (
         .data      (run_data),
-        .in_msg    (run_in_msg),
+        .len       (run_len),
         .addr      (e1_slot_addr[s]),
         .out_data  (e1_field[s]),
         .out_in_msg(e1_field_in_msg[s])
@@ -269,7 +264,7 @@ module pfh_fx_engine
       .OUT_BYTES(WINDOW)
   ) u_conv_gather (
       .data      (run_data),
-      .in_msg    (run_in_msg),
+      .len       (run_len),
       .addr      (e1_conv_addr),
       .out_data  (e1_window),
       .out_in_msg(e1_window_in_msg)
@@ -286,39 +281,27 @@ module pfh_fx_engine
     end else begin
       late_fixed = '0;
     end
+    late_total = (POS_W + 1)'(late_fixed) + (conv_pending_now ? (POS_W + 1)'(conv_length) : '0);
 
-    field_target = {1'b0, field_count} + (POS_W + 1)'(uw.adv_amount);
-    base_pos = cursor;
-    step_bytes = '0;
-    direct_count = 1'b0;
-    if (uw.adv_kind == ADV_BYTES) begin
-      step_bytes = uw.adv_amount;
-    end else if (uw.adv_kind == ADV_FIELDS && uw.adv_amount != '0) begin
-      base_pos = find_start[XSLOTS+1];
-      direct_count = !conv_pending_now && (late_fixed == '0);
-    end
-
-    // Add the converted length last, as it settles late in the cycle
-    early = {1'b0, base_pos} + {1'b0, late_fixed} + (POS_W + 1)'(step_bytes);
-    moved = early + (conv_pending_now ? (POS_W + 1)'(conv_length) : '0);
-    next_cursor = moved[POS_W] ? POS_MAX : moved[POS_W-1:0];
-    if (direct_count) begin
-      next_count = field_target[POS_W] ? POS_MAX : field_target[POS_W-1:0];
+    // Sum the late terms apart, so the field search meets one adder
+    if (uw.adv_kind == ADV_FIELDS && uw.adv_amount != '0) begin
+      base_pos = (POS_W + 1)'(find_start[XSLOTS+1]);
+    end else if (uw.adv_kind == ADV_BYTES) begin
+      base_pos = (POS_W + 1)'(cursor) + (POS_W + 1)'(uw.adv_amount);
     end else begin
-      next_count = stops_before_pos(next_cursor);
+      base_pos = (POS_W + 1)'(cursor);
     end
+    moved = base_pos + late_total;
+    next_cursor = moved[POS_W] ? POS_MAX : moved[POS_W-1:0];
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cursor <= '0;
-      field_count <= '0;
     end else if (e1_last) begin
       cursor <= '0;
-      field_count <= '0;
     end else if (e1_live) begin
       cursor <= next_cursor;
-      field_count <= next_count;
     end
   end
 
@@ -412,21 +395,29 @@ module pfh_fx_engine
   end
 
   // Place slot values in the body, higher slots last
-  logic [    BODY_W-1:0] word_bytes;
-  logic [BODY_BYTES-1:0] word_enable;
+  logic [    XSLOTS-1:0][    BODY_W-1:0] slot_bytes;
+  logic [    XSLOTS-1:0][BODY_BYTES-1:0] slot_enable;
+  logic [    BODY_W-1:0]                 word_bytes;
+  logic [BODY_BYTES-1:0]                 word_enable;
+
+  for (genvar s = 0; s < XSLOTS; s++) begin : g_place
+    pfh_fx_place u_place (
+        .value   (slot_value[s]),
+        .dest    (e2_slot[s].dest),
+        .width_m1(e2_slot[s].width_m1),
+        .bytes   (slot_bytes[s]),
+        .enable  (slot_enable[s])
+    );
+  end
 
   always_comb begin
     word_bytes  = '0;
     word_enable = '0;
     for (int s = 0; s < XSLOTS; s++) begin
       for (int j = 0; j < BODY_BYTES; j++) begin
-        for (int k = 0; k < 8; k++) begin
-          if (k <= int'(e2_slot[s].width_m1) && int'(e2_slot[s].dest) + k == j) begin
-            word_bytes[8*j+:8] = slot_value[s][8*k+:8];
-            word_enable[j] = 1'b1;
-          end
-        end
+        if (slot_enable[s][j]) word_bytes[8*j+:8] = slot_bytes[s][8*j+:8];
       end
+      word_enable = word_enable | slot_enable[s];
     end
   end
 

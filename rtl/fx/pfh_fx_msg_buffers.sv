@@ -33,7 +33,7 @@ module pfh_fx_msg_buffers
     // Running message and its stop tables
     input  logic                          run_done,
     output logic [       MSG_DW-1:0]      run_data,
-    output logic [MSG_MAX_BYTES-1:0]      run_in_msg,
+    output logic [    MSG_LEN_W-1:0]      run_len,
     output logic [MSG_MAX_BYTES-1:0]      run_stops,
     output logic [MSG_MAX_BYTES-1:0][6:0] run_before,
     output logic [    MSG_LEN_W-1:0]      run_total,
@@ -50,33 +50,28 @@ module pfh_fx_msg_buffers
     return (ptr == PTR_W'(BUFFERS - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  logic      [      BUFFERS-1:0][       MSG_DW-1:0]      buf_data;
-  logic      [      BUFFERS-1:0][MSG_MAX_BYTES-1:0]      buf_in_msg;
-  msg_meta_t                                             buf_meta       [BUFFERS];
-  logic      [      BUFFERS-1:0][              7:0]      buf_type;
-  logic      [      BUFFERS-1:0]                         buf_type_ok;
-  logic      [      BUFFERS-1:0]                         buf_known;
-  logic      [      BUFFERS-1:0]                         buf_unknown;
-  upc_t                                                  buf_start      [BUFFERS];
-  logic      [      BUFFERS-1:0][MSG_MAX_BYTES-1:0]      buf_stops;
-  logic      [      BUFFERS-1:0][MSG_MAX_BYTES-1:0][6:0] buf_before;
-  logic      [      BUFFERS-1:0][    MSG_LEN_W-1:0]      buf_total;
+  logic      [      BUFFERS-1:0][MSG_DW-1:0] buf_data;
+  msg_meta_t                                 buf_meta       [BUFFERS];
+  logic      [      BUFFERS-1:0][       7:0] buf_type;
+  logic      [      BUFFERS-1:0]             buf_type_ok;
+  logic      [      BUFFERS-1:0]             buf_known;
+  logic      [      BUFFERS-1:0]             buf_unknown;
+  upc_t                                      buf_start      [BUFFERS];
 
-  ptr_t                                                  start_ptr;
-  ptr_t                                                  lookup_ptr;
-  logic      [        PTR_W-1:0]                         waiting;
-  logic                                                  lookup_pending;
-  logic                                                  accept;
-  logic                                                  capture;
+  ptr_t                                      start_ptr;
+  ptr_t                                      lookup_ptr;
+  logic      [        PTR_W-1:0]             waiting;
+  logic                                      lookup_pending;
+  logic                                      accept;
+  logic                                      capture;
 
-  logic      [              6:0]                         type_offset;
-  logic      [              7:0]                         in_type;
-  logic                                                  in_type_ok;
-  logic      [MSG_MAX_BYTES-1:0]                         in_in_msg;
-  logic      [MSG_MAX_BYTES-1:0]                         in_stops;
-  logic      [MSG_MAX_BYTES-1:0]                         load_stops;
-  logic      [MSG_MAX_BYTES-1:0][              6:0]      load_before;
-  logic      [    MSG_LEN_W-1:0]                         load_total;
+  logic      [              6:0]             type_offset;
+  logic      [              7:0]             in_type;
+  logic                                      in_type_ok;
+  logic      [       MSG_DW-1:0]             start_data;
+  logic      [MSG_MAX_BYTES-1:0]             start_stops;
+  logic      [MSG_MAX_BYTES-1:0][       6:0] start_before;
+  logic      [    MSG_LEN_W-1:0]             start_total;
 
   // Take a message only when it can start as soon as its jump table entry is read, so
   // that no message waits out a whole program. A taken branch or a full set of result
@@ -86,15 +81,11 @@ module pfh_fx_msg_buffers
       (waiting == '0 || (waiting == PTR_W'(1) && exec_free));
   assign accept = msg.valid && msg.ready;
 
-  // Find the type byte and the stop bytes as the message arrives
+  // Find the type byte as the message arrives
   always_comb begin
     type_offset = cfg.slot[msg.meta.slot].type_offset;
     in_type_ok = ({1'b0, type_offset} < msg.meta.len);
     in_type = in_type_ok ? msg.data[8*type_offset+:8] : 8'd0;
-    for (int i = 0; i < MSG_MAX_BYTES; i++) begin
-      in_in_msg[i] = (MSG_LEN_W'(i) < msg.meta.len);
-      in_stops[i]  = in_in_msg[i] && msg.data[8*i+7];
-    end
   end
 
   // Read the jump table for every offered message, so the RAM enable does not wait for
@@ -102,11 +93,19 @@ module pfh_fx_msg_buffers
   assign lookup_en   = msg.valid;
   assign lookup_addr = {msg.meta.bank, msg.meta.slot, in_type};
 
-  // Count the stops of the message loaded last cycle, alongside its jump table lookup
+  // Count the stops of the next message as it starts. Only the running message keeps a
+  // count table, which is loaded at the same edge as the run pointer.
+  always_comb begin
+    start_data = buf_data[start_ptr];
+    for (int i = 0; i < MSG_MAX_BYTES; i++) begin
+      start_stops[i] = (MSG_LEN_W'(i) < start_meta.len) && start_data[8*i+7];
+    end
+  end
+
   pfh_fx_stop_prefix u_prefix (
-      .stops       (load_stops),
-      .stops_before(load_before),
-      .total       (load_total)
+      .stops       (start_stops),
+      .stops_before(start_before),
+      .total       (start_total)
   );
 
   // Offer the oldest message, straight from the jump table in its lookup cycle
@@ -167,29 +166,30 @@ module pfh_fx_msg_buffers
   // does not wait for the ready. A copy that was not taken sits in a free buffer only.
   assign capture = msg.valid && !buf_full[load_ptr];
 
-  // Load data, stop tables and the start of each program
+  // Load data and program starts, and the stop tables of the message that starts
   always_ff @(posedge clk) begin
     if (capture) begin
       buf_data[load_ptr] <= msg.data;
       buf_meta[load_ptr] <= msg.meta;
-      buf_in_msg[load_ptr] <= in_in_msg;
       buf_type[load_ptr] <= in_type;
       buf_type_ok[load_ptr] <= in_type_ok;
-      buf_stops[load_ptr] <= in_stops;
-      load_stops <= in_stops;
     end
     if (lookup_pending) begin
       buf_start[lookup_ptr]   <= lookup_data.start;
       buf_unknown[lookup_ptr] <= !lookup_data.valid || !buf_type_ok[lookup_ptr];
-      buf_before[lookup_ptr]  <= load_before;
-      buf_total[lookup_ptr]   <= load_total;
+    end
+    if (start_run) begin
+      run_stops  <= start_stops;
+      run_before <= start_before;
+      run_total  <= start_total;
     end
   end
 
-  assign run_data   = buf_data[run_ptr];
-  assign run_in_msg = buf_in_msg[run_ptr];
-  assign run_stops  = buf_stops[run_ptr];
-  assign run_before = buf_before[run_ptr];
-  assign run_total  = buf_total[run_ptr];
+  // Limit the length to the buffer, so no byte past it reads as part of the message
+  always_comb begin
+    run_data = buf_data[run_ptr];
+    run_len  = buf_meta[run_ptr].len;
+    if (run_len > MSG_LEN_W'(MSG_MAX_BYTES)) run_len = MSG_LEN_W'(MSG_MAX_BYTES);
+  end
 
 endmodule

@@ -19,9 +19,8 @@ module pfh_fx_rescale (
 
   localparam int unsigned FRACTION_DIGITS = 8;
   localparam int unsigned MAX_DIVIDE = 19;
-  localparam int unsigned LIMB_W = 16;
-  localparam int unsigned LIMBS = 4;
-  localparam int unsigned PARTIALS = LIMBS * LIMBS;
+  localparam int unsigned DIGITS = 33;
+  localparam int unsigned ROWS = DIGITS + 1;
 
   localparam logic [26:0] UP_FACTOR[FRACTION_DIGITS+1] = '{
       27'd100000000,
@@ -60,34 +59,34 @@ module pfh_fx_rescale (
       64'd32451855365843
   };
 
-  logic [        63:0]               magnitude;
-  logic [         4:0]               power;
-  logic [        63:0]               operand_a;
-  logic [        63:0]               operand_b;
-  logic                              scale_down;
+  logic [ 63:0] magnitude;
+  logic [  4:0] power;
+  logic [ 63:0] operand_a;
+  logic [ 63:0] operand_b;
+  logic         scale_down;
 
   // Second stage registers
-  logic [        63:0]               s2_a;
-  logic [        63:0]               s2_b;
-  logic                              s2_divide;
-  logic [         4:0]               s2_power;
-  logic                              s2_negative;
-  logic                              s2_error;
+  logic [ 63:0] s2_a;
+  logic [ 63:0] s2_b;
+  logic         s2_divide;
+  logic [  4:0] s2_power;
+  logic         s2_negative;
+  logic         s2_error;
 
   // Third stage registers
-  logic [PARTIALS-1:0][2*LIMB_W-1:0] s3_partial;
-  logic                              s3_divide;
-  logic [         4:0]               s3_power;
-  logic                              s3_negative;
-  logic                              s3_error;
+  logic [127:0] s3_sum;
+  logic [127:0] s3_carry;
+  logic         s3_divide;
+  logic [  4:0] s3_power;
+  logic         s3_negative;
+  logic         s3_error;
 
   // Fourth stage registers
-  logic [       127:0]               s4_sum;
-  logic [       127:0]               s4_carry;
-  logic                              s4_divide;
-  logic [         4:0]               s4_power;
-  logic                              s4_negative;
-  logic                              s4_error;
+  logic [127:0] s4_product;
+  logic         s4_divide;
+  logic [  4:0] s4_power;
+  logic         s4_negative;
+  logic         s4_error;
 
   // Pick the operands
   always_comb begin
@@ -114,53 +113,84 @@ module pfh_fx_rescale (
     s2_error    <= error;
   end
 
-  // Form the sixteen partial products
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < LIMBS; i++) begin
-      for (int j = 0; j < LIMBS; j++) begin
-        s3_partial[LIMBS*i+j] <= s2_a[LIMB_W*i+:LIMB_W] * s2_b[LIMB_W*j+:LIMB_W];
-      end
+  // Remove the sign extension of every Booth row with one constant. A row holds
+  // d * a as x + s - s * 2^65, with x the 65-bit multiple inverted when negative, and
+  // each -s * 2^65 becomes the inverted sign bit above x plus a fixed -2^65.
+  function automatic logic [127:0] sign_fix();
+    logic [127:0] total;
+    total = '0;
+    for (int i = 0; i < DIGITS; i++) begin
+      if (65 + 2 * i < 128) total = total + (128'd1 << (65 + 2 * i));
     end
+    return ~total + 128'd1;
+  endfunction
+
+  localparam logic [127:0] SIGN_FIX = sign_fix();
+
+  // Form radix-4 Booth rows of the product
+  logic [DIGITS*2:0]        b_bits;
+  logic [  ROWS-1:0][127:0] rows;
+  logic [     127:0]        negate_ones;
+  logic                     digit_one;
+  logic                     digit_two;
+  logic                     digit_neg;
+  logic [      64:0]        multiple;
+
+  always_comb begin
+    b_bits = (DIGITS * 2 + 1)'({s2_b, 1'b0});
+    negate_ones = '0;
+    for (int i = 0; i < DIGITS; i++) begin
+      digit_one = b_bits[2*i+1] ^ b_bits[2*i];
+      digit_two = (b_bits[2*i+2] && !b_bits[2*i+1] && !b_bits[2*i]) ||
+                  (!b_bits[2*i+2] && b_bits[2*i+1] && b_bits[2*i]);
+      digit_neg = b_bits[2*i+2];
+      if (digit_one) begin
+        multiple = {1'b0, s2_a};
+      end else if (digit_two) begin
+        multiple = {s2_a, 1'b0};
+      end else begin
+        multiple = '0;
+      end
+      rows[i] = 128'({!digit_neg, multiple ^ {65{digit_neg}}}) << (2 * i);
+      negate_ones = negate_ones | (128'(digit_neg) << (2 * i));
+    end
+    rows[DIGITS] = SIGN_FIX | negate_ones;
+  end
+
+  // Reduce the rows to a sum and a carry
+  logic [127:0] reduced_sum;
+  logic [127:0] reduced_carry;
+
+  pfh_fx_csa #(
+      .N(ROWS),
+      .W(128)
+  ) u_csa (
+      .terms(rows),
+      .sum  (reduced_sum),
+      .carry(reduced_carry)
+  );
+
+  always_ff @(posedge clk) begin
+    s3_sum      <= reduced_sum;
+    s3_carry    <= reduced_carry;
     s3_divide   <= s2_divide;
     s3_power    <= s2_power;
     s3_negative <= s2_negative;
     s3_error    <= s2_error;
   end
 
-  // Reduce them to a sum and a carry
-  logic [PARTIALS-1:0][127:0] aligned;
-  logic [127:0] reduced_sum;
-  logic [127:0] reduced_carry;
-
-  always_comb begin
-    for (int i = 0; i < LIMBS; i++) begin
-      for (int j = 0; j < LIMBS; j++) begin
-        aligned[LIMBS*i+j] = 128'(s3_partial[LIMBS*i+j]) << (LIMB_W * (i + j));
-      end
-    end
-  end
-
-  pfh_fx_csa #(
-      .N(PARTIALS),
-      .W(128)
-  ) u_csa (
-      .terms(aligned),
-      .sum  (reduced_sum),
-      .carry(reduced_carry)
-  );
-
+  // Add the sum and the carry
   always_ff @(posedge clk) begin
-    s4_sum      <= reduced_sum;
-    s4_carry    <= reduced_carry;
+    s4_product  <= s3_sum + s3_carry;
     s4_divide   <= s3_divide;
     s4_power    <= s3_power;
     s4_negative <= s3_negative;
     s4_error    <= s3_error;
   end
 
-  // Final add
+  // Hold the product for the quotient select
   always_ff @(posedge clk) begin
-    product          <= s4_sum + s4_carry;
+    product          <= s4_product;
     divide           <= s4_divide;
     divide_power     <= s4_power;
     product_negative <= s4_negative;

@@ -57,7 +57,6 @@ module pfh_fx_results
   logic      [CONTEXTS-1:0][           7:0] ctx_action;
   logic      [CONTEXTS-1:0]                 ctx_field_error;
   logic      [CONTEXTS-1:0][    BODY_W-1:0] ctx_body;
-  logic      [CONTEXTS-1:0][    BODY_W-1:0] ctx_conv_body;
   logic      [CONTEXTS-1:0][BODY_BYTES-1:0] ctx_conv_mask;
 
   logic      [   CTX_W-1:0]                 head;
@@ -72,18 +71,13 @@ module pfh_fx_results
   logic [    BODY_W-1:0] conv_bytes;
   logic [BODY_BYTES-1:0] conv_enable;
 
-  always_comb begin
-    conv_bytes  = '0;
-    conv_enable = '0;
-    for (int j = 0; j < BODY_BYTES; j++) begin
-      for (int k = 0; k < 8; k++) begin
-        if (int'(conv_dest) + k == j) begin
-          conv_bytes[8*j+:8] = conv_value[8*k+:8];
-          conv_enable[j] = 1'b1;
-        end
-      end
-    end
-  end
+  pfh_fx_place u_place (
+      .value   (conv_value),
+      .dest    (conv_dest),
+      .width_m1(3'd7),
+      .bytes   (conv_bytes),
+      .enable  (conv_enable)
+  );
 
   // Track context state
   always_ff @(posedge clk) begin
@@ -118,7 +112,8 @@ module pfh_fx_results
     end
   end
 
-  // Record contents
+  // Record contents. A body byte written by the converter is masked against later slot
+  // writes, because the converter result wins over every slot write of the message.
   always_ff @(posedge clk) begin
     for (int c = 0; c < CONTEXTS; c++) begin
       if (alloc_valid && alloc_ctx == CTX_W'(c)) begin
@@ -133,7 +128,7 @@ module pfh_fx_results
       end else begin
         if (word_valid && word_ctx == CTX_W'(c)) begin
           for (int j = 0; j < BODY_BYTES; j++) begin
-            if (word_enable[j]) ctx_body[c][8*j+:8] <= word_bytes[8*j+:8];
+            if (word_enable[j] && !ctx_conv_mask[c][j]) ctx_body[c][8*j+:8] <= word_bytes[8*j+:8];
           end
           if (word_field_error) ctx_field_error[c] <= 1'b1;
           if (word_action_valid) ctx_action[c] <= word_action;
@@ -145,7 +140,7 @@ module pfh_fx_results
         if (conv_valid && conv_ctx == CTX_W'(c)) begin
           for (int j = 0; j < BODY_BYTES; j++) begin
             if (conv_enable[j]) begin
-              ctx_conv_body[c][8*j+:8] <= conv_bytes[8*j+:8];
+              ctx_body[c][8*j+:8] <= conv_bytes[8*j+:8];
               ctx_conv_mask[c][j] <= 1'b1;
             end
           end
@@ -155,9 +150,9 @@ module pfh_fx_results
     end
   end
 
-  // Drive the oldest record, converter bytes over slot bytes. A context counts its
-  // converter results done a cycle early, so a result arriving now for the head is
-  // passed straight through and written to the context at the same edge.
+  // Drive the oldest record. A context counts its converter results done a cycle early,
+  // so a result arriving now for the head is passed straight through and written to the
+  // context at the same edge.
   logic head_conv;
 
   assign head_conv = conv_valid && conv_ctx == head;
@@ -179,8 +174,6 @@ module pfh_fx_results
       for (int j = 0; j < BODY_BYTES; j++) begin
         if (head_conv && conv_enable[j]) begin
           res.result.body[8*j+:8] = conv_bytes[8*j+:8];
-        end else if (ctx_conv_mask[head][j]) begin
-          res.result.body[8*j+:8] = ctx_conv_body[head][8*j+:8];
         end else begin
           res.result.body[8*j+:8] = ctx_body[head][8*j+:8];
         end

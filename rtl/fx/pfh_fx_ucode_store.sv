@@ -83,20 +83,34 @@ module pfh_fx_ucode_store
     end
   end
 
-  // Microcode RAM
+  // Microcode RAM, split into 39-bit columns from the top. Each wide column maps onto four
+  // 2048x39 macros, so its read select is four rows deep instead of the 32 rows of a
+  // 256x128 tiling. The narrow column at the bottom holds slot 0 fields that are used only
+  // in the second stage, where its deeper read select does no harm.
+  localparam int unsigned UC_COLUMN_W = 39;
+  localparam int unsigned UC_COLUMNS = (UWORD_W + UC_COLUMN_W - 1) / UC_COLUMN_W;
+
+  logic [UWORD_W-1:0] uc_bits;
   logic [UWORD_W-1:0] uc_rdata;
 
-  pfh_ram_1p #(
-      .WIDTH(UWORD_W),
-      .DEPTH(UWORDS)
-  ) u_ucode_ram (
-      .clk  (clk),
-      .en   (uc_write || fetch_en),
-      .we   (uc_write),
-      .addr (uc_write ? uc_addr : fetch_addr),
-      .wdata(uc_data),
-      .rdata(uc_rdata)
-  );
+  assign uc_bits = uc_data;
+
+  for (genvar c = 0; c < UC_COLUMNS; c++) begin : g_ucode_column
+    localparam int unsigned TOP = UWORD_W - c * UC_COLUMN_W;
+    localparam int unsigned WIDTH = (TOP < UC_COLUMN_W) ? TOP : UC_COLUMN_W;
+
+    pfh_ram_1p #(
+        .WIDTH(WIDTH),
+        .DEPTH(UWORDS)
+    ) u_ucode_ram (
+        .clk  (clk),
+        .en   (uc_write || fetch_en),
+        .we   (uc_write),
+        .addr (uc_write ? uc_addr : fetch_addr),
+        .wdata(uc_bits[TOP-WIDTH+:WIDTH]),
+        .rdata(uc_rdata[TOP-WIDTH+:WIDTH])
+    );
+  end
 
   assign fetch_data = uword_t'(uc_rdata);
 

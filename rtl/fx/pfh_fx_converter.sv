@@ -164,31 +164,38 @@ module pfh_fx_converter
   assign early_tag   = stage_tag[STAGES-1];
 
   // Pick the quotient for a scale above eight, with the shift that matches each reciprocal
+  logic [ 4:0] quotient_shift;
+  logic        quotient_valid;
   logic [63:0] quotient;
 
   always_comb begin
+    quotient_valid = 1'b1;
     case (divide_power)
-      5'd1:    quotient = 64'(product >> 65);
-      5'd2:    quotient = 64'(product >> 66);
-      5'd3:    quotient = 64'(product >> 68);
-      5'd4:    quotient = 64'(product >> 69);
-      5'd5:    quotient = 64'(product >> 71);
-      5'd6:    quotient = 64'(product >> 71);
-      5'd7:    quotient = 64'(product >> 72);
-      5'd8:    quotient = 64'(product >> 74);
-      5'd9:    quotient = 64'(product >> 75);
-      5'd10:   quotient = 64'(product >> 76);
-      5'd11:   quotient = 64'(product >> 77);
-      5'd12:   quotient = 64'(product >> 79);
-      5'd13:   quotient = 64'(product >> 81);
-      5'd14:   quotient = 64'(product >> 80);
-      5'd15:   quotient = 64'(product >> 84);
-      5'd16:   quotient = 64'(product >> 84);
-      5'd17:   quotient = 64'(product >> 86);
-      5'd18:   quotient = 64'(product >> 88);
-      5'd19:   quotient = 64'(product >> 89);
-      default: quotient = '0;
+      5'd1:  quotient_shift = 5'd0;
+      5'd2:  quotient_shift = 5'd1;
+      5'd3:  quotient_shift = 5'd3;
+      5'd4:  quotient_shift = 5'd4;
+      5'd5:  quotient_shift = 5'd6;
+      5'd6:  quotient_shift = 5'd6;
+      5'd7:  quotient_shift = 5'd7;
+      5'd8:  quotient_shift = 5'd9;
+      5'd9:  quotient_shift = 5'd10;
+      5'd10: quotient_shift = 5'd11;
+      5'd11: quotient_shift = 5'd12;
+      5'd12: quotient_shift = 5'd14;
+      5'd13: quotient_shift = 5'd16;
+      5'd14: quotient_shift = 5'd15;
+      5'd15: quotient_shift = 5'd19;
+      5'd16: quotient_shift = 5'd19;
+      5'd17: quotient_shift = 5'd21;
+      5'd18: quotient_shift = 5'd23;
+      5'd19: quotient_shift = 5'd24;
+      default: begin
+        quotient_shift = '0;
+        quotient_valid = 1'b0;
+      end
     endcase
+    quotient = quotient_valid ? 64'(product[127:65] >> quotient_shift) : '0;
   end
 
   // Saturate and apply the sign

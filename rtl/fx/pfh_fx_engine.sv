@@ -395,7 +395,7 @@ module pfh_fx_engine
   end
 
   // Place slot values in the body, higher slots last
-  logic [    XSLOTS-1:0][    BODY_W-1:0] slot_bytes;
+  logic [    XSLOTS-1:0][          63:0] slot_lanes;
   logic [    XSLOTS-1:0][BODY_BYTES-1:0] slot_enable;
   logic [    BODY_W-1:0]                 word_bytes;
   logic [BODY_BYTES-1:0]                 word_enable;
@@ -405,7 +405,7 @@ module pfh_fx_engine
         .value   (slot_value[s]),
         .dest    (e2_slot[s].dest),
         .width_m1(e2_slot[s].width_m1),
-        .bytes   (slot_bytes[s]),
+        .lanes   (slot_lanes[s]),
         .enable  (slot_enable[s])
     );
   end
@@ -415,7 +415,7 @@ module pfh_fx_engine
     word_enable = '0;
     for (int s = 0; s < XSLOTS; s++) begin
       for (int j = 0; j < BODY_BYTES; j++) begin
-        if (slot_enable[s][j]) word_bytes[8*j+:8] = slot_bytes[s][8*j+:8];
+        if (slot_enable[s][j]) word_bytes[8*j+:8] = slot_lanes[s][8*(j%8)+:8];
       end
       word_enable = word_enable | slot_enable[s];
     end

@@ -6,20 +6,19 @@ module pfh_fx_place
     input  logic [          63:0] value,
     input  logic [           5:0] dest,
     input  logic [           2:0] width_m1,
-    output logic [    BODY_W-1:0] bytes,
+    output logic [          63:0] lanes,
     output logic [BODY_BYTES-1:0] enable
 );
 
-  logic [63:0] rotated;
-  logic [ 6:0] last;
+  logic [6:0] last;
 
-  // Rotate the value so that byte k sits in lane (dest + k) mod 8. Every body byte then
-  // reads the lane of its own index, and only the enables depend on the destination.
+  // Rotate the value so that byte k sits in lane (dest + k) mod 8. Body byte j then reads
+  // lane j mod 8, and only the enables depend on the destination.
   always_comb begin
-    rotated = (value << (8 * dest[2:0])) | (value >> (64 - 8 * dest[2:0]));
-    for (int j = 0; j < BODY_BYTES; j++) begin
-      bytes[8*j+:8] = rotated[8*(j%8)+:8];
-    end
+    lanes = value;
+    if (dest[0]) lanes = {lanes[55:0], lanes[63:56]};
+    if (dest[1]) lanes = {lanes[47:0], lanes[63:48]};
+    if (dest[2]) lanes = {lanes[31:0], lanes[63:32]};
   end
 
   // Enable the bytes from dest to dest + width

@@ -157,18 +157,52 @@ module pfh_fx_rescale (
     rows[DIGITS] = SIGN_FIX | negate_ones;
   end
 
-  // Reduce the rows to a sum and a carry
+  // Reduce the rows to a sum and a carry. The tree is built here rather than in a
+  // submodule, so the constant zeros around each Booth row prune away.
+  localparam int unsigned LAYERS = 8;
+
+  function automatic int unsigned rows_left(int unsigned layers);
+    int unsigned count;
+    count = ROWS;
+    for (int unsigned l = 0; l < layers; l++) count = 2 * (count / 3) + count % 3;
+    return count;
+  endfunction
+
+  if (rows_left(LAYERS) != 2) begin : g_layers_check
+    $error("LAYERS must reduce the Booth rows to two");
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Rows past the count of a layer are tied to zero and never read
+  logic [LAYERS:0][ROWS-1:0][127:0] tree;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [127:0] reduced_sum;
   logic [127:0] reduced_carry;
 
-  pfh_fx_csa #(
-      .N(ROWS),
-      .W(128)
-  ) u_csa (
-      .terms(rows),
-      .sum  (reduced_sum),
-      .carry(reduced_carry)
-  );
+  assign tree[0] = rows;
+
+  for (genvar l = 0; l < LAYERS; l++) begin : g_layer
+    localparam int unsigned COUNT = rows_left(l);
+    localparam int unsigned GROUPS = COUNT / 3;
+    localparam int unsigned NEXT = 2 * GROUPS + COUNT % 3;
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      if (r < 2 * GROUPS && r % 2 == 0) begin : g_sum
+        assign tree[l+1][r] = tree[l][3*(r/2)] ^ tree[l][3*(r/2)+1] ^ tree[l][3*(r/2)+2];
+      end else if (r < 2 * GROUPS) begin : g_carry
+        assign tree[l+1][r] = ((tree[l][3*(r/2)] & tree[l][3*(r/2)+1]) |
+                               (tree[l][3*(r/2)] & tree[l][3*(r/2)+2]) |
+                               (tree[l][3*(r/2)+1] & tree[l][3*(r/2)+2])) << 1;
+      end else if (r < NEXT) begin : g_pass
+        assign tree[l+1][r] = tree[l][r+GROUPS];
+      end else begin : g_zero
+        assign tree[l+1][r] = '0;
+      end
+    end
+  end
+
+  assign reduced_sum   = tree[LAYERS][0];
+  assign reduced_carry = tree[LAYERS][1];
 
   always_ff @(posedge clk) begin
     s3_sum      <= reduced_sum;

@@ -68,6 +68,7 @@ module pfh_fx_results
   assign release_head = res.valid && res.ready;
 
   // Place the converter result at its destination
+  logic [          63:0] conv_lanes;
   logic [    BODY_W-1:0] conv_bytes;
   logic [BODY_BYTES-1:0] conv_enable;
 
@@ -75,9 +76,15 @@ module pfh_fx_results
       .value   (conv_value),
       .dest    (conv_dest),
       .width_m1(3'd7),
-      .bytes   (conv_bytes),
+      .lanes   (conv_lanes),
       .enable  (conv_enable)
   );
+
+  always_comb begin
+    for (int j = 0; j < BODY_BYTES; j++) begin
+      conv_bytes[8*j+:8] = conv_lanes[8*(j%8)+:8];
+    end
+  end
 
   // Track context state
   always_ff @(posedge clk) begin

@@ -271,6 +271,12 @@ Open design work:
 - The tracker has grown to about 100,000 cells in the small top, and with
   its gap controller to 131,959 cells in the large build, against 40,337 on
   an earlier revision. Which additions cost the most was not measured.
+- The field-extraction engine is 117,703 cells in the large build, above
+  the 60,000 cells of a unit laid out whole. It must be laid out as the
+  converter, the message buffers and the rest of the engine (see
+  `syn/README.rst`), and `make pnr` does not yet split it. After synthesis
+  its microcode macro address pins keep +210 ps, under the 10% margin,
+  because one gate drives 44 macro pins before the flow buffers the net.
 
 Not built or not run yet: the gate-level test of a synthesized netlist,
 and layout of any unit but the ingress filter.

@@ -275,8 +275,9 @@ Open design work:
   the 60,000 cells of a unit laid out whole. It must be laid out as the
   converter, the message buffers and the rest of the engine (see
   `syn/README.rst`), and `make pnr` does not yet split it. After synthesis
-  its microcode macro address pins keep +210 ps, under the 10% margin,
-  because one gate drives 44 macro pins before the flow buffers the net.
+  and after the floorplan step its microcode macro address pins keep
+  +210 ps, under the 10% margin, because one gate drives 44 macro pins
+  without a buffer.
 
 Not built or not run yet: the gate-level test of a synthesized netlist,
 and layout of any unit but the ingress filter.

@@ -61,12 +61,12 @@ module pfh_line_fifo_formal
   pfh_line_fifo #(
       .NUM_SRC   (NUM_SRC),
       .NUM_FEEDS (NUM_FEEDS),
-      .SRC_INDEX (SRC_INDEX),
       .FIFO_WORDS(FIFO_WORDS),
       .PKT_DEPTH (PKT_DEPTH)
   ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
+      .src_index   (src_t'(SRC_INDEX)),
       .in          (in_bus),
       .verdict     (verdict_bus),
       .verdict_room(room_bus),

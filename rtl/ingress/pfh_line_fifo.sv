@@ -8,7 +8,6 @@ module pfh_line_fifo
     parameter int unsigned NUM_SRC   = 9,
     /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned NUM_FEEDS = 4,
-    parameter int unsigned SRC_INDEX = 0,
 
     // Payload words and packet slots, cut down only by the proofs
     parameter int unsigned FIFO_WORDS = FIFO_BYTES / (LINE_DW / 8),
@@ -16,6 +15,7 @@ module pfh_line_fifo
 ) (
     input logic                    clk,
     input logic                    rst_n,
+    input src_t                    src_index,
           pfh_ingress_if.fifo      in,
           pfh_verdict_if.fifo      verdict,
           pfh_verdict_room_if.fifo verdict_room,
@@ -137,7 +137,7 @@ module pfh_line_fifo
   always_comb begin
     vq_in = verdict.verdict[0];
     for (int f = NUM_FEEDS - 1; f >= 0; f--) begin
-      verdict_hits[f] = verdict.valid[f] && (verdict.src[f] == SRC_W'(SRC_INDEX));
+      verdict_hits[f] = verdict.valid[f] && (verdict.src[f] == src_index);
       if (verdict_hits[f]) vq_in = verdict.verdict[f];
     end
   end
@@ -219,7 +219,7 @@ module pfh_line_fifo
     feed_ok = 1'b0;
     for (int f = 0; f < NUM_FEEDS; f++) begin
       if (head.feed == FEED_W'(f)) begin
-        feed_ok = feedpath.sel_valid[f] && (feedpath.sel_src[f] == SRC_W'(SRC_INDEX))
+        feed_ok = feedpath.sel_valid[f] && (feedpath.sel_src[f] == src_index)
             && feedpath.ready[f];
       end
     end
@@ -309,7 +309,7 @@ module pfh_line_fifo
     store_wr.error = out_error;
     store_wr.meta = '0;
     store_wr.meta.from_store = 1'b0;
-    store_wr.meta.src = SRC_W'(SRC_INDEX);
+    store_wr.meta.src = src_index;
     store_wr.meta.first_idx = head.desc.first_idx;
     store_wr.meta.last_idx = head.desc.last_idx;
     store_wr.meta.seq = head.desc.seq;

@@ -3,12 +3,12 @@
 module pfh_feed_sched
   import pfh_pkg::*;
 #(
-    parameter int unsigned NUM_SRC    = 9,
-    parameter int unsigned NUM_FEEDS  = 4,
-    parameter int unsigned FEED_INDEX = 0
+    parameter int unsigned NUM_SRC   = 9,
+    parameter int unsigned NUM_FEEDS = 4
 ) (
     input logic                 clk,
     input logic                 rst_n,
+    input feed_t                feed_index,
           pfh_cfg_if.unit       cfg,
           pfh_cmd_if.sched      cmd,
           pfh_feedpath_if.sched feedpath,
@@ -24,8 +24,8 @@ module pfh_feed_sched
   localparam int unsigned CMD_CNT_W = $clog2(CMD_DEPTH + 1);
   localparam int unsigned PTR_W = $clog2(CMD_DEPTH);
 
-  if (FEED_INDEX >= NUM_FEEDS || NUM_SRC > (1 << SRC_W)) begin : g_bad_index
-    $error("pfh_feed_sched: FEED_INDEX or NUM_SRC out of range");
+  if (NUM_FEEDS > (1 << FEED_W) || NUM_SRC > (1 << SRC_W)) begin : g_bad_index
+    $error("pfh_feed_sched: NUM_FEEDS or NUM_SRC out of range");
   end
 
   typedef struct packed {
@@ -88,8 +88,17 @@ module pfh_feed_sched
   logic pass;
   logic beat_last;
   logic beat_step;
+  logic enable;
 
-  assign skip = !open && (dropping || !cfg.feed[FEED_INDEX].enable);
+  // Pick this feed's enable
+  always_comb begin
+    enable = 1'b0;
+    for (int f = 0; f < NUM_FEEDS; f++) begin
+      if (feed_index == feed_t'(f)) enable = cfg.feed[f].enable;
+    end
+  end
+
+  assign skip = !open && (dropping || !enable);
   assign backlog.busy = head_valid || open || dropping || out.valid;
 
   logic emit_cmd;
@@ -144,7 +153,7 @@ module pfh_feed_sched
     source_error  = 1'b0;
     for (int s = 0; s < NUM_SRC; s++) begin
       if (head.src == src_t'(s)) begin
-        source_valid  = feedpath.valid[s] && (feedpath.dest[s] == feed_t'(FEED_INDEX));
+        source_valid  = feedpath.valid[s] && (feedpath.dest[s] == feed_index);
         source_data   = feedpath.data[s];
         source_nbytes = feedpath.nbytes[s];
         source_first  = feedpath.first[s];

@@ -283,11 +283,11 @@ module pfh_top
 
     pfh_line_fifo #(
         .NUM_SRC  (NUM_SRC),
-        .NUM_FEEDS(NUM_FEEDS),
-        .SRC_INDEX(line)
+        .NUM_FEEDS(NUM_FEEDS)
     ) u_fifo (
         .clk         (clk),
         .rst_n       (rst_n),
+        .src_index   (src_t'(line)),
         .in          (ingress[line]),
         .verdict     (verdicts),
         .verdict_room(verdict_room[line]),
@@ -332,11 +332,11 @@ module pfh_top
 
   pfh_line_fifo #(
       .NUM_SRC  (NUM_SRC),
-      .NUM_FEEDS(NUM_FEEDS),
-      .SRC_INDEX(RCV_SRC)
+      .NUM_FEEDS(NUM_FEEDS)
   ) u_rcv_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
+      .src_index   (src_t'(RCV_SRC)),
       .in          (ingress[RCV_SRC]),
       .verdict     (verdicts),
       .verdict_room(verdict_room[RCV_SRC]),
@@ -396,11 +396,11 @@ module pfh_top
 
     pfh_feed_sched #(
         .NUM_SRC   (NUM_SRC),
-        .NUM_FEEDS (NUM_FEEDS),
-        .FEED_INDEX(feed)
+        .NUM_FEEDS(NUM_FEEDS)
     ) u_sched (
         .clk       (clk),
         .rst_n     (rst_n),
+        .feed_index(feed_t'(feed)),
         .cfg       (cfg),
         .cmd       (commands[feed]),
         .feedpath  (feedpath),

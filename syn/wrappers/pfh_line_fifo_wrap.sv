@@ -16,6 +16,7 @@ module pfh_line_fifo_wrap
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
+    input  src_t                       src_index,
     output logic       [      LEN_W:0] in_free_bytes,
     input  logic                       in_start_valid,
     input  pkt_start_t                 in_start,
@@ -103,11 +104,11 @@ module pfh_line_fifo_wrap
 
   pfh_line_fifo #(
       .NUM_SRC  (NUM_SRC),
-      .NUM_FEEDS(NUM_FEEDS),
-      .SRC_INDEX(0)
+      .NUM_FEEDS(NUM_FEEDS)
   ) u_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
+      .src_index   (src_index),
       .in          (in),
       .verdict     (verdict),
       .verdict_room(verdict_room_port),

@@ -441,7 +441,7 @@ module pfh_line_fifo_formal
           if (!(in_packet && slot == u_dut.fill_idx) && !u_dut.pkt_done[slot]) others_done = 1'b0;
         end
       end
-      fill_bytes_ok = u_dut.pkt_bytes[u_dut.fill_idx] == sent;
+      fill_bytes_ok = u_dut.pkt_bytes[u_dut.fill_idx] == sent && u_dut.fill_bytes == sent;
     end
 
     a_inv_count :

@@ -59,6 +59,8 @@ module pfh_line_fifo
   logic unreserved;
   logic release_pkt;
   logic [AVAIL_W-1:0] release_words;
+  logic [BYTES_W-1:0] fill_bytes;
+  logic [BYTES_W-1:0] fill_bytes_next;
 
   assign start = in.start_valid;
   assign beat_fire = in.beat_valid && in.beat_ready;
@@ -107,6 +109,19 @@ module pfh_line_fifo
     end
   end
 
+  // Count bytes of the filling packet
+  assign fill_bytes_next = (start ? '0 : fill_bytes) + BYTES_W'(in.beat_bytes);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_bytes <= '0;
+    end else if (beat_fire) begin
+      fill_bytes <= fill_bytes_next;
+    end else if (start) begin
+      fill_bytes <= '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
       pkt_start[pkt_wr_idx] <= wr_word;
@@ -114,21 +129,37 @@ module pfh_line_fifo
       pkt_error[pkt_wr_idx] <= 1'b0;
     end
     if (beat_fire) begin
-      pkt_bytes[beat_entry] <= (start ? '0 : pkt_bytes[beat_entry]) + BYTES_W'(in.beat_bytes);
+      pkt_bytes[beat_entry] <= fill_bytes_next;
       if (in.beat_last) pkt_error[beat_entry] <= in.beat_error;
     end
   end
 
+  // Verdict fields the FIFO acts on
+  typedef struct packed {
+    action_e            action;
+    logic               last;
+    feed_t              feed;
+    blk_t               handle;
+    logic [COUNT_W-1:0] count;
+    flags_t             flags;
+    len_t               pay_len;
+    idx_t               first_idx;
+    idx_t               last_idx;
+    time_t              ingress_time;
+    seq_t               seq;
+  } queued_t;
+
   // Queue verdicts
   verdict_t vq_in;
+  queued_t vq_entry;
   logic vq_push;
   logic vq_ready;
   logic vq_stored;
   logic vq_valid;
   logic vq_pop;
   logic vq_bypass;
-  verdict_t vq_head;
-  verdict_t head;
+  queued_t vq_head;
+  queued_t head;
   logic [$clog2(VQ_DEPTH + 1)-1:0] vq_count;
 
   logic [NUM_FEEDS-1:0] verdict_hits;
@@ -144,21 +175,36 @@ module pfh_line_fifo
 
   assign vq_push = (verdict_hits != '0);
 
+  // Keep only the fields used after the queue
+  always_comb begin
+    vq_entry.action       = vq_in.action;
+    vq_entry.last         = vq_in.last;
+    vq_entry.feed         = vq_in.feed;
+    vq_entry.handle       = vq_in.handle;
+    vq_entry.count        = vq_in.desc.count;
+    vq_entry.flags        = vq_in.desc.flags;
+    vq_entry.pay_len      = vq_in.desc.pay_len;
+    vq_entry.first_idx    = vq_in.desc.first_idx;
+    vq_entry.last_idx     = vq_in.desc.last_idx;
+    vq_entry.ingress_time = vq_in.desc.ingress_time;
+    vq_entry.seq          = vq_in.desc.seq;
+  end
+
   // Act on a verdict in the cycle it arrives when none is queued, and queue it only if it
   // is not finished in that cycle
   assign vq_bypass = vq_push && !vq_stored;
   assign vq_valid = vq_stored || vq_push;
-  assign head = vq_stored ? vq_head : vq_in;
+  assign head = vq_stored ? vq_head : vq_entry;
 
   pfh_fifo #(
-      .WIDTH($bits(verdict_t)),
+      .WIDTH($bits(queued_t)),
       .DEPTH(VQ_DEPTH)
   ) u_verdicts (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (vq_push && !(vq_bypass && vq_pop)),
       .in_ready (vq_ready),
-      .in_data  (vq_in),
+      .in_data  (vq_entry),
       .out_valid(vq_stored),
       .out_ready(vq_pop && vq_stored),
       .out_data (vq_head),
@@ -219,8 +265,7 @@ module pfh_line_fifo
     feed_ok = 1'b0;
     for (int f = 0; f < NUM_FEEDS; f++) begin
       if (head.feed == FEED_W'(f)) begin
-        feed_ok = feedpath.sel_valid[f] && (feedpath.sel_src[f] == src_index)
-            && feedpath.ready[f];
+        feed_ok = feedpath.sel_valid[f] && (feedpath.sel_src[f] == src_index) && feedpath.ready[f];
       end
     end
   end
@@ -310,14 +355,14 @@ module pfh_line_fifo
     store_wr.meta = '0;
     store_wr.meta.from_store = 1'b0;
     store_wr.meta.src = src_index;
-    store_wr.meta.first_idx = head.desc.first_idx;
-    store_wr.meta.last_idx = head.desc.last_idx;
-    store_wr.meta.seq = head.desc.seq;
-    store_wr.meta.ingress_time = head.desc.ingress_time;
-    store_wr.meta.flags = head.desc.flags;
+    store_wr.meta.first_idx = head.first_idx;
+    store_wr.meta.last_idx = head.last_idx;
+    store_wr.meta.seq = head.seq;
+    store_wr.meta.ingress_time = head.ingress_time;
+    store_wr.meta.flags = head.flags;
     store_wr.meta.handle = head.handle;
-    store_wr.meta.pay_len = head.desc.pay_len;
-    store_wr.meta.count = head.desc.count;
+    store_wr.meta.pay_len = head.pay_len;
+    store_wr.meta.count = head.count;
   end
 
   // Feed read port
@@ -334,7 +379,8 @@ module pfh_line_fifo
   // Fields of the verdict that the FIFO does not use
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
-  assign unused_fields = ^{head.blocks, head.desc.reserved, head.desc.session_tag, head.desc.src, vq_count};
+  assign unused_fields = ^{vq_in.blocks, vq_in.desc.reserved, vq_in.desc.session_tag, vq_in.desc.src,
+                           vq_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

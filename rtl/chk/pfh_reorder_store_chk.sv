@@ -37,7 +37,12 @@ module pfh_reorder_store_chk
     input logic [QUOTA_W:0] prefetch_count,
     input logic ring_resp,
     input logic handout,
-    input logic [QUOTA_W-1:0] free_blocks
+    input logic [QUOTA_W-1:0] free_blocks,
+
+    // Block reads and completion marks
+    input logic [NUM_FEEDS-1:0] read_grant,
+    input blk_t read_blk[NUM_FEEDS],
+    input logic [STORE_BLOCKS-1:0] complete
 );
 
   // Collect the handbacks of every feed
@@ -104,6 +109,13 @@ module pfh_reorder_store_chk
         if (handle_take[f] && handle_valid[f]) awaiting[handle[f][ADDR_W-1:0]] <= 1'b1;
       end
     end
+  end
+
+  // Read a first block only once its packet is marked whole
+  for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_read_whole
+    a_first_read_whole :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_grant[f] && awaiting[read_blk[f][ADDR_W-1:0]] |-> complete[read_blk[f][ADDR_W-1:0]]);
   end
 
   // Held plus free blocks equal the store
@@ -458,5 +470,8 @@ bind pfh_reorder_store pfh_reorder_store_chk #(
     .prefetch_count((QUOTA_W + 1)'(u_free_list.prefetch_count)),
     .ring_resp     (u_free_list.ring_resp),
     .handout       (u_free_list.prefetch_pop),
-    .free_blocks   (status.free_blocks)
+    .free_blocks   (status.free_blocks),
+    .read_grant    (read_grant),
+    .read_blk      (read_blk),
+    .complete      (complete)
 );

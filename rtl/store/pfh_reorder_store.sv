@@ -20,6 +20,7 @@ module pfh_reorder_store
   localparam int unsigned BLOCK_DW = BLOCK_BYTES * 8;
   localparam int unsigned ADDR_W = $clog2(STORE_BLOCKS);
   localparam int unsigned SRC_IDX_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
+  localparam int unsigned FEED_IDX_W = (NUM_FEEDS > 1) ? $clog2(NUM_FEEDS) : 1;
 
   // Geometry the bank and ring addressing relies on
   if ((STORE_BLOCKS & (STORE_BLOCKS - 1)) != 0 || STORE_BLOCKS > (1 << BLK_W) ||
@@ -45,8 +46,12 @@ module pfh_reorder_store
   logic [  NUM_SRC-1:0] mark_grant;
 
   // Reader requests
-  blk_t                 mark_query     [NUM_FEEDS];
-  logic [NUM_FEEDS-1:0] mark_set;
+  logic [NUM_FEEDS-1:0] lookup_req;
+  blk_t                 lookup_blk     [NUM_FEEDS];
+  logic [NUM_FEEDS-1:0] lookup_grant;
+  logic                 lookup_hit;
+  logic                 set_valid;
+  blk_t                 set_blk;
   logic [NUM_FEEDS-1:0] read_req;
   blk_t                 read_blk       [NUM_FEEDS];
   logic [NUM_FEEDS-1:0] read_grant;
@@ -112,8 +117,12 @@ module pfh_reorder_store
         .rst_n          (rst_n),
         .drain          (drain[f]),
         .out            (drain_data[f]),
-        .mark_query     (mark_query[f]),
-        .mark_set       (mark_set[f]),
+        .lookup_req     (lookup_req[f]),
+        .lookup_blk     (lookup_blk[f]),
+        .lookup_grant   (lookup_grant[f]),
+        .lookup_hit     (lookup_hit),
+        .set_valid      (set_valid),
+        .set_blk        (set_blk),
         .read_req       (read_req[f]),
         .read_blk       (read_blk[f]),
         .read_grant     (read_grant[f]),
@@ -235,44 +244,60 @@ module pfh_reorder_store
       .grant_valid(mark_valid)
   );
 
-  // Completion marks in flops, cleared when the block is freed
-  logic [STORE_BLOCKS-1:0] complete;
-  logic [ADDR_W-1:0] set_addr;
+  assign set_valid = mark_valid;
+  assign set_blk   = mark_blk[mark_index];
+
+  // Register the clear to keep the free arbiter off the mark decoder. A released block passes
+  // the ring and the prefetch queue before it is handed out again, so the late clear is safe.
+  logic              clear_valid;
   logic [ADDR_W-1:0] clear_addr;
 
-  assign set_addr   = mark_blk[mark_index][ADDR_W-1:0];
-  assign clear_addr = release_blk[ADDR_W-1:0];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_valid <= 1'b0;
+      clear_addr  <= '0;
+    end else begin
+      clear_valid <= release_valid;
+      clear_addr  <= release_blk[ADDR_W-1:0];
+    end
+  end
+
+  // Completion marks in flops, cleared after the block is freed
+  logic [STORE_BLOCKS-1:0] complete;
+  logic [ADDR_W-1:0] set_addr;
+
+  assign set_addr = set_blk[ADDR_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       complete <= '0;
     end else begin
-      if (release_valid) complete[clear_addr] <= 1'b0;
+      if (clear_valid) complete[clear_addr] <= 1'b0;
       if (mark_valid) complete[set_addr] <= 1'b1;
     end
   end
 
-  // Look up the mark of each reader's next block a cycle ahead, with this cycle's clear and set
-  // applied, so the wide multiplexer stays off the path into the bank arbiters
-  for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_mark_query
-    logic [ADDR_W-1:0] query_addr;
-    logic              mark_next;
+  // Look up one reader's mark a cycle, with this cycle's set applied
+  logic [FEED_IDX_W-1:0] lookup_index;
+  logic [    ADDR_W-1:0] lookup_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The one-hot grant goes to the readers instead.
+  logic                  lookup_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    assign query_addr = mark_query[f][ADDR_W-1:0];
+  pfh_rr_arb #(
+      .N(NUM_FEEDS)
+  ) u_lookup_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (lookup_req),
+      .advance    (1'b1),
+      .grant      (lookup_grant),
+      .grant_index(lookup_index),
+      .grant_valid(lookup_valid)
+  );
 
-    always_comb begin
-      mark_next = complete[query_addr];
-      if (release_valid && clear_addr == query_addr) mark_next = 1'b0;
-      if (mark_valid && set_addr == query_addr) mark_next = 1'b1;
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        mark_set[f] <= 1'b0;
-      end else begin
-        mark_set[f] <= mark_next;
-      end
-    end
-  end
+  assign lookup_addr = lookup_blk[lookup_index][ADDR_W-1:0];
+  assign lookup_hit  = complete[lookup_addr] || (mark_valid && set_addr == lookup_addr);
 
 endmodule

@@ -12,9 +12,13 @@ module pfh_store_reader
     pfh_drain_if.store drain,
     pfh_path_if.src    out,
 
-    // Completion mark of the block fetched next cycle, answered a cycle later
-    output blk_t mark_query,
-    input  logic mark_set,
+    // Completion mark lookup, and the marks set this cycle
+    output logic lookup_req,
+    output blk_t lookup_blk,
+    input  logic lookup_grant,
+    input  logic lookup_hit,
+    input  logic set_valid,
+    input  blk_t set_blk,
 
     // Block read
     output logic                read_req,
@@ -106,6 +110,17 @@ module pfh_store_reader
   blk_t                          next_blk_now;
   blk_t                          next_packet_now;
 
+  // Completion of the current and the next packet
+  logic                          known;
+  logic                          next_known;
+  logic                          next_valid;
+  logic                          start;
+  logic                          next_move;
+  logic                          ask_cur;
+  logic                          ask_next;
+  logic                          cur_ok_now;
+  logic                          next_ok_now;
+
   // Block buffer and release queue
   block_t                        buf_in;
   block_t                        buf_head;
@@ -141,7 +156,7 @@ module pfh_store_reader
   logic                          beat;
 
   // Read a packet only once the writer has marked it whole
-  assign gate = (state == FETCH_BLOCK) && (!cur_first || mark_set);
+  assign gate = (state == FETCH_BLOCK) && (!cur_first || known);
   assign read_req = gate && need_read && buf_in_ready;
   assign blink_req = gate && need_blink;
   assign plink_req = gate && need_plink;
@@ -166,15 +181,48 @@ module pfh_store_reader
   assign packet_end = (cur_first && read_resp) ?
       (resp_desc.pay_len <= len_t'(BLOCK_BYTES - HELD_DESC_BYTES)) : (left == '0);
 
-  // Pick the next block, the mark lookup is registered on it
+  // Pick the next block
   always_comb begin
     cur_next = cur;
-    if (drain.start_valid && drain.start_ready) cur_next = drain.head;
+    if (start) cur_next = drain.head;
     else if (advance && !packet_end) cur_next = next_blk_now;
     else if (advance && packet != tail) cur_next = next_packet_now;
   end
 
-  assign mark_query = cur_next;
+  // Ask for the mark of the current packet, else for the next one once its link is read. The
+  // link read waits for the current mark, so both are never asked for at once.
+  assign start = drain.start_valid && drain.start_ready;
+  assign next_move = advance && packet_end && packet != tail;
+  assign ask_cur = (state == FETCH_BLOCK) && !known;
+  assign ask_next = (state == FETCH_BLOCK) && (plink_resp || (next_valid && !next_known));
+  assign lookup_req = start || ask_cur || ask_next;
+  assign lookup_blk = start ? drain.head : ask_cur ? packet : next_packet_now;
+
+  // Take a lookup answer or a set that names the packet
+  assign cur_ok_now = known || (set_valid && set_blk == packet) ||
+      (lookup_grant && ask_cur && lookup_hit);
+  assign next_ok_now = (!plink_resp && next_known) || (set_valid && set_blk == next_packet_now) ||
+      (lookup_grant && !ask_cur && ask_next && lookup_hit);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      known      <= 1'b0;
+      next_known <= 1'b0;
+      next_valid <= 1'b0;
+    end else if (start) begin
+      known      <= lookup_grant && lookup_hit;
+      next_known <= 1'b0;
+      next_valid <= 1'b0;
+    end else if (next_move) begin
+      known      <= next_ok_now;
+      next_known <= 1'b0;
+      next_valid <= 1'b0;
+    end else begin
+      known      <= cur_ok_now;
+      next_known <= next_ok_now;
+      next_valid <= next_valid || plink_resp;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -205,7 +253,7 @@ module pfh_store_reader
       // Drop a block link read still waiting once the packet turns out to be one block
       if (cur_first && read_resp && resp_blocks == BLKCNT_W'(1)) need_blink <= 1'b0;
 
-      if (drain.start_valid && drain.start_ready) begin
+      if (start) begin
         state      <= FETCH_BLOCK;
         packet     <= drain.head;
         tail       <= drain.tail;

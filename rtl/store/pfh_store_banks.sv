@@ -26,44 +26,83 @@ module pfh_store_banks
     output logic [ BLOCK_DW-1:0] read_data [NUM_FEEDS]
 );
 
-  localparam int unsigned PORTS = NUM_SRC + NUM_FEEDS;
-  localparam int unsigned PORT_W = $clog2(PORTS);
+  localparam int unsigned PORTS = 1 + NUM_FEEDS;
   localparam int unsigned BANK_W = $clog2(STORE_BANKS);
   localparam int unsigned ROWS = STORE_BLOCKS / STORE_BANKS;
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned ADDR_W = $clog2(STORE_BLOCKS);
+  localparam int unsigned SRC_IDX_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
 
-  // Requests of every port, writers first
+  // Hold the chosen writer until its bank takes the write. A bare pick would move to any
+  // writer that starts asking in between, and each new pick would start its own bank wait.
+  logic [  NUM_SRC-1:0] turn;
+  logic                 turn_held;
+  logic [  NUM_SRC-1:0] writer_request;
+  logic [  NUM_SRC-1:0] writer_pick;
+  logic [SRC_IDX_W-1:0] writer_index;
+  logic                 writer_valid;
+  logic                 write_taken;
+
+  assign writer_request = turn_held ? (turn & write_req) : write_req;
+
+  pfh_rr_arb #(
+      .N(NUM_SRC)
+  ) u_write_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (writer_request),
+      .advance    (write_taken),
+      .grant      (writer_pick),
+      .grant_index(writer_index),
+      .grant_valid(writer_valid)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      turn_held <= 1'b0;
+      turn      <= '0;
+    end else begin
+      turn_held <= writer_valid && !write_taken;
+      turn      <= writer_pick;
+    end
+  end
+
+  // Select the chosen block once for every bank
+  logic [BANK_W-1:0] write_bank;
+  logic [ROW_W-1:0] write_row;
+  logic [BLOCK_DW-1:0] write_word;
+
+  assign write_bank = write_blk[writer_index][BANK_W-1:0];
+  assign write_row  = write_blk[writer_index][ADDR_W-1:BANK_W];
+  assign write_word = write_data[writer_index];
+
+  // Requests of every port, the chosen write first
   logic [ PORTS-1:0] port_req;
   logic [BANK_W-1:0] port_bank[PORTS];
   logic [ ROW_W-1:0] port_row [PORTS];
 
   always_comb begin
-    for (int s = 0; s < NUM_SRC; s++) begin
-      port_req[s]  = write_req[s];
-      port_bank[s] = write_blk[s][BANK_W-1:0];
-      port_row[s]  = write_blk[s][ADDR_W-1:BANK_W];
-    end
+    port_req[0]  = writer_valid;
+    port_bank[0] = write_bank;
+    port_row[0]  = write_row;
     for (int f = 0; f < NUM_FEEDS; f++) begin
-      port_req[NUM_SRC+f]  = read_req[f];
-      port_bank[NUM_SRC+f] = read_blk[f][BANK_W-1:0];
-      port_row[NUM_SRC+f]  = read_blk[f][ADDR_W-1:BANK_W];
+      port_req[1+f]  = read_req[f];
+      port_bank[1+f] = read_blk[f][BANK_W-1:0];
+      port_row[1+f]  = read_blk[f][ADDR_W-1:BANK_W];
     end
   end
 
-  logic [PORTS-1:0] bank_grant[STORE_BANKS];
+  logic [   PORTS-1:0] bank_grant[STORE_BANKS];
   logic [BLOCK_DW-1:0] bank_rdata[STORE_BANKS];
 
   for (genvar b = 0; b < STORE_BANKS; b++) begin : g_bank
     logic [PORTS-1:0] request;
     /* verilator lint_off UNUSEDSIGNAL */
     // The one-hot grant steers the RAM instead.
-    logic [PORT_W-1:0] grant_index;
+    logic [$clog2(PORTS)-1:0] grant_index;
     /* verilator lint_on UNUSEDSIGNAL */
     logic grant_valid;
-    logic write;
     logic [ROW_W-1:0] row;
-    logic [BLOCK_DW-1:0] wdata;
 
     // Select the ports aimed at this bank
     always_comb begin
@@ -84,19 +123,11 @@ module pfh_store_banks
         .grant_valid(grant_valid)
     );
 
-    // Steer the granted port to the RAM
+    // Steer the granted port's row to the RAM
     always_comb begin
-      write = 1'b0;
-      row   = '0;
-      wdata = '0;
+      row = '0;
       for (int p = 0; p < PORTS; p++) begin
         if (bank_grant[b][p]) row = port_row[p];
-      end
-      for (int s = 0; s < NUM_SRC; s++) begin
-        if (bank_grant[b][s]) begin
-          write = 1'b1;
-          wdata = write_data[s];
-        end
       end
     end
 
@@ -106,22 +137,24 @@ module pfh_store_banks
     ) u_ram (
         .clk  (clk),
         .en   (grant_valid),
-        .we   (write),
+        .we   (bank_grant[b][0]),
         .addr (row),
-        .wdata(wdata),
+        .wdata(write_word),
         .rdata(bank_rdata[b])
     );
   end
 
   // Collect the grants of every port
   always_comb begin
-    write_grant = '0;
+    write_taken = 1'b0;
     read_grant  = '0;
     for (int b = 0; b < STORE_BANKS; b++) begin
-      write_grant = write_grant | bank_grant[b][NUM_SRC-1:0];
-      read_grant  = read_grant | bank_grant[b][PORTS-1:NUM_SRC];
+      write_taken = write_taken | bank_grant[b][0];
+      read_grant  = read_grant | bank_grant[b][PORTS-1:1];
     end
   end
+
+  assign write_grant = write_taken ? writer_pick : '0;
 
   // Return read data from the bank that was read
   logic [BANK_W-1:0] resp_bank[NUM_FEEDS];
@@ -136,7 +169,7 @@ module pfh_store_banks
 
   always_ff @(posedge clk) begin
     for (int f = 0; f < NUM_FEEDS; f++) begin
-      if (read_grant[f]) resp_bank[f] <= port_bank[NUM_SRC+f];
+      if (read_grant[f]) resp_bank[f] <= port_bank[1+f];
     end
   end
 

@@ -403,6 +403,95 @@ bool test_early_drain(Bench& bench) {
   return bench.finish("early_drain");
 }
 
+bool test_short_runs(Bench& bench) {
+  bench.reset(2);
+  bench.link_gap = kSetupLinkGap;
+  for (auto& prob : bench.drain_ready_prob) prob = 1.0;
+
+  // Drain runs of one-block packets on every feed at once, writing each run's packets in a
+  // random order while the readers ask for their marks
+  bench.progress("runs of one-block packets drained on every feed while written");
+  const unsigned each = std::min(16u, bench.blocks / bench.feeds / 4);
+  for (unsigned round = 0; round < 8; ++round) {
+    std::vector<std::vector<PacketPtr>> runs(bench.feeds);
+    for (unsigned f = 0; f < bench.feeds; ++f) bench.take_wanted[f] = each;
+    bench.run_until(
+        [&]() {
+          for (unsigned f = 0; f < bench.feeds; ++f)
+            if (bench.taken[f].size() < each) return false;
+          return true;
+        },
+        400, "handles on every feed");
+    for (unsigned f = 0; f < bench.feeds; ++f) {
+      while (!bench.taken[f].empty()) {
+        PacketPtr packet = bench.taken[f].front();
+        bench.taken[f].pop_front();
+        bench.assign(packet, 1 + bench.below(kBlockBytes - kDescBytes), bench.below(bench.sources));
+        if (!runs[f].empty()) bench.link(f, runs[f].back()->handle, packet->handle);
+        runs[f].push_back(packet);
+      }
+    }
+    bench.run_until(
+        [&]() {
+          for (unsigned f = 0; f < bench.feeds; ++f)
+            if (!bench.links_idle(f)) return false;
+          return true;
+        },
+        100, "links");
+
+    // Write a random share first, start every drain, then write the rest in a random order
+    std::vector<PacketPtr> later;
+    for (unsigned f = 0; f < bench.feeds; ++f) {
+      for (const auto& packet : runs[f]) {
+        if (bench.below(2) == 0) bench.write(packet);
+        else later.push_back(packet);
+      }
+    }
+    for (auto& prob : bench.write_valid_prob) prob = 1.0;
+    bench.run_until([&]() { return bench.writes_idle(); }, 20000, "the first writes");
+    for (unsigned f = 0; f < bench.feeds; ++f) bench.drain(f, runs[f]);
+    for (size_t i = later.size(); i > 1; --i) std::swap(later[i - 1], later[bench.below(unsigned(i))]);
+    for (const auto& packet : later) bench.write(packet);
+    bench.run_until([&]() { return bench.idle(); }, 200000, "the runs to drain");
+    expect_empty(bench, "round " + std::to_string(round));
+  }
+
+  // Measure the drain of fully written runs on every feed at once
+  for (unsigned f = 0; f < bench.feeds; ++f) bench.take_wanted[f] = each;
+  bench.run_until(
+      [&]() {
+        for (unsigned f = 0; f < bench.feeds; ++f)
+          if (bench.taken[f].size() < each) return false;
+        return true;
+      },
+      400, "handles on every feed");
+  std::vector<std::vector<PacketPtr>> runs(bench.feeds);
+  for (unsigned f = 0; f < bench.feeds; ++f) {
+    while (!bench.taken[f].empty()) {
+      PacketPtr packet = bench.taken[f].front();
+      bench.taken[f].pop_front();
+      bench.assign(packet, kBlockBytes - kDescBytes, f % bench.sources);
+      if (!runs[f].empty()) bench.link(f, runs[f].back()->handle, packet->handle);
+      runs[f].push_back(packet);
+      bench.write(packet);
+    }
+  }
+  bench.run_until([&]() { return bench.writes_idle(); }, 20000, "the measured writes");
+  for (unsigned f = 0; f < bench.feeds; ++f) {
+    bench.drain_meter[f].clear();
+    bench.drain(f, runs[f]);
+  }
+  bench.run_until([&]() { return bench.idle(); }, 200000, "the measured runs");
+  for (unsigned f = 0; f < bench.feeds; ++f) {
+    char text[160];
+    std::snprintf(text, sizeof(text), "feed %u drained %.3f bytes/cycle of 32-byte one-block packets", f,
+                  bench.drain_meter[f].rate());
+    bench.progress(text);
+  }
+  expect_empty(bench, "end");
+  return bench.finish("short_runs");
+}
+
 bool test_reserve(Bench& bench) {
   bench.reset(2);
   bench.link_gap = kSetupLinkGap;
@@ -851,6 +940,7 @@ int main(int argc, char** argv) {
   else if (test == "links") ok = test_links(bench);
   else if (test == "one_block") ok = test_one_block(bench);
   else if (test == "early_drain") ok = test_early_drain(bench);
+  else if (test == "short_runs") ok = test_short_runs(bench);
   else if (test == "reserve") ok = test_reserve(bench);
   else if (test == "sizes") ok = test_sizes(bench);
   else if (test == "reset_traffic") ok = test_reset_traffic(bench);

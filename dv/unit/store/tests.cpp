@@ -476,7 +476,13 @@ bool test_short_runs(Bench& bench) {
       bench.write(packet);
     }
   }
-  bench.run_until([&]() { return bench.writes_idle(); }, 20000, "the measured writes");
+  bench.run_until(
+      [&]() {
+        for (unsigned f = 0; f < bench.feeds; ++f)
+          if (!bench.links_idle(f)) return false;
+        return bench.writes_idle();
+      },
+      20000, "the measured writes and links");
   for (unsigned f = 0; f < bench.feeds; ++f) {
     bench.drain_meter[f].clear();
     bench.drain(f, runs[f]);

@@ -8,7 +8,8 @@ module pfh_store_links_formal
     parameter int unsigned STORE_BLOCKS = 4,
     parameter int unsigned STORE_BANKS  = 2,
     parameter int unsigned LIST_DEPTH   = 4,
-    parameter int unsigned QUEUE_DEPTH  = 2
+    parameter int unsigned QUEUE_DEPTH  = 2,
+    parameter int unsigned MAX_BLOCKS   = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,7 +32,7 @@ module pfh_store_links_formal
   localparam int unsigned LIST_W = $clog2(LIST_DEPTH + 1);
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned COUNT_W = 4;
-  localparam int unsigned MAX_LEN = BLOCK_BYTES * 2 - HELD_DESC_BYTES;
+  localparam int unsigned MAX_LEN = BLOCK_BYTES * MAX_BLOCKS - HELD_DESC_BYTES;
 
   pfh_path_if wr_bus[NUM_SRC] ();
   pfh_store_ctl_if ctl_bus[NUM_FEEDS] ();
@@ -450,6 +451,18 @@ module pfh_store_links_formal
       if (free_grant[f] && recycled[free_blk[f][ADDR_W-1:0]]) free_recycled = 1'b1;
     end
   end
+
+  logic back_longest;
+
+  always_comb begin
+    back_longest = 1'b0;
+    for (int f = 0; f < NUM_FEEDS; f++) begin
+      if (back_valid[f] && 32'(back_blocks[f]) == MAX_BLOCKS) back_longest = 1'b1;
+    end
+  end
+
+  c_handback_longest :
+  cover property (@(posedge clk) disable iff (!rst_n) back_longest);
 
   c_free_again :
   cover property (@(posedge clk) disable iff (!rst_n) free_recycled);

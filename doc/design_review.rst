@@ -402,3 +402,67 @@ checked again in the pipeline model.
        are discarded uncounted, and ``FLUSHING`` in ``STATE`` reads 1 until
        the feed holds nothing. An enable is refused while it reads 1.
      - Top-level test ``feed_disable`` (both builds).
+
+Reorder store area review
+-------------------------
+
+Two changes to the reorder store were reviewed before they were built: one
+shared lookup port for the completion marks in place of one per drain
+reader, and one block write a cycle into the data banks in place of one per
+bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A run of one-block packets. The reader moves to the next packet in
+       the cycle its packet link returns, and the mark lookup for that
+       packet, asked in the same cycle, answered a cycle later into the
+       flag of the next packet. The flag of the current packet stayed low,
+       no set of the mark came again, and the drain stopped.
+     - Critical
+     - A lookup answer is taken in the cycle of its grant, for the block
+       it names, so no answer is ever in flight. On the move the reader
+       takes the next packet's flag together with that cycle's answer or
+       set.
+     - Store unit test ``short_runs`` (both sizes), checker assertion
+       ``a_first_read_whole``.
+   * - A lookup for the current packet waits for its grant while a set of
+       its mark arrives, and the packet link then returns the next packet.
+       A late answer for the current packet would have marked the next one
+       as whole while its writer was still writing.
+     - Major
+     - The reader asks for the current packet first and for the next one
+       only while the current flag is set, and every answer and set is
+       compared with the block it names.
+     - Store unit tests ``short_runs`` and ``early_drain`` (both sizes),
+       ``a_first_read_whole``.
+   * - Four feeds drain runs of one-block packets at once. Every packet
+       needs one lookup, and one port serves one a cycle.
+     - Minor
+     - None. Each reader asks for the next packet as soon as its link
+       returns. Four feeds draining 32-byte one-block packets at once reach
+       8.26 bytes a cycle each, where one lookup per reader reached 8.98 to
+       9.48. One feed alone drains 16 bytes a cycle with either.
+     - Store unit test ``short_runs``, which prints the rates. README,
+       Known issues.
+   * - The writer arbiter only froze its mask while the chosen writer
+       waited for its bank, so a writer that started asking in between
+       took the pick and started its own wait.
+     - Minor
+     - The chosen writer is held as the only request until its bank takes
+       the write.
+     - Store unit tests ``bank_conflict`` and ``throughput`` (both sizes).
+   * - Five sources store one-beat packets at once, as in a catch-up after
+       a gap on every feed. The writers share one write a cycle and each
+       holds only two finished blocks, so their ``wr`` ready drops and the
+       line FIFO's verdicts queued behind the stored packet wait.
+     - Minor
+     - None. The stored traffic of four leading lines and the recovery
+       input stays below one block a cycle.
+     - Top-level tests ``overload``, ``backpressure``, ``full_rate`` and
+       ``catch_up``.

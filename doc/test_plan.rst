@@ -1403,7 +1403,32 @@ freed again at step 18 (``c_free_again``), past the depth of
 ``make formal``. Runs at depth 16 and 19 outside ``make formal`` also
 passed, in 238 s and 17 min. The proof leaves out insertion in the middle of a
 list (where the tracker writes two links), packets of three or more blocks,
-reset under traffic, the payload data and the emitted beats. The bound
+reset under traffic, the payload data and the emitted beats.
+
+Insertion in the middle of a list needs no proof of its own. The store keeps
+one packet link per block and feed and never reads a list as a whole. A
+middle insertion reaches it as two link writes, one from the packet before
+the new one and one from the new packet, and each is an ordinary write of
+one entry, which the wrapper's appends already make to every block. The
+store reads a packet link only after a drain start that covers it, and the
+rule that a link is written at least one cycle before such a start, and
+never from a packet of a run being drained, is an assumption of the wrapper
+and of the store unit testbench. The store unit test ``links`` inserts
+packets in the middle of lists at full link rate.
+
+Packets of three or more blocks are not covered by the bounded depth. Such a
+packet is the only case in which a reader steps from a block that is neither
+the first nor the last to another one (``need_blink`` stays high after the
+first step) and in which a writer allocates more than one further block. The
+wrapper takes a ``MAX_BLOCKS`` parameter for this. With one feed, two
+sources, 4 blocks and ``MAX_BLOCKS`` set to 3, a bounded run at depth 22
+outside ``make formal`` found no failure in steps 0 to 17 and ran out its
+40-minute time-out in step 18. A cover run for the
+handback of a three-block packet (``c_handback_longest``) ran out its 600 s
+time-out at step 9, so it is not known whether 18 steps reach that
+handback. The run is unfinished and is no proof. Packets of three or more
+blocks are covered by simulation only: the store unit tests ``sizes``,
+``reserve`` and ``random`` and the top-level tests. The bound
 checker ``pfh_reorder_store_chk`` follows every block to its packet in the
 same way and asserts ``a_handle_unheld``, ``a_free_held`` and
 ``a_handback_whole``, with the count of blocks given to the packet in place

@@ -181,6 +181,19 @@ A cover point that no test reaches, listed in `dv/coverage/known_issues.txt`:
 
 Faults found by reasoning or by a test that still passes:
 
+- The store's drain readers share one lookup port for the completion marks,
+  and every drained packet needs one lookup. When all four feeds drain runs
+  of 32-byte one-block packets at once, each drains 8.26 bytes a cycle,
+  where the store with one lookup per reader drained 8.98 to 9.48 (store
+  unit test `short_runs`, run on both). One feed alone drains 16 bytes a
+  cycle with either store. A packet longer than 64
+  bytes takes at least five output beats, so four feeds then ask for fewer
+  than one lookup a cycle together. That case was not measured.
+- The store writes one block a cycle into its banks. Writers that finish
+  blocks in the same cycle wait in turn, and a writer holds two finished
+  blocks, so sources that store one-beat packets together can see `wr`
+  ready drop for several cycles.
+
 - An in-order packet decided before its last byte, with fewer than
   `DRAIN_THRESHOLD` blocks left to drain, is still emitted behind the drain
   and keeps its line FIFO space until the drain and the packet have left.

@@ -175,15 +175,31 @@ module pfh_store_free_list
 
   // Count free blocks as the trackers see them. An untaken first block counts as free, and the
   // blocks of a packet return with its handback, not as the ring takes them back.
-  logic [QUOTA_W-1:0] taken;
+  localparam int unsigned TAKE_W = $clog2(NUM_FEEDS + 1);
+
   logic [QUOTA_W-1:0] returned;
+  logic [QUOTA_W-1:0] base;
+  logic [ TAKE_W-1:0] take_count;
+  logic [QUOTA_W-1:0] after_takes[NUM_FEEDS+1];
 
   always_comb begin
-    taken    = QUOTA_W'(|alloc_grant);
     returned = '0;
     for (int f = 0; f < NUM_FEEDS; f++) begin
-      taken = taken + QUOTA_W'(handle_take[f] && handle_valid[f]);
       if (handback_valid[f]) returned = returned + handback_blocks[f];
+    end
+  end
+
+  assign base = free_blocks + returned - QUOTA_W'(|alloc_grant);
+
+  // Subtract the takes last, from counts ready before the take ports settle, so the tracker's
+  // take reaches the counter through a count and a select only
+  always_comb begin
+    take_count = '0;
+    for (int f = 0; f < NUM_FEEDS; f++) begin
+      take_count = take_count + TAKE_W'(handle_take[f] && handle_valid[f]);
+    end
+    for (int k = 0; k <= NUM_FEEDS; k++) begin
+      after_takes[k] = base - QUOTA_W'(k);
     end
   end
 
@@ -191,7 +207,7 @@ module pfh_store_free_list
     if (!rst_n) begin
       free_blocks <= QUOTA_W'(STORE_BLOCKS);
     end else begin
-      free_blocks <= free_blocks + returned - taken;
+      free_blocks <= after_takes[take_count];
     end
   end
 

@@ -557,6 +557,18 @@ deadlines. The gap sends its recovery request at the new hold deadline and
 its abandoned-gap record at the new abandon deadline, and no second gap
 record is issued.
 
+When the gap table already holds 16 entries, these units have no entry to
+return to. They are then given up at once with an abandoned-gap record of
+cause gap table full, whose body names exactly the units that the packet did
+not release. Each out-of-order emit discarded behind it gets its own record
+in the same way while the table stays full. No recovery request is sent for
+these units, and their ranges count as abandoned, so a later copy is dropped
+as late. The records follow the records of the short packet in the order of
+the packets, and no other gap, abandoned-gap or session record of the feed
+comes between them. Given-back units that find a free entry return to their
+published gap as above, so the outcome of each packet depends on the table
+count when its end report is taken.
+
 Under per-packet numbering a packet is one unit, so a packet that ends short
 after releasing at least one of its messages is not given back, because a
 copy would release those messages again. Its remaining messages are lost,
@@ -593,6 +605,15 @@ leading line is not yet visible, so the lagging line's copy of that unit is
 later dropped as late with no gap record.
 Only one session change can be pending. A packet of a third session
 during it is dropped as late.
+
+While the change is pending, a packet of the new session is decided against
+the units of the new session in the same way as in a current session. A unit
+is held from the decision that stores it, so a copy from the other line whose
+units are all held already, or lie before the new session's first unit, is
+dropped and counted as a duplicate at its own decision. It takes no store
+block, and ``HELD`` counts each held unit of the new session once. A copy
+that also covers units beyond the held ones is trimmed to them and stored,
+and a copy that fills a gap of the new session is stored as a fill.
 
 Feed disable and enable
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -968,8 +989,6 @@ a zero body.
      - Gap table full
    * - 5
      - Session change
-   * - 6
-     - Short packet in the store
    * - 16
      - Length past end
    * - 17

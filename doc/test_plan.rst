@@ -1149,9 +1149,6 @@ test reads and compares with the model, but they are not cover points.
    * - Cause step limit, field-error flag
      - ``cause_21``, ``flag_field_error``
      - ``random_formats``
-   * - Cause short packet
-     - ``cause_6``
-     - Not reached yet
    * - Recovered and out-of-order flags
      - ``flag_recovered``, ``flag_out_of_order``
      - ``recovery_stall``, ``recovery_publish``

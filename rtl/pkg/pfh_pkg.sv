@@ -114,7 +114,6 @@ package pfh_pkg;
     CAUSE_QUOTA         = 16'd3,
     CAUSE_TABLE_FULL    = 16'd4,
     CAUSE_SESSION       = 16'd5,
-    CAUSE_SHORT_PACKET  = 16'd6,
     CAUSE_LEN_PAST_END  = 16'd16,
     CAUSE_ZERO_LEN      = 16'd17,
     CAUSE_COUNT_MISMATCH = 16'd18,

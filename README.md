@@ -174,11 +174,6 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 No test is on the known-issue list of the top-level suite or of either unit
 testbench.
 
-A cover point that no test reaches, listed in `dv/coverage/known_issues.txt`:
-
-- Cause 6 (short packet in the store) is in the specification's list of
-  causes, but neither the RTL nor the model ever writes it.
-
 Faults found by reasoning or by a test that still passes:
 
 - An in-order packet decided before its last byte, with fewer than

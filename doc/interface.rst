@@ -563,9 +563,11 @@ cause gap table full, whose body names exactly the units that the packet did
 not release. Each out-of-order emit discarded behind it gets its own record
 in the same way while the table stays full. No recovery request is sent for
 these units, and their ranges count as abandoned, so a later copy is dropped
-as late. The records follow the records of the short packet in the order of
-the packets, and no other gap, abandoned-gap or session record of the feed
-comes between them. Given-back units that find a free entry return to their
+as late. The records are placed when the end of each packet is reported, so
+they follow every record of the feed that was placed before, including gap
+and abandoned-gap records of deadlines that acted while the packet was in
+flight. They come one after another in the order of the packets, and no other
+record of the feed is placed between them. Given-back units that find a free entry return to their
 published gap as above, so the outcome of each packet depends on the table
 count when its end report is taken.
 

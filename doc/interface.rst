@@ -354,6 +354,18 @@ beat is accepted at ``s_rcv``, because the block learns the packet's length
 there. A line packet whose header completes while a recovered packet of the
 same feed is still arriving is therefore decided first.
 
+Each source keeps the verdicts of at most four decided packets that have not
+yet been carried out. A head whose source already holds four is decided only
+once one of them has been carried out, and until then it holds back only the
+later packets of its own source, as a deferred packet does. The recovery
+input keeps one such queue for all feeds, so a recovered packet can wait
+behind the verdict of another feed's packet for as long as that feed drains,
+and the lines of its own feed must not wait with it. While a head waits for
+room in this way, the order between it and packets of other sources whose
+headers completed later is free. A test that checks the order of two copies
+of one unit must therefore keep the verdict queue of the earlier copy's
+source below four entries.
+
 A decision looks at the units the packet covers and accepts the lowest
 contiguous run of useful units, that is units that are neither emitted nor
 inside an abandoned range. If useful units remain beyond that run, the

@@ -52,6 +52,7 @@ var
   abandoned: array [session_t] of array [off_t] of boolean;
   last_live: array [session_t] of live_t;
   session_records: count_t;
+  ends_short: boolean;
 
 -- Line A carries one unit a packet, line B two
 function a_session(i: 0..A_PACKETS-1): session_t;
@@ -259,6 +260,28 @@ begin
   endif;
 end;
 
+-- Return given-back units to the table in sequence order
+procedure insert_gap(first: off_t; last: off_t; state: gap_state_t);
+begin
+  assert gap_count() < GAPS "gap table overflow";
+  if gaps[0].valid & first < gaps[0].first then
+    gaps[1] := gaps[0];
+    gaps[0].first := first;
+    gaps[0].last := last;
+    gaps[0].state := state;
+  elsif gaps[0].valid then
+    gaps[1].valid := true;
+    gaps[1].first := first;
+    gaps[1].last := last;
+    gaps[1].state := state;
+  else
+    gaps[0].valid := true;
+    gaps[0].first := first;
+    gaps[0].last := last;
+    gaps[0].state := state;
+  endif;
+end;
+
 procedure open_gap(first: off_t; last: off_t);
 begin
   add_gap(first, last, OPEN);
@@ -295,6 +318,9 @@ var g: gap_index_t;
     start: seq_t;
 begin
   start := seq_of(first);
+  if ends_short & !before(start, tail) then
+    return;
+  endif;
   if start = tail then
     if direct() then
       for o: off_t do
@@ -327,9 +353,10 @@ begin
     state := gaps[g].state;
     if state = PUBLISHED then
       for o: off_t do
-        if first <= o & o <= last then emit_out_of_order(o); requested[o] := false; endif;
+        if first <= o & o <= last & !ends_short then emit_out_of_order(o); endif;
+        if first <= o & o <= last then requested[o] := false; endif;
       endfor;
-      abandon_units(first, last);
+      if !ends_short then abandon_units(first, last); endif;
       if first = gap_first & last = gap_last then
         remove_gap(g);
       elsif first = gap_first then
@@ -340,6 +367,21 @@ begin
         gaps[g].last := first - 1;
         add_gap(last + 1, gap_last, state);
       endif;
+      -- Units of a short end go back to a published gap that owes its request,
+      -- or with a full table into an abandoned-gap record
+      if ends_short then
+        if gap_count() < GAPS then
+          insert_gap(first, last, PUBLISHED);
+          for o: off_t do
+            if first <= o & o <= last then requested[o] := true; endif;
+          endfor;
+        else
+          abandon_units(first, last);
+        endif;
+      endif;
+    elsif ends_short then
+      -- Any other packet that ends short returns its units unseen
+      return;
     elsif oldest_unpublished(g) & first = gap_first then
       for o: off_t do
         if first <= o & o <= last then emit_live(o); requested[o] := false; endif;
@@ -377,6 +419,51 @@ begin
          & !(gap_records[session][o] = 1 & !in_gap(o) & before(seq_of(o), tail));
 end;
 
+function parked_unit(u: off_t): boolean;
+begin
+  for o: off_t do
+    if parked[o].valid & parked[o].first <= u & u < parked[o].first + parked[o].count then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+function parked_times(u: off_t): 0..UNITS;
+var n: 0..UNITS;
+begin
+  n := 0;
+  for o: off_t do
+    if parked[o].valid & parked[o].first <= u & u < parked[o].first + parked[o].count then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
+procedure park(u: off_t);
+var done: boolean;
+begin
+  done := false;
+  for o: off_t do
+    if !done & !parked[o].valid & held_blocks() + 1 <= STORE_BLOCKS then
+      parked[o].valid := true;
+      parked[o].first := u;
+      parked[o].count := 1;
+      free := free - 1;
+      done := true;
+    endif;
+  endfor;
+end;
+
+function gap_ends_at(o: off_t): boolean;
+begin
+  for g: gap_index_t do
+    if gaps[g].valid & gaps[g].last = o then return true; endif;
+  endfor;
+  return false;
+end;
+
 -- Decide a packet, one run at a time
 procedure decide(s: session_t; first: off_t; count: len_t; from_recovery: boolean);
 var run_first: off_t;
@@ -385,14 +472,13 @@ var run_first: off_t;
     slot: off_t;
 begin
   if s < session then return; endif;
+  -- A pending session keeps each unit once, so a copy parks only the units
+  -- not parked yet and one that holds nothing else is a duplicate
   if s > session then
-    for o: off_t do
-      if !parked[o].valid & held_blocks() + count <= STORE_BLOCKS then
-        parked[o].valid := true;
-        parked[o].first := first;
-        parked[o].count := count;
-        free := free - count;
-        return;
+    if ends_short then return; endif;
+    for u: off_t do
+      if first <= u & u < first + count & !parked_unit(u) then
+        park(u);
       endif;
     endfor;
     return;
@@ -406,6 +492,11 @@ begin
           run_first := o;
         endif;
         run_last := o;
+        -- A run never crosses the end of a gap, as adjacent gaps stay apart
+        if gap_ends_at(o) then
+          decide_run(run_first, run_last, from_recovery);
+          active := false;
+        endif;
       elsif active then
         decide_run(run_first, run_last, from_recovery);
         active := false;
@@ -455,6 +546,7 @@ ruleset p: policy_t do
     line_b := 0;
     free := STORE_BLOCKS;
     session_records := 0;
+    ends_short := false;
     for g: gap_index_t do
       gaps[g].valid := false;
     endfor;
@@ -505,6 +597,16 @@ begin
   line_b := line_b + 1;
 end;
 
+rule "line B delivers a packet that ends short"
+  line_b < B_PACKETS
+==>
+begin
+  ends_short := true;
+  decide(b_session(line_b), b_first(line_b), b_count(line_b), false);
+  ends_short := false;
+  line_b := line_b + 1;
+end;
+
 -- Hold deadline of the oldest open gap
 ruleset g: gap_index_t do
   rule "hold deadline"
@@ -547,6 +649,16 @@ ruleset o: off_t do
   ==>
   begin
     requested[o] := false;
+  end;
+
+  rule "recovery delivers a packet that ends short"
+    requested[o]
+  ==>
+  begin
+    requested[o] := false;
+    ends_short := true;
+    decide(session, o, 1, true);
+    ends_short := false;
   end;
 end;
 
@@ -597,6 +709,15 @@ invariant "a unit is emitted at most once"
       emitted[s][o] <= 1 & gap_records[s][o] <= 1
     end
   end;
+
+invariant "a unit named by a gap record is emitted, in a gap or abandoned"
+  forall o: off_t do
+    (o < session_units(session) & gap_records[session][o] = 1) ->
+      (emitted[session][o] = 1 | in_gap(o) | abandoned[session][o])
+  end;
+
+invariant "a pending session holds each unit once"
+  forall o: off_t do parked_times(o) <= 1 end;
 
 invariant "direct mode holds nothing"
   direct() -> held_blocks() = 0 | session = 0;

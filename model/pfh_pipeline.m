@@ -1,6 +1,6 @@
 -- Pigeonhole-FH pipeline model: tracker decision slots against a framer
 -- that runs concurrently, with deferred copies, end reports, give-back
--- behind a fence, the store drain and its hand-back
+-- behind a fence, the store drain and its hand-back, in header order
 
 const
   UNITS: 4;
@@ -20,11 +20,13 @@ type
   queue_index_t: 0..QUEUE_DEPTH-1;
   command_kind_t: enum { EMIT, DRAIN, FENCE };
   verdict_t: enum { UNDECIDED, DEFERRED, TO_EMIT, TO_STORE, TO_DROP };
+  stamp_t: 0..LINES * PACKETS;
 
   -- Packet p of every line carries units 2p and 2p+1
   entry_t: record
     valid: boolean;
     packet: packet_t;
+    stamp: stamp_t;
     tail_in: boolean;
     frame_error: boolean;
     verdict: verdict_t;
@@ -67,6 +69,8 @@ var
   errors_left: 0..1;
   good: array [unit_t] of boolean;
   fence_outstanding: boolean;
+  stamp_next: stamp_t;
+  room: array [line_t] of boolean;
 
 function first_unit(p: packet_t): unit_t;
 begin
@@ -132,6 +136,19 @@ end;
 function overlaps_flight(p: packet_t): boolean;
 begin
   return in_flight[first_unit(p)] | in_flight[first_unit(p) + 1];
+end;
+
+-- Header order: an older head of another line that has no verdict yet goes
+-- first, unless it is deferred or its verdict queue is full
+function older_head_waits(l: line_t): boolean;
+begin
+  for m: line_t do
+    if m != l & fifo[m][0].valid & fifo[m][0].verdict = UNDECIDED & room[m]
+       & fifo[m][0].stamp < fifo[l][0].stamp then
+      return true;
+    endif;
+  endfor;
+  return false;
 end;
 
 -- Emission and checks
@@ -292,6 +309,10 @@ begin
     queue[i].valid := false;
   endfor;
   tail := 0;
+  stamp_next := 0;
+  for l: line_t do
+    room[l] := true;
+  endfor;
   for u: unit_t do
     committed[u] := false;
     in_flight[u] := false;
@@ -325,6 +346,8 @@ ruleset l: line_t do
     if fifo[l][0].valid then i := 1; else i := 0; endif;
     fifo[l][i].valid := true;
     fifo[l][i].packet := sent[l];
+    fifo[l][i].stamp := stamp_next;
+    stamp_next := stamp_next + 1;
     fifo[l][i].tail_in := false;
     fifo[l][i].frame_error := false;
     fifo[l][i].verdict := UNDECIDED;
@@ -336,6 +359,21 @@ ruleset l: line_t do
   ==>
   begin
     sent[l] := sent[l] + 1;
+  end;
+
+  -- The line's verdict queue fills with verdicts of other feeds and empties again
+  rule "verdict queue fills"
+    room[l]
+  ==>
+  begin
+    room[l] := false;
+  end;
+
+  rule "verdict queue empties"
+    !room[l]
+  ==>
+  begin
+    room[l] := true;
   end;
 
   ruleset i: fifo_index_t do
@@ -358,7 +396,7 @@ ruleset l: line_t do
 
   -- Decisions in FIFO order: only the head of a line is decided
   rule "tracker decides a head"
-    !end_pending & fifo[l][0].valid
+    !end_pending & fifo[l][0].valid & room[l] & !older_head_waits(l)
     & (fifo[l][0].verdict = UNDECIDED) & queue_count() < QUEUE_DEPTH - END_RESERVE
   ==>
   begin
@@ -547,6 +585,7 @@ begin
     sent[l] := 0;
   endfor;
   tail := 0;
+  stamp_next := 0;
   for u: unit_t do
     committed[u] := false;
     emitted[u] := 0;

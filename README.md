@@ -145,7 +145,7 @@ printed by the tests themselves in `make test`.
 | Store writer and reader | 16 bytes a cycle each | 16 bytes a cycle each | 16 | `make test-unit-store` (`throughput`) |
 | Microwords a message (formats 1, 2, 3) | 1.35, 1.27, 2.00 | | 3 | `make test` (`microcode`) |
 | Ingress filter after routing, WC setup / BC hold slack, before its split | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
-| Protocol model states (messages, pipeline) | 20,035, 77,792 | | no error | `make model` |
+| Protocol model states (messages, pipeline) | 20,643, 921,400 | | no error | `make model` |
 | Formal proofs, thirteen tasks, eleven unbounded or by k-induction, the line FIFO order at depth 9 and the store links at depth 13 | 13 passed | | no failure or undecided result | `make formal` |
 | Mutant rows killed, proved equivalent and waived (top-level rows on the small build) | | 27, 1 and 2 of 30 | every row, at most two waived | `make mutants` |
 | Whole mutant run from an empty compiler cache, on 8 cores shared with a synthesis run | | 12 min 11 s (6 min 13 s of reference runs) | | `make mutants` |

@@ -6,10 +6,12 @@ module pfh_seq_tracker_chk
     parameter  int unsigned NUM_SRC     = 9,
     parameter  int unsigned FEED_INDEX  = 0,
     parameter  int unsigned QUEUE_DEPTH = 8,
+    parameter  int unsigned RCV_LAG     = 12,
     localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
+    input cyc_t now,
 
     input logic                     enable,
     input numbering_e               numbering,
@@ -32,6 +34,9 @@ module pfh_seq_tracker_chk
 
     input logic end_valid,
     input logic end_ready,
+    input logic end_blocked,
+    input logic lost_set,
+    input logic lost_valid,
     input logic load_free,
 
     input logic handle_valid,
@@ -116,10 +121,16 @@ module pfh_seq_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE_CNT_W'(QUEUE_DEPTH));
 
   // An end report is taken at the first free slot while the queue has an entry left, because the
-  // framer and the drain behind it wait for the report
+  // framer and the drain behind it wait for the report. Only an out-of-order short end behind
+  // the abandoned-gap record of the last one waits.
   a_end_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      end_valid && load_free && (queue_count < QUEUE_CNT_W'(QUEUE_DEPTH)) |-> end_ready);
+      end_valid && !end_blocked && load_free && (queue_count < QUEUE_CNT_W'(QUEUE_DEPTH)) |->
+      end_ready);
+
+  // Units given up at a full table are recorded before the next give-up starts
+  a_lost_once :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_set |-> !lost_valid);
 
   // The preallocated handle is taken only when offered
   a_handle_offered :
@@ -209,8 +220,9 @@ module pfh_seq_tracker_chk
 
   // Find an older head of the feed on another source that could be decided. In the cycle a pop
   // reaches the decoder, the popped source still shows the decided packet, so the packet behind
-  // it is taken instead. A head shown for the first time is not aged yet and is left out, and so
-  // is a source with a full verdict queue.
+  // it is taken instead. A head in its first shown cycle counts too, because line heads share
+  // one fixed lag and a recovered head waits longer. A source with a full verdict queue is left
+  // out.
   logic overtakes_head;
 
   always_comb begin
@@ -223,7 +235,7 @@ module pfh_seq_tracker_chk
         shown = next_valid[t] && (next_feed[t] == feed_t'(FEED_INDEX));
         stamp = next_stamp[t];
       end else begin
-        shown = head_valid[t] && head_seen[t] && (head[t].feed == feed_t'(FEED_INDEX));
+        shown = head_valid[t] && (head[t].feed == feed_t'(FEED_INDEX));
         stamp = head[t].stamp;
       end
       age = stamp - head[packet_src].stamp;
@@ -233,6 +245,25 @@ module pfh_seq_tracker_chk
       end
     end
   end
+
+  // Find a line head of the feed shown later than the recovered head's lag after its stamp. A
+  // recovered head that waits out the lag would then miss an older line header.
+  logic line_late;
+
+  always_comb begin
+    cyc_t lag;
+    line_late = 1'b0;
+    for (int t = 0; t < NUM_SRC - 1; t++) begin
+      lag = now - head[t].stamp;
+      if (head_valid[t] && !head_seen[t] && (head[t].feed == feed_t'(FEED_INDEX)) &&
+          (lag > cyc_t'(RCV_LAG))) begin
+        line_late = 1'b1;
+      end
+    end
+  end
+
+  a_line_lag :
+  assert property (@(posedge clk) disable iff (!rst_n) enable |-> !line_late);
 
   // Packets of a feed are decided in header order across sources
   a_header_order :
@@ -252,10 +283,12 @@ endmodule
 bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .NUM_SRC    (NUM_SRC),
     .FEED_INDEX (FEED_INDEX),
-    .QUEUE_DEPTH(QUEUE_DEPTH)
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .RCV_LAG    (RCV_LAG)
 ) u_pfh_seq_tracker_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .now(cfg.cycle),
     .enable(fcfg.enable),
     .numbering(fcfg.numbering),
     .quota(quota),
@@ -271,6 +304,9 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .queue_count(queue_count),
     .end_valid(end_rep.valid),
     .end_ready(end_rep.ready),
+    .end_blocked(end_blocked),
+    .lost_set(lost_set),
+    .lost_valid(lost_valid),
     .load_free((stage == STAGE_LOAD) && !flush_capture),
     .handle_valid(store.handle_valid),
     .handle(store.handle),
@@ -288,7 +324,7 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .window_empty(window_empty),
     .declare_due(declare_due),
     .flush_active(flush_active),
-    .job_start(start_packet || start_event),
+    .job_start(start_packet || start_event || start_lost),
     .fence_push(push0 && !push1 && (push0_cmd.kind == CMD_FENCE)),
     .queue_extend(queue_extend),
     .link_other(link0_valid || link1_pending),

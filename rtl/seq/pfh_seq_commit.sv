@@ -74,6 +74,8 @@ module pfh_seq_commit
     input logic session_valid,
     input logic table_full,
     input logic table_full_pending,
+    input seq_t lost_first,
+    input seq_t lost_stop,
     input seq_t top_seq,
     input logic cur_room,
     input blk_t store_handle,
@@ -88,6 +90,7 @@ module pfh_seq_commit
     output logic quota_pending_d,
     output logic table_full_pending_d,
     output logic session_ending_d,
+    output logic lost_set,
     output logic abandon_set,
     output seq_t abandon_first_d,
     output seq_t abandon_stop_d,
@@ -270,6 +273,7 @@ module pfh_seq_commit
     table_full_pending_d = packet_table_full_pending;
     session_ending_d = packet_session_ending;
     abandon_set = 1'b0;
+    lost_set = 1'b0;
     abandon_first_d = abandoned_first;
     abandon_stop_d = abandoned_stop;
     session_switch = 1'b0;
@@ -337,6 +341,13 @@ module pfh_seq_commit
           gap.ins_stop  = rep_stop;
           gap.ins_owed  = 1'b1;
         end
+
+        // Give the units up at once when the table is full. The fence already takes this
+        // report's queue entry, so the abandoned-gap record follows as its own job.
+        if (rep.short_end && !rep_in_order && table_full && fcfg.enable) begin
+          lost_set = 1'b1;
+          abandon_set = 1'b1;
+        end
       end
     end
 
@@ -398,6 +409,12 @@ module pfh_seq_commit
           end else begin
             top_seq_d = flight_lo;
           end
+        end
+
+        EV_LOST: begin
+          push0 = 1'b1;
+          push0_cmd = insert_cmd(REC_ABANDON, CAUSE_TABLE_FULL, lost_first, lost_stop - lost_first,
+                                 '0);
         end
 
         EV_PUB_ABANDON: begin
@@ -500,7 +517,10 @@ module pfh_seq_commit
       if (!end_commit) flight_lo_d = push1 ? gap.stop[head_index] : next_seq_d;
     end
 
-    if (abandon_set) begin
+    if (lost_set) begin
+      abandon_first_d = rep_end;
+      abandon_stop_d  = rep_stop;
+    end else if (abandon_set) begin
       abandon_first_d = gap.first[declare?head_index : cur_index];
       abandon_stop_d  = gap.stop[declare?head_index : cur_index];
     end

@@ -6,6 +6,7 @@ module pfh_seq_order
     parameter  int unsigned NUM_SRC       = 9,
     parameter  int unsigned FEED_INDEX    = 0,
     parameter  int unsigned RECENT_CYCLES = 4,
+    parameter  int unsigned RCV_LAG       = 12,
     localparam int unsigned SRC_POS_W     = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1
 ) (
     input logic clk,
@@ -45,10 +46,6 @@ module pfh_seq_order
 
   localparam int unsigned RECENT_W = $clog2(RECENT_CYCLES + 1);
   localparam int unsigned RCV_SRC = NUM_SRC - 1;
-  // A line head reaches the tracker several cycles after the cycle it is stamped with, while the
-  // recovery decoder shows its head in the cycle it stamps it. Hold a recovered head back for
-  // RCV_LAG cycles, so that a line header that completed first is seen and goes first.
-  localparam int unsigned RCV_LAG = 12;
 
   logic [NUM_SRC-1:0] defer_wait;
   logic [NUM_SRC-1:0] wait_tail;

@@ -18,7 +18,8 @@ package pfh_seq_pkg;
     EV_QUOTA        = 4'd5,
     EV_TABLE_FULL   = 4'd6,
     EV_SESSION_END  = 4'd7,
-    EV_GIVE_BACK    = 4'd8
+    EV_GIVE_BACK    = 4'd8,
+    EV_LOST         = 4'd9
   } event_e;
 
   typedef enum logic [2:0] {

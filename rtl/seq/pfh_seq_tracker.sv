@@ -32,6 +32,11 @@ module pfh_seq_tracker
   // A pop reaches the decoder one cycle after the commit and its next head is shown one cycle
   // later, so the age matrix holds the popped head for two cycles
   localparam int unsigned RECENT_CYCLES = 2;
+  // A line head reaches the tracker several cycles after the cycle it is stamped with, while the
+  // recovery decoder shows its head in the cycle it stamps it. Hold a recovered head back for
+  // RCV_LAG cycles, so that a line header that completed first is seen and goes first. The
+  // checker asserts that no line head is shown later than that.
+  localparam int unsigned RCV_LAG = 12;
   localparam int unsigned SRC_POS_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
   localparam int unsigned ABANDONED_RANGES = 8;
 
@@ -87,6 +92,9 @@ module pfh_seq_tracker
   logic quota_pending;
   logic table_full_pending;
   logic session_ending;
+  logic lost_valid;
+  seq_t lost_first;
+  seq_t lost_stop;
   seq_t abandoned_first;
   seq_t abandoned_stop;
 
@@ -232,22 +240,32 @@ module pfh_seq_tracker
   assign end_may_push = !end_rep.report.fence && !fencing &&
       (end_rep.report.short_end || (head_valid && (gap.state[head_index] == GAP_FILLING)));
 
+  // Hold back the next out-of-order short end until the abandoned-gap record of the last one is
+  // queued. The framer popped that packet's command, so the record always finds an entry.
+  logic end_blocked;
+
+  assign end_blocked = lost_valid && end_rep.report.short_end && !end_rep.report.from_store &&
+      !end_rep.report.fence;
+
   // Job selection in the load stage
   logic start_end;
   logic start_event;
+  logic start_lost;
   logic start_packet;
 
   always_comb begin
     start_end    = 1'b0;
     start_event  = 1'b0;
+    start_lost   = 1'b0;
     start_packet = 1'b0;
     // Take end reports during a flush too, because the framer holds the packet it is finishing
     // until its report is taken, and the flush waits for room that the scheduler frees only
     // after that packet. A disabled feed's report pushes at most a fence, which is discarded.
-    if ((stage == STAGE_LOAD) && !flush_capture && end_rep.valid) begin
+    if ((stage == STAGE_LOAD) && !flush_capture && end_rep.valid && !end_blocked) begin
       start_end = end_room;
     end else if ((stage == STAGE_LOAD) && !flush_active && !flush_capture) begin
-      if (queue_room && (ev_q != EV_NONE)) start_event = 1'b1;
+      if (lost_valid) start_lost = (queue_count < QUEUE_CNT_W'(QUEUE_DEPTH));
+      else if (queue_room && (ev_q != EV_NONE)) start_event = 1'b1;
       else if (queue_room && sel_valid && eligible[sel_pos] && !sel_overtaken && !fencing &&
                !ev_hold)
         start_packet = 1'b1;
@@ -264,9 +282,9 @@ module pfh_seq_tracker
       unique case (stage)
         STAGE_LOAD: begin
           if (start_end) job <= JOB_END;
-          else if (start_event) job <= JOB_EVENT;
+          else if (start_event || start_lost) job <= JOB_EVENT;
           else job <= JOB_PACKET;
-          if (start_end || start_event || start_packet) stage <= STAGE_COMPARE;
+          if (start_end || start_event || start_lost || start_packet) stage <= STAGE_COMPARE;
         end
         STAGE_COMPARE: stage <= STAGE_COMMIT;
         default: stage <= STAGE_LOAD;
@@ -326,6 +344,10 @@ module pfh_seq_tracker
         rep_stop <= end_rep.report.seq +
             seq_t'(idx_t'(end_rep.report.last_idx - end_rep.report.first_idx)) + 1'b1;
       end
+    end
+    if (start_lost) begin
+      cur_ev <= EV_LOST;
+      cur_index <= '0;
     end
     if (start_event) begin
       cur_ev <= ev_q;
@@ -516,6 +538,7 @@ module pfh_seq_tracker
   logic give_back_d;
   logic quota_pending_d;
   logic table_full_pending_d;
+  logic lost_set;
   logic session_ending_d;
   logic abandon_set;
   seq_t abandon_first_d;
@@ -613,6 +636,8 @@ module pfh_seq_tracker
       .session_valid(session_valid),
       .table_full(table_full),
       .table_full_pending(table_full_pending),
+      .lost_first(lost_first),
+      .lost_stop(lost_stop),
       .top_seq(top_seq),
       .cur_room(verdict.room[cur_pos]),
       .store_handle(store.handle),
@@ -625,6 +650,7 @@ module pfh_seq_tracker
       .give_back_d(give_back_d),
       .quota_pending_d(quota_pending_d),
       .table_full_pending_d(table_full_pending_d),
+      .lost_set(lost_set),
       .session_ending_d(session_ending_d),
       .abandon_set(abandon_set),
       .abandon_first_d(abandon_first_d),
@@ -685,6 +711,9 @@ module pfh_seq_tracker
       quota_pending <= 1'b0;
       table_full_pending <= 1'b0;
       session_ending <= 1'b0;
+      lost_valid <= 1'b0;
+      lost_first <= '0;
+      lost_stop <= '0;
     end else begin
       next_seq <= next_seq_d;
       top_seq <= top_seq_d;
@@ -705,6 +734,14 @@ module pfh_seq_tracker
       quota_pending <= quota_pending_d;
       table_full_pending <= table_full_pending_d;
       session_ending <= session_ending_d;
+
+      if (lost_set) begin
+        lost_valid <= 1'b1;
+        lost_first <= rep_end;
+        lost_stop  <= rep_stop;
+      end else if (event_commit && (cur_ev == EV_LOST)) begin
+        lost_valid <= 1'b0;
+      end
 
       if (session_open) begin
         session <= cur.session;
@@ -822,7 +859,8 @@ module pfh_seq_tracker
   pfh_seq_order #(
       .NUM_SRC      (NUM_SRC),
       .FEED_INDEX   (FEED_INDEX),
-      .RECENT_CYCLES(RECENT_CYCLES)
+      .RECENT_CYCLES(RECENT_CYCLES),
+      .RCV_LAG      (RCV_LAG)
   ) u_order (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -69,8 +69,9 @@ module pfh_line_fifo
   assign unreserved = word_write && (res_base == '0);
   assign res_after = (word_write && (res_base != '0)) ? res_base - AVAIL_W'(1) : res_base;
 
-  // Offer space to the filter
-  assign in.beat_ready = (reserve != '0) || (avail != '0);
+  // Offer space to the filter. A beat without bytes takes no word, so the empty tail beat of a
+  // recovered packet that used the last free word is taken at once.
+  assign in.beat_ready = (reserve != '0) || (avail != '0) || (in.beat_bytes == '0);
   assign in.free_bytes = (pkt_count >= (PKT_W + 1)'(PKT_DEPTH - 1)) ? '0 : {avail, 3'b000};
 
   // Write payload words and boundaries

@@ -402,3 +402,84 @@ checked again in the pipeline model.
        are discarded uncounted, and ``FLUSHING`` in ``STATE`` reads 1 until
        the feed holds nothing. An enable is refused while it reads 1.
      - Top-level test ``feed_disable`` (both builds).
+
+Held-mode review
+----------------
+
+These cases concern held mode and the decision order. The first five were
+open questions of the specification or faults found by reading the RTL. The
+last two came from reviews of the changes before they were built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Publish-through, the gap table holds 16 entries and an out-of-order
+       emit ends short in a framing error. Its unreleased units had no
+       entry to return to and were dropped from the tracker with no
+       record, and a later copy was counted as a duplicate.
+     - Major
+     - The units are given up at once with an abandoned-gap record of
+       cause gap table full and remembered as abandoned, so a later copy
+       is late. The fence already takes the report's queue entry, so the
+       record is pushed by a job of its own, and the next out-of-order
+       short end waits for it.
+     - ``model/pfh_messages.m``. No top-level test fills the table before
+       such a give-back yet.
+   * - During a session change, the other line's copy of a unit that the
+       pending session already holds had no verdict in the specification.
+       The block dropped it and the reference model kept it.
+     - Minor
+     - The copy is a duplicate at its own decision and takes no block, as
+       the block already did.
+     - ``model/pfh_messages.m`` and the top-level tests
+       ``session_change`` and ``reset_session``, which do not read
+       ``HELD`` during the change yet.
+   * - A recovered head waits 12 cycles after its stamp so that older line
+       heads are seen first, and a head in its first shown cycle was left
+       out of ``a_header_order``. Nothing showed that the line path is
+       never longer.
+     - Minor
+     - ``a_line_lag`` asserts that every line head is shown at most 12
+       cycles after its stamp, and ``a_header_order`` now counts heads in
+       their first shown cycle.
+     - Both assertions held in every top-level test named in the README.
+   * - Cause 6 (short packet in the store) was listed but no case in the
+       block produces it, because a stored packet is complete and free of
+       the frame-error flag, and its framing faults have causes of their
+       own.
+     - Minor
+     - The cause left the specification, the register header and the
+       cover points.
+     - Not applicable.
+   * - A recovered packet of 2,048 bytes is admitted with 2,048 bytes free
+       and ends with a beat that carries no byte (``tkeep`` zero, or bytes
+       past the limit). The line FIFO offered no room for that beat, so
+       ``s_rcv_tready`` stayed low until an earlier packet was released.
+     - Minor
+     - The line FIFO takes a beat without bytes at once, since it writes
+       no word.
+     - Not covered by a test yet.
+   * - A deadline acts while an out-of-order emit is in flight with a full
+       table, and the emit then ends short. The deadline's gap record came
+       between the short packet's records and its abandoned-gap record,
+       against the first wording of the rule.
+     - Major
+     - The specification places these records at the end report, after
+       every record placed before it.
+     - Not covered by a test yet.
+   * - A recovered head of one feed waits for room in the recovery input's
+       verdict queue, which all feeds share, behind another feed's
+       out-of-order emit queued behind a long drain. Making it hold back
+       its own feed's younger line heads, for strict header order, would
+       fill both of that feed's line FIFOs in about 560 cycles and drop
+       frames.
+     - Critical
+     - Not built. A head that waits for verdict-queue room holds back only
+       its own source, the specification says that the order is free
+       there, and ``a_header_order`` keeps that exclusion.
+     - Not covered by a test yet.

@@ -195,31 +195,30 @@ Faults found by reasoning or by a test that still passes:
   packet that arrives during a drain where the block may store it. The two
   differ only when that packet carries a frame error, so `loss_random`
   places frame errors only where the feed is in direct mode.
-- The tracker holds a recovered head back for 12 cycles after its stamp, so
-  that a line header that completed first reaches it first, and younger
-  heads wait behind it. No assertion checks that 12 cycles cover the line
-  path.
-- The recovery input can wait on the empty tail beat of a packet of exactly
-  2,048 bytes, admitted with only 2,048 bytes free, until an earlier packet
-  is released. No data is lost. This was found by reading the RTL and is
-  not tested.
-- The specification gives no verdict for the other line's copy of a unit of
-  a pending new session. The model keeps such copies until the change
-  completes and the block drops them, so `reset_session` does not read
+- The recovery input could wait on the empty tail beat of a packet of
+  exactly 2,048 bytes, admitted with only 2,048 bytes free, until an
+  earlier packet was released. The line FIFO now takes a beat without bytes
+  at once. Both the wait and the fix come from reading the RTL, and no test
+  drives such a packet yet.
+- The specification makes the other line's copy of a held unit of a
+  pending session a duplicate, as the block does. The reference model keeps
+  such copies until the change completes, so `reset_session` does not read
   `HELD` during the change. The counters agree at the end.
-- When an out-of-order emit ends short in a framing error while the feed's
-  gap table holds 16 entries, its unreleased units are not returned to the
-  table. A later copy of them is counted as a duplicate, and no request or
-  abandoned-gap record names them. The specification does not say what a
-  full table does here.
+- When an out-of-order emit ends short while the feed's gap table holds 16
+  entries, its unreleased units are now given up with an abandoned-gap
+  record of cause gap table full. The message model checks this rule, but
+  no top-level test fills the table before such a give-back yet.
 - The bound output checker keys records by unit and message index, so
   under per-message numbering it misses a repeated unit that carries a
   higher index. The harness checks that case.
-- A head whose source has no room in its verdict queue is not eligible and
-  holds back no younger head of another source, so a younger packet of the
-  feed can be decided first. A head in its first shown cycle is not aged
-  yet and holds back nothing either. The assertion `a_header_order` leaves
-  both out, so the tests do not check the order in these cases.
+- A head whose source has no room in its verdict queue holds back no
+  younger head of another source, so a younger packet of the feed can be
+  decided first. The specification states this exception, because the
+  recovery input shares one verdict queue among all feeds, and
+  `a_header_order` leaves such heads out. A head in its first shown cycle
+  is checked, together with `a_line_lag`, which asserts that no line head
+  is shown more than the 12 cycles after its stamp for which a recovered
+  head is held back.
 
 Open design work:
 

@@ -413,8 +413,8 @@ module pfh_seq_commit
 
         EV_LOST: begin
           push0 = 1'b1;
-          push0_cmd = insert_cmd(REC_ABANDON, CAUSE_TABLE_FULL, lost_first, lost_stop - lost_first,
-                                 '0);
+          push0_cmd =
+              insert_cmd(REC_ABANDON, CAUSE_TABLE_FULL, lost_first, lost_stop - lost_first, '0);
         end
 
         EV_PUB_ABANDON: begin

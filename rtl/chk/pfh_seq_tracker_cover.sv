@@ -14,7 +14,8 @@ module pfh_seq_tracker_cover
     input logic                    list_valid,
     input logic                    enable,
     input logic       [SEQ_W-1:28] pointer_top,
-    input logic       [SEQ_W-1:28] pointer_top_next
+    input logic       [SEQ_W-1:28] pointer_top_next,
+    input logic                    lost_set
 );
 
   // Emit a packet from a later message than its first
@@ -32,6 +33,11 @@ module pfh_seq_tracker_cover
       (pointer_top_next[SEQ_W-1:32] != pointer_top[SEQ_W-1:32]) &&
       (pointer_top[31:28] == 4'hF) && (pointer_top_next[31:28] == 4'h0));
 
+
+  // Give up an out-of-order emit's units at a full gap table
+  c_table_full_give_up :
+  cover property (@(posedge clk) rst_n && lost_set);
+
 endmodule
 
 bind pfh_seq_tracker pfh_seq_tracker_cover u_cover (
@@ -45,5 +51,6 @@ bind pfh_seq_tracker pfh_seq_tracker_cover u_cover (
     .list_valid      (list_valid),
     .enable          (fcfg.enable),
     .pointer_top     (next_seq[pfh_pkg::SEQ_W-1:28]),
-    .pointer_top_next(next_seq_d[pfh_pkg::SEQ_W-1:28])
+    .pointer_top_next(next_seq_d[pfh_pkg::SEQ_W-1:28]),
+    .lost_set        (lost_set)
 );

@@ -174,6 +174,11 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 No test is on the known-issue list of the top-level suite or of either unit
 testbench.
 
+A cover point that no test reaches, listed in `dv/coverage/known_issues.txt`:
+
+- `table_full_give_up`, the give-up of an out-of-order emit's units at a
+  full gap table.
+
 Faults found by reasoning or by a test that still passes:
 
 - An in-order packet decided before its last byte, with fewer than

@@ -626,7 +626,7 @@ is held from the decision that stores it, so a copy from the other line whose
 units are all held already, or lie before the new session's first unit, is
 dropped and counted as a duplicate at its own decision. It takes no store
 block, and ``HELD`` counts each held unit of the new session once. A copy
-that also covers units beyond the held ones is trimmed to them and stored,
+that also covers units not held yet is trimmed to those units and stored,
 and a copy that fills a gap of the new session is stored as a fill.
 
 Feed disable and enable

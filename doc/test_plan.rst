@@ -1183,6 +1183,10 @@ test reads and compares with the model, but they are not cover points.
        sixteenth of a 2^32 span into the bottom sixteenth of the next)
      - ``c_wrap_32``
      - ``wrap``, ``loss_random``
+   * - An out-of-order emit ends short while the gap table holds 16
+       entries, and its units are given up
+     - ``c_table_full_give_up``
+     - Not reached yet
    * - Held mode under loss: a feed under each policy, a feed whose skew is
        the hold less 256 cycles, and a stalled record output
      - ``loss_stall_feed``, ``loss_publish_feed``, ``loss_skew_edge``,

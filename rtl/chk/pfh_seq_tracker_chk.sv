@@ -37,6 +37,7 @@ module pfh_seq_tracker_chk
     input logic end_blocked,
     input logic lost_set,
     input logic lost_valid,
+    input logic abandon_set,
     input logic load_free,
 
     input logic handle_valid,
@@ -131,6 +132,10 @@ module pfh_seq_tracker_chk
   // Units given up at a full table are recorded before the next give-up starts
   a_lost_once :
   assert property (@(posedge clk) disable iff (!rst_n) lost_set |-> !lost_valid);
+
+  // The record takes its range from the newest abandoned range, so none is added meanwhile
+  a_lost_range_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_valid |-> !abandon_set);
 
   // The preallocated handle is taken only when offered
   a_handle_offered :
@@ -307,6 +312,7 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .end_blocked(end_blocked),
     .lost_set(lost_set),
     .lost_valid(lost_valid),
+    .abandon_set(abandon_set),
     .load_free((stage == STAGE_LOAD) && !flush_capture),
     .handle_valid(store.handle_valid),
     .handle(store.handle),

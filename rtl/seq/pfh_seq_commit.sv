@@ -74,8 +74,6 @@ module pfh_seq_commit
     input logic session_valid,
     input logic table_full,
     input logic table_full_pending,
-    input seq_t lost_first,
-    input seq_t lost_stop,
     input seq_t top_seq,
     input logic cur_room,
     input blk_t store_handle,
@@ -411,10 +409,11 @@ module pfh_seq_commit
           end
         end
 
+        // Nothing else gives up units before this job, so the newest abandoned range is the lost one
         EV_LOST: begin
           push0 = 1'b1;
-          push0_cmd =
-              insert_cmd(REC_ABANDON, CAUSE_TABLE_FULL, lost_first, lost_stop - lost_first, '0);
+          push0_cmd = insert_cmd(REC_ABANDON, CAUSE_TABLE_FULL, abandoned_first,
+                                 abandoned_stop - abandoned_first, '0);
         end
 
         EV_PUB_ABANDON: begin

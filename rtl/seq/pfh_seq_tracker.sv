@@ -93,8 +93,6 @@ module pfh_seq_tracker
   logic table_full_pending;
   logic session_ending;
   logic lost_valid;
-  seq_t lost_first;
-  seq_t lost_stop;
   seq_t abandoned_first;
   seq_t abandoned_stop;
 
@@ -636,8 +634,6 @@ module pfh_seq_tracker
       .session_valid(session_valid),
       .table_full(table_full),
       .table_full_pending(table_full_pending),
-      .lost_first(lost_first),
-      .lost_stop(lost_stop),
       .top_seq(top_seq),
       .cur_room(verdict.room[cur_pos]),
       .store_handle(store.handle),
@@ -712,8 +708,6 @@ module pfh_seq_tracker
       table_full_pending <= 1'b0;
       session_ending <= 1'b0;
       lost_valid <= 1'b0;
-      lost_first <= '0;
-      lost_stop <= '0;
     end else begin
       next_seq <= next_seq_d;
       top_seq <= top_seq_d;
@@ -735,13 +729,8 @@ module pfh_seq_tracker
       table_full_pending <= table_full_pending_d;
       session_ending <= session_ending_d;
 
-      if (lost_set) begin
-        lost_valid <= 1'b1;
-        lost_first <= rep_end;
-        lost_stop  <= rep_stop;
-      end else if (event_commit && (cur_ev == EV_LOST)) begin
-        lost_valid <= 1'b0;
-      end
+      if (lost_set) lost_valid <= 1'b1;
+      else if (event_commit && (cur_ev == EV_LOST)) lost_valid <= 1'b0;
 
       if (session_open) begin
         session <= cur.session;

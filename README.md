@@ -145,7 +145,7 @@ printed by the tests themselves in `make test`.
 | Store writer and reader | 16 bytes a cycle each | 16 bytes a cycle each | 16 | `make test-unit-store` (`throughput`) |
 | Microwords a message (formats 1, 2, 3) | 1.35, 1.27, 2.00 | | 3 | `make test` (`microcode`) |
 | Ingress filter after routing, WC setup / BC hold slack, before its split | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
-| Protocol model states (messages, pipeline) | 20,035, 77,792 | | no error | `make model` |
+| Protocol model states (messages, pipeline) | 20,643, 921,400 | | no error | `make model` |
 | Formal proofs, thirteen tasks, eleven unbounded or by k-induction, the line FIFO order at depth 9 and the store links at depth 13 | 13 passed | | no failure or undecided result | `make formal` |
 | Mutant rows killed, proved equivalent and waived (top-level rows on the small build) | | 27, 1 and 2 of 30 | every row, at most two waived | `make mutants` |
 | Whole mutant run from an empty compiler cache, on 8 cores shared with a synthesis run | | 12 min 11 s (6 min 13 s of reference runs) | | `make mutants` |
@@ -199,8 +199,8 @@ Faults and gaps that the `loss_random` seeds show:
 
 A cover point that no test reaches, listed in `dv/coverage/known_issues.txt`:
 
-- Cause 6 (short packet in the store) is in the specification's list of
-  causes, but neither the RTL nor the model ever writes it.
+- `table_full_give_up`, the give-up of an out-of-order emit's units at a
+  full gap table.
 
 Faults found by reasoning or by a test that still passes:
 
@@ -238,33 +238,36 @@ Faults found by reasoning or by a test that still passes:
   carries a frame error, and there the model follows the block's choice,
   which the records show, within the bound that the records of the drain
   give.
-- The tracker holds a recovered head back for 12 cycles after its stamp, so
-  that a line header that completed first reaches it first, and younger
-  heads wait behind it. No assertion checks that 12 cycles cover the line
-  path.
-- The recovery input can wait on the empty tail beat of a packet of exactly
-  2,048 bytes, admitted with only 2,048 bytes free, until an earlier packet
-  is released. No data is lost. This was found by reading the RTL and is
-  not tested.
-- The specification gives no verdict for the other line's copy of a unit of
-  a pending new session. The model keeps such copies until the change
-  completes and the block drops them, so `reset_session` does not read
-  `HELD` during the change. The counters agree at the end.
-- When an out-of-order emit ends short in a framing error while the feed's
-  gap table holds 16 entries, its unreleased units are not returned to the
-  table. A later copy of them is counted as a duplicate, and no request or
-  abandoned-gap record names them. The specification does not say what a
-  full table does here.
+- The recovery input could wait on the empty tail beat of a packet of
+  exactly 2,048 bytes, admitted with only 2,048 bytes free, until an
+  earlier packet was released. The line FIFO now takes a beat without bytes
+  at once. `recovery_full` drives bursts of 2,048-byte recovered packets
+  into a stalled block and passes, but the ports do not show how much of
+  the recovery FIFO is free, so the exact case rests on reading the RTL.
+- The specification makes the other line's copy of a held unit of a
+  pending session a duplicate, as the block does. `reset_session_held` and
+  `session_copy_trim` read `HELD` and the counters during the change and
+  agree with the values worked from the specification, but they stay on
+  the known-issue list until the reference model follows the rule.
+- When an out-of-order emit ends short while the feed's gap table holds 16
+  entries, its unreleased units are now given up with an abandoned-gap
+  record of cause gap table full. The message model checks this rule.
+  `table_give_back`, `split_give_back` and `table_give_back_behind` fill the
+  table before such a give-back, and are listed until they pass against the
+  block and the model.
 - The testbench's once-only check keys records by unit and message index in
   both numbering modes, so under per-message numbering it misses a repeated
   unit that carries a higher index, as the planted fault of
   `dv/faults/run.sh` shows. The bound output checker and the model
   comparison catch that case.
-- A head whose source has no room in its verdict queue is not eligible and
-  holds back no younger head of another source, so a younger packet of the
-  feed can be decided first. A head in its first shown cycle is not aged
-  yet and holds back nothing either. The assertion `a_header_order` leaves
-  both out, so the tests do not check the order in these cases.
+- A head whose source has no room in its verdict queue holds back no
+  younger head of another source, so a younger packet of the feed can be
+  decided first. The specification states this exception, because the
+  recovery input shares one verdict queue among all feeds, and
+  `a_header_order` leaves such heads out. A head in its first shown cycle
+  is checked, together with `a_line_lag`, which asserts that no line head
+  is shown more than the 12 cycles after its stamp for which a recovered
+  head is held back.
 
 Open design work:
 

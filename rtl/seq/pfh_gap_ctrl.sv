@@ -73,10 +73,6 @@ module pfh_gap_ctrl
         written[i].prev       = gap.wr_prev;
         written[i].next_valid = gap.wr_next_valid;
         written[i].next       = gap.wr_next;
-        if (gap.wr_fresh) begin
-          written[i].hold_at    = fresh_hold;
-          written[i].abandon_at = fresh_abandon;
-        end
         if (gap.req_push) written[i].owed = 1'b0;
       end
       if (gap.pnext_valid && (gap.pnext_index == 4'(i))) begin
@@ -91,14 +87,13 @@ module pfh_gap_ctrl
   end
 
   // Copy the deadlines of the written entry
-  // A write only changes deadlines when it is fresh, so the late write index selects among the
-  // table registers rather than among the written entries.
+  // A write never changes deadlines, so the late write index selects among the table registers
+  // rather than among the written entries.
   cyc_t copy_hold;
   cyc_t copy_abandon;
 
-  assign copy_hold = (gap.wr_valid && gap.wr_fresh) ? fresh_hold : table_q[gap.wr_index].hold_at;
-  assign copy_abandon = (gap.wr_valid && gap.wr_fresh) ? fresh_abandon :
-      table_q[gap.wr_index].abandon_at;
+  assign copy_hold = table_q[gap.wr_index].hold_at;
+  assign copy_abandon = table_q[gap.wr_index].abandon_at;
 
   // Build the inserted entry
   always_comb begin

@@ -224,7 +224,6 @@ module pfh_seq_commit
   );
 
   // Pass through the table writes that only a packet makes
-  assign gap.wr_fresh = packet_gap.wr_fresh;
   assign gap.nprev_valid = packet_gap.nprev_valid;
   assign gap.nprev_index = packet_gap.nprev_index;
   assign gap.nprev = packet_gap.nprev;

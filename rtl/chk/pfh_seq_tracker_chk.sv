@@ -4,12 +4,12 @@ module pfh_seq_tracker_chk
   import pfh_pkg::*;
 #(
     parameter  int unsigned NUM_SRC     = 9,
-    parameter  int unsigned FEED_INDEX  = 0,
     parameter  int unsigned QUEUE_DEPTH = 8,
     localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic  clk,
+    input logic  rst_n,
+    input feed_t feed_index,
 
     input logic                     enable,
     input numbering_e               numbering,
@@ -220,10 +220,10 @@ module pfh_seq_tracker_chk
     overtakes_head = 1'b0;
     for (int t = 0; t < NUM_SRC; t++) begin
       if (pop_valid && (pop_src == src_t'(t))) begin
-        shown = next_valid[t] && (next_feed[t] == feed_t'(FEED_INDEX));
+        shown = next_valid[t] && (next_feed[t] == feed_index);
         stamp = next_stamp[t];
       end else begin
-        shown = head_valid[t] && head_seen[t] && (head[t].feed == feed_t'(FEED_INDEX));
+        shown = head_valid[t] && head_seen[t] && (head[t].feed == feed_index);
         stamp = head[t].stamp;
       end
       age = stamp - head[packet_src].stamp;
@@ -251,11 +251,11 @@ endmodule
 
 bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .NUM_SRC    (NUM_SRC),
-    .FEED_INDEX (FEED_INDEX),
     .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_pfh_seq_tracker_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .feed_index(feed_index),
     .enable(fcfg.enable),
     .numbering(fcfg.numbering),
     .quota(quota),

@@ -2,23 +2,20 @@
 
 module pfh_gap_ctrl
   import pfh_pkg::*;
-#(
-    parameter int unsigned NUM_FEEDS  = 4,
-    parameter int unsigned FEED_INDEX = 0
-) (
+(
     input logic            clk,
     input logic            rst_n,
-          pfh_cfg_if.unit  cfg,
+    // Only the deadlines and the enable are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input feed_cfg_t       fcfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input cyc_t            cycle,
           pfh_gap_if.gap   gap,
           pfh_req_if.gap   req,
           pfh_flush_if.gap flush
 );
 
   localparam int unsigned GAPS = GAPS_PER_FEED;
-
-  if (FEED_INDEX >= NUM_FEEDS) begin : g_bad_index
-    $error("FEED_INDEX out of range");
-  end
   localparam int unsigned REQ_DEPTH = 4;
   localparam int unsigned REQ_W = SESSION_W + SEQ_W + 64;
 
@@ -48,7 +45,7 @@ module pfh_gap_ctrl
   logic   boundary_active;
   cyc_t   boundary_at;
 
-  assign now = cfg.cycle;
+  assign now = cycle;
 
   // Fresh deadlines
   always_ff @(posedge clk) begin
@@ -56,8 +53,8 @@ module pfh_gap_ctrl
       fresh_hold    <= '0;
       fresh_abandon <= '0;
     end else begin
-      fresh_hold    <= now + cyc_t'(cfg.feed[FEED_INDEX].hold_cycles) + 1'b1;
-      fresh_abandon <= now + cyc_t'(cfg.feed[FEED_INDEX].abandon_cycles) + 1'b1;
+      fresh_hold    <= now + cyc_t'(fcfg.hold_cycles) + 1'b1;
+      fresh_abandon <= now + cyc_t'(fcfg.abandon_cycles) + 1'b1;
     end
   end
 
@@ -212,13 +209,13 @@ module pfh_gap_ctrl
       .in_ready (req_fifo_ready),
       .in_data  (req_in),
       .out_valid(req_fifo_valid),
-      .out_ready(req.ready || !cfg.feed[FEED_INDEX].enable),
+      .out_ready(req.ready || !fcfg.enable),
       .out_data (req_out),
       .count    (req_level)
   );
 
   // Drop the queued requests of a disabled feed, one a cycle
-  assign req.valid = req_fifo_valid && cfg.feed[FEED_INDEX].enable;
+  assign req.valid = req_fifo_valid && fcfg.enable;
   assign flush.request_valid = req_fifo_valid;
 
   assign gap.req_room = req_fifo_ready;

@@ -4,14 +4,14 @@ module pfh_seq_order
   import pfh_pkg::*;
 #(
     parameter  int unsigned NUM_SRC       = 9,
-    parameter  int unsigned FEED_INDEX    = 0,
     parameter  int unsigned RECENT_CYCLES = 4,
     localparam int unsigned SRC_POS_W     = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1
 ) (
     input logic clk,
-    input logic rst_n,
-    input logic enable,
-    input cyc_t now,
+    input logic  rst_n,
+    input feed_t feed_index,
+    input logic  enable,
+    input cyc_t  now,
 
     input logic      [  NUM_SRC-1:0] head_valid,
     // Only the feed and the stamp are used
@@ -69,7 +69,7 @@ module pfh_seq_order
     for (int s = 0; s < NUM_SRC; s++) begin
       cyc_t diff;
       diff = head[s].stamp - next_stamp[cur_pos];
-      next_older_d[s] = (next_feed[cur_pos] == feed_t'(FEED_INDEX)) && (SRC_POS_W'(s) != cur_pos) &&
+      next_older_d[s] = (next_feed[cur_pos] == feed_index) && (SRC_POS_W'(s) != cur_pos) &&
           !diff[CYC_W-1] && ((diff != '0) || (SRC_POS_W'(s) > cur_pos));
     end
   end
@@ -95,7 +95,7 @@ module pfh_seq_order
   // overtakes it meanwhile
   logic rcv_waits;
 
-  assign rcv_waits = head_valid[RCV_SRC] && (head[RCV_SRC].feed == feed_t'(FEED_INDEX)) &&
+  assign rcv_waits = head_valid[RCV_SRC] && (head[RCV_SRC].feed == feed_index) &&
       !rcv_settled;
 
   // Keep header order across sources. A head is held back behind an older packet that waits for its
@@ -109,7 +109,7 @@ module pfh_seq_order
     for (int t = 0; t < NUM_SRC; t++) begin
       waits_order[t] = wait_tail[t] && !tail_done[t];
       popped_order[t] = (recent[t] != '0) && !next_known && head_valid[t] &&
-          (head[t].feed == feed_t'(FEED_INDEX));
+          (head[t].feed == feed_index);
     end
     for (int s = 0; s < NUM_SRC; s++) begin
       held_back[s] = 1'b0;
@@ -129,7 +129,7 @@ module pfh_seq_order
   // Source eligibility
   always_comb begin
     for (int s = 0; s < NUM_SRC; s++) begin
-      eligible[s] = head_valid[s] && head_seen[s] && (head[s].feed == feed_t'(FEED_INDEX)) &&
+      eligible[s] = head_valid[s] && head_seen[s] && (head[s].feed == feed_index) &&
           !deferred[s] && (!wait_tail[s] || tail_done[s]) && !held_back[s] && room[s] &&
           (recent[s] == '0) && ((s != RCV_SRC) || rcv_settled);
     end

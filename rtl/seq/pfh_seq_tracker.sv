@@ -5,13 +5,16 @@ module pfh_seq_tracker
   import pfh_seq_pkg::*;
 #(
     parameter int unsigned NUM_SRC      = 9,
-    parameter int unsigned NUM_FEEDS    = 4,
-    parameter int unsigned FEED_INDEX   = 0,
     parameter int unsigned STORE_BLOCKS = 4096
 ) (
     input logic                         clk,
     input logic                         rst_n,
-          pfh_cfg_if.unit               cfg,
+    input feed_t                        feed_index,
+    // Only some configuration fields matter to the tracker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input feed_cfg_t                    fcfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input cyc_t                         cycle,
           pfh_desc_if.tracker           desc,
           pfh_pop_if.tracker            desc_pop,
           pfh_verdict_if.tracker        verdict,
@@ -47,20 +50,10 @@ module pfh_seq_tracker
     JOB_EVENT  = 2'd2
   } job_e;
 
-  // Only some configuration fields matter to the tracker
-  /* verilator lint_off UNUSEDSIGNAL */
-  feed_cfg_t fcfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign fcfg = cfg.feed[FEED_INDEX];
-
   // Quota clipped to the store
   logic [QUOTA_W-1:0] quota;
   assign quota = (32'(fcfg.quota_blocks) > STORE_BLOCKS) ? QUOTA_W'(STORE_BLOCKS) :
       fcfg.quota_blocks;
-
-  if (FEED_INDEX >= NUM_FEEDS) begin : g_bad_index
-    $error("FEED_INDEX out of range");
-  end
 
   // Feed state
   seq_t next_seq;
@@ -821,13 +814,13 @@ module pfh_seq_tracker
 
   pfh_seq_order #(
       .NUM_SRC      (NUM_SRC),
-      .FEED_INDEX   (FEED_INDEX),
       .RECENT_CYCLES(RECENT_CYCLES)
   ) u_order (
       .clk          (clk),
       .rst_n        (rst_n),
+      .feed_index   (feed_index),
       .enable       (fcfg.enable),
-      .now          (cfg.cycle),
+      .now          (cycle),
       .head_valid   (desc.head_valid),
       .head         (desc.head),
       .tail_done    (desc.tail_done),
@@ -896,7 +889,7 @@ module pfh_seq_tracker
       event_src_q <= cur_src;
       if (verdict_push) begin
         verdict_data_q <= verdict_d;
-        verdict_data_q.feed <= feed_t'(FEED_INDEX);
+        verdict_data_q.feed <= feed_index;
       end
       link1_from_q <= link1_from;
       link1_to_q   <= link1_to;

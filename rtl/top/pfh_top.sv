@@ -363,13 +363,13 @@ module pfh_top
   for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_feed
     pfh_seq_tracker #(
         .NUM_SRC     (NUM_SRC),
-        .NUM_FEEDS   (NUM_FEEDS),
-        .FEED_INDEX  (feed),
         .STORE_BLOCKS(STORE_BLOCKS)
     ) u_tracker (
         .clk         (clk),
         .rst_n       (rst_n),
-        .cfg         (cfg),
+        .feed_index  (feed_t'(feed)),
+        .fcfg        (cfg.feed[feed]),
+        .cycle       (cfg.cycle),
         .desc        (desc),
         .desc_pop    (desc_pop[feed]),
         .verdict     (verdicts),
@@ -382,13 +382,11 @@ module pfh_top
         .cnt         (tracker_events[feed])
     );
 
-    pfh_gap_ctrl #(
-        .NUM_FEEDS (NUM_FEEDS),
-        .FEED_INDEX(feed)
-    ) u_gap_ctrl (
+    pfh_gap_ctrl u_gap_ctrl (
         .clk  (clk),
         .rst_n(rst_n),
-        .cfg  (cfg),
+        .fcfg (cfg.feed[feed]),
+        .cycle(cfg.cycle),
         .gap  (gap[feed]),
         .req  (recovery_req[feed]),
         .flush(flush[feed])

@@ -14,13 +14,9 @@ module pfh_seq_tracker_wrap
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
+    input  feed_t                           feed_index,
     input  cyc_t                            cfg_cycle,
-    input  feed_cfg_t    [   NUM_FEEDS-1:0] cfg_feed,
-    input  slot_cfg_t    [ PROTO_SLOTS-1:0] cfg_slot,
-    input  logic         [STEP_LIMIT_W-1:0] cfg_step_limit,
-    input  logic                            cfg_mt_wr_valid,
-    input  logic         [ MATCH_IDX_W-1:0] cfg_mt_wr_index,
-    input  match_entry_t                    cfg_mt_wr_entry,
+    input  feed_cfg_t                       cfg_feed,
     input  logic         [     NUM_SRC-1:0] desc_head_valid,
     input  pkt_desc_t    [     NUM_SRC-1:0] desc_head,
     input  logic         [     NUM_SRC-1:0] desc_tail_done,
@@ -63,7 +59,6 @@ module pfh_seq_tracker_wrap
     output logic                            req_queued
 );
 
-  pfh_cfg_if #(.NUM_FEEDS(NUM_FEEDS)) cfg ();
   pfh_desc_if #(
       .NUM_SRC  (NUM_SRC),
       .NUM_FEEDS(NUM_FEEDS)
@@ -82,19 +77,6 @@ module pfh_seq_tracker_wrap
   pfh_tracker_cnt_if cnt ();
   pfh_req_if req ();
   pfh_flush_if flush ();
-
-  // Drive configuration
-  for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_feed
-    assign cfg.feed[feed] = cfg_feed[feed];
-  end
-  for (genvar slot = 0; slot < PROTO_SLOTS; slot++) begin : g_slot
-    assign cfg.slot[slot] = cfg_slot[slot];
-  end
-  assign cfg.cycle = cfg_cycle;
-  assign cfg.step_limit = cfg_step_limit;
-  assign cfg.mt_wr_valid = cfg_mt_wr_valid;
-  assign cfg.mt_wr_index = cfg_mt_wr_index;
-  assign cfg.mt_wr_entry = cfg_mt_wr_entry;
 
   // Connect decoder heads
   for (genvar src = 0; src < NUM_SRC; src++) begin : g_src
@@ -131,7 +113,7 @@ module pfh_seq_tracker_wrap
   assign end_rep.report            = end_report;
   assign end_ready                 = end_rep.ready;
 
-  // Connect status and counters of feed 0
+  // Connect status and counters
   assign status_feed_direct        = status.direct;
   assign status_next_seq           = status.next_seq;
   assign status_session            = status.session;
@@ -152,13 +134,13 @@ module pfh_seq_tracker_wrap
 
   pfh_seq_tracker #(
       .NUM_SRC     (NUM_SRC),
-      .NUM_FEEDS   (NUM_FEEDS),
-      .FEED_INDEX  (0),
       .STORE_BLOCKS(STORE_BLOCKS)
   ) u_tracker (
       .clk         (clk),
       .rst_n       (rst_n),
-      .cfg         (cfg),
+      .feed_index  (feed_index),
+      .fcfg        (cfg_feed),
+      .cycle       (cfg_cycle),
       .desc        (desc),
       .desc_pop    (desc_pop),
       .verdict     (verdict),
@@ -171,13 +153,11 @@ module pfh_seq_tracker_wrap
       .cnt         (cnt)
   );
 
-  pfh_gap_ctrl #(
-      .NUM_FEEDS (NUM_FEEDS),
-      .FEED_INDEX(0)
-  ) u_gap_ctrl (
+  pfh_gap_ctrl u_gap_ctrl (
       .clk  (clk),
       .rst_n(rst_n),
-      .cfg  (cfg),
+      .fcfg (cfg_feed),
+      .cycle(cfg_cycle),
       .gap  (gap),
       .req  (req),
       .flush(flush)

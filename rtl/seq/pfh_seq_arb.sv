@@ -42,6 +42,8 @@ module pfh_seq_arb
   logic                 win_valid;
 
   // Pairwise header age, ties to the lower source
+  // Each pair shares one subtraction. The upper source's terms read the negated difference, which
+  // is positive exactly when the difference is negative and not the most negative value.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < NUM_SRC; i++) begin
@@ -50,13 +52,19 @@ module pfh_seq_arb
       end
     end else begin
       for (int i = 0; i < NUM_SRC; i++) begin
-        for (int j = 0; j < NUM_SRC; j++) begin
+        older_q[i][i]   <= 1'b1;
+        earlier_q[i][i] <= 1'b0;
+        for (int j = i + 1; j < NUM_SRC; j++) begin
           cyc_t diff;
-          diff = head[j].stamp - head[i].stamp;
-          if (i == j) older_q[i][j] <= 1'b1;
-          else if (i < j) older_q[i][j] <= !diff[CYC_W-1];
-          else older_q[i][j] <= !diff[CYC_W-1] && (diff != '0);
-          earlier_q[i][j] <= (i != j) && !diff[CYC_W-1] && (diff != '0);
+          logic ahead;
+          logic behind;
+          diff   = head[j].stamp - head[i].stamp;
+          ahead  = !diff[CYC_W-1] && (diff != '0);
+          behind = diff[CYC_W-1] && (diff != {1'b1, {(CYC_W - 1) {1'b0}}});
+          older_q[i][j]   <= !diff[CYC_W-1];
+          earlier_q[i][j] <= ahead;
+          older_q[j][i]   <= behind;
+          earlier_q[j][i] <= behind;
         end
       end
     end

@@ -7,7 +7,7 @@ module pfh_seq_order
     parameter  int unsigned RECENT_CYCLES = 4,
     localparam int unsigned SRC_POS_W     = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1
 ) (
-    input logic clk,
+    input logic  clk,
     input logic  rst_n,
     input feed_t feed_index,
     input logic  enable,
@@ -95,8 +95,7 @@ module pfh_seq_order
   // overtakes it meanwhile
   logic rcv_waits;
 
-  assign rcv_waits = head_valid[RCV_SRC] && (head[RCV_SRC].feed == feed_index) &&
-      !rcv_settled;
+  assign rcv_waits = head_valid[RCV_SRC] && (head[RCV_SRC].feed == feed_index) && !rcv_settled;
 
   // Keep header order across sources. A head is held back behind an older packet that waits for its
   // tail to be stored, and behind a source popped in the last few cycles whose next head may be

@@ -44,6 +44,10 @@ module pfh_seq_tracker_chk
     input seq_t               next_seq,
     input logic               pointer_back,
     input logic               cmd_push,
+    input logic               push0,
+    input logic               push1,
+    input cmd_t               push0_cmd,
+    input cmd_t               push1_cmd,
 
     input logic declare_due,
 
@@ -111,6 +115,23 @@ module pfh_seq_tracker_chk
       cmd_valid && !cmd_ready |=> cmd_valid && $stable(
       cmd_data
   ));
+
+  // The queue lays an insert's record over the packet fields, so a pushed command fills only
+  // the fields of its own kind
+  function automatic logic mixed(cmd_t c);
+    if (c.kind == CMD_INSERT) begin
+      return (c.count != '0) || (c.first_idx != '0) || (c.last_idx != '0) || (c.seq != '0) ||
+          (c.ingress_time != '0) || (c.head != '0) || (c.tail != '0);
+    end
+    return (c.ins != '0);
+  endfunction
+
+  a_push_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) !(push0 && mixed(
+      push0_cmd
+  )) && !(push1 && mixed(
+      push1_cmd
+  )));
 
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE_CNT_W'(QUEUE_DEPTH));
@@ -281,6 +302,10 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .next_seq(next_seq),
     .pointer_back(session_open || session_switch || (event_commit && (cur_ev == EV_GIVE_BACK))),
     .cmd_push(push0 || push1),
+    .push0(push0),
+    .push1(push1),
+    .push0_cmd(push0_cmd),
+    .push1_cmd(push1_cmd),
     .pending(pending),
     .newer_any(|gap.newer),
     .gap_record     (event_commit && push0 && (push0_cmd.kind == CMD_INSERT) &&

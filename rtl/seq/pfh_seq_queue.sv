@@ -49,9 +49,59 @@ module pfh_seq_queue
 
   localparam int unsigned GAPS = GAPS_PER_FEED;
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned FIELDS_W = COUNT_W + 2 * IDX_W + SEQ_W + TIME_W;
+  localparam int unsigned NOTE_W = $bits(rec_kind_e) + $bits(cause_e);
+
+  if ((FIELDS_W != SEQ_W + 128) || (NOTE_W > 2 * BLK_W)) begin : g_bad_layout
+    $error("command fields do not overlay");
+  end
+
+  // Queue entry with the record fields of an insert laid over the packet fields. An insert
+  // carries no packet range or blocks and the other kinds carry no record, so the fields of
+  // the kind that is not pushed are zero and an OR packs them.
+  typedef struct packed {
+    cmd_kind_e           kind;
+    src_t                src;
+    flags_t              flags;
+    blk_t                head;
+    blk_t                tail;
+    logic [FIELDS_W-1:0] body;
+  } entry_t;
+
+  // Pack a command into its entry
+  function automatic entry_t pack(cmd_t c);
+    entry_t e;
+    e.kind = c.kind;
+    e.src = c.src;
+    e.flags = c.flags;
+    {e.head, e.tail} = {c.head, c.tail} | (2 * BLK_W)'({c.ins.kind, c.ins.cause});
+    e.body = {c.count, c.first_idx, c.last_idx, c.seq, c.ingress_time} |
+        {c.ins.first, c.ins.count, c.ins.aux};
+    return e;
+  endfunction
+
+  // Restore the command of an entry
+  function automatic cmd_t unpack(entry_t e);
+    cmd_t c;
+    logic insert;
+    insert = (e.kind == CMD_INSERT);
+    c = '0;
+    c.kind = e.kind;
+    c.src = e.src;
+    c.flags = e.flags;
+    if (insert) begin
+      {c.ins.kind, c.ins.cause} = NOTE_W'({e.head, e.tail});
+      {c.ins.first, c.ins.count, c.ins.aux} = e.body;
+    end else begin
+      c.head = e.head;
+      c.tail = e.tail;
+      {c.count, c.first_idx, c.last_idx, c.seq, c.ingress_time} = e.body;
+    end
+    return c;
+  endfunction
 
   // Command queue, up to two pushes a cycle
-  cmd_t queue[QUEUE_DEPTH];
+  entry_t queue[QUEUE_DEPTH];
   logic [QUEUE_PTR_W-1:0] queue_wr;
   logic [QUEUE_PTR_W-1:0] queue_rd;
   logic queue_pop;
@@ -65,7 +115,7 @@ module pfh_seq_queue
   assign queue_pop = cmd.valid && cmd.ready;
   assign end_room = (queue_count < QUEUE_CNT_W'(QUEUE_DEPTH)) || !end_may_push;
   assign cmd.valid = (queue_count != '0);
-  assign cmd.cmd = queue[queue_rd];
+  assign cmd.cmd = unpack(queue[queue_rd]);
   assign queue_last = queue_wr - 1'b1;
   assign last_tail = queue[queue_last].tail;
 
@@ -83,8 +133,8 @@ module pfh_seq_queue
   end
 
   always_ff @(posedge clk) begin
-    if (queue_push0) queue[queue_wr] <= queue_cmd0;
-    if (queue_push1) queue[queue_push0?queue_wr+1'b1 : queue_wr] <= queue_cmd1;
+    if (queue_push0) queue[queue_wr] <= pack(queue_cmd0);
+    if (queue_push1) queue[queue_push0?queue_wr+1'b1 : queue_wr] <= pack(queue_cmd1);
     if (queue_extend) queue[queue_last].tail <= handle;
   end
 

@@ -6,6 +6,12 @@ module pfh_gap_ctrl_chk
     input logic clk,
     input logic rst_n,
 
+    input cyc_t                     now,
+    input cyc_t                     hold_at    [GAPS_PER_FEED],
+    input cyc_t                     abandon_at [GAPS_PER_FEED],
+    input logic [GAPS_PER_FEED-1:0] hold_due,
+    input logic [GAPS_PER_FEED-1:0] abandon_due,
+
     input logic [GAPS_PER_FEED-1:0] valid,
     input logic [              1:0] state[GAPS_PER_FEED],
     input seq_t                     first[GAPS_PER_FEED],
@@ -37,6 +43,26 @@ module pfh_gap_ctrl_chk
 
   a_remove_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rm_valid |-> (count != '0));
+
+  // The due flags are formed a cycle ahead, so the cycle count must step by one
+  a_cycle_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (now == $past(now) + 1'b1));
+
+  for (genvar i = 0; i < GAPS_PER_FEED; i++) begin : g_due
+    cyc_t hold_diff;
+    cyc_t abandon_diff;
+
+    assign hold_diff = now - hold_at[i];
+    assign abandon_diff = now - abandon_at[i];
+
+    a_hold_due :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hold_due[i] == (valid[i] && !hold_diff[CYC_W-1]));
+
+    a_abandon_due :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        abandon_due[i] == (valid[i] && !abandon_diff[CYC_W-1]));
+  end
 
   // Entries are packed, non-empty, the pending session's last, and within a session in sequence
   // order with published ones first
@@ -81,21 +107,26 @@ module pfh_gap_ctrl_chk
 endmodule
 
 bind pfh_gap_ctrl pfh_gap_ctrl_chk u_pfh_gap_ctrl_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .valid    (gap.valid),
-    .state    (gap.state),
-    .first    (gap.first),
-    .stop     (gap.stop),
-    .count    (gap.count),
-    .newer    (gap.newer),
-    .ins_valid(gap.ins_valid),
-    .rm_valid (gap.rm_valid),
-    .clear    (gap.clear),
-    .req_push (gap.req_push),
-    .req_room (gap.req_room),
-    .req_valid(req.valid),
-    .req_ready(req.ready),
-    .req_first(req.first),
-    .req_count(req.count)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .now        (now),
+    .hold_at    (hold_at),
+    .abandon_at (abandon_at),
+    .hold_due   (gap.hold_due),
+    .abandon_due(gap.abandon_due),
+    .valid      (gap.valid),
+    .state      (gap.state),
+    .first      (gap.first),
+    .stop       (gap.stop),
+    .count      (gap.count),
+    .newer      (gap.newer),
+    .ins_valid  (gap.ins_valid),
+    .rm_valid   (gap.rm_valid),
+    .clear      (gap.clear),
+    .req_push   (gap.req_push),
+    .req_room   (gap.req_room),
+    .req_valid  (req.valid),
+    .req_ready  (req.ready),
+    .req_first  (req.first),
+    .req_count  (req.count)
 );

@@ -114,16 +114,77 @@ module pfh_gap_ctrl
     end
   end
 
-  // Shift for an insert or a removal
+  // Deadlines that fall due in the next cycle
+  // The due flags are registered a cycle ahead from the cycle count plus one, so that no
+  // subtraction lies between the table and the tracker's event select. This relies on the count
+  // stepping by one every cycle.
+  cyc_t            soon;
+  cyc_t            hold_at            [GAPS];
+  cyc_t            abandon_at         [GAPS];
+  logic [GAPS-1:0] hold_soon;
+  logic [GAPS-1:0] abandon_soon;
+  logic            fresh_hold_soon;
+  logic            fresh_abandon_soon;
+  logic            new_hold_soon;
+  logic            new_abandon_soon;
+
+  assign soon = now + 1'b1;
+
+  always_comb begin
+    for (int i = 0; i < GAPS; i++) begin
+      cyc_t hold_diff;
+      cyc_t abandon_diff;
+      hold_at[i]      = table_q[i].hold_at;
+      abandon_at[i]   = table_q[i].abandon_at;
+      hold_diff       = soon - hold_at[i];
+      abandon_diff    = soon - abandon_at[i];
+      hold_soon[i]    = !hold_diff[CYC_W-1];
+      abandon_soon[i] = !abandon_diff[CYC_W-1];
+    end
+  end
+
+  always_comb begin
+    cyc_t hold_diff;
+    cyc_t abandon_diff;
+    hold_diff          = soon - fresh_hold;
+    abandon_diff       = soon - fresh_abandon;
+    fresh_hold_soon    = !hold_diff[CYC_W-1];
+    fresh_abandon_soon = !abandon_diff[CYC_W-1];
+    new_hold_soon      = gap.ins_copy ? hold_soon[gap.wr_index] : fresh_hold_soon;
+    new_abandon_soon   = gap.ins_copy ? abandon_soon[gap.wr_index] : fresh_abandon_soon;
+  end
+
+  // Shift for an insert or a removal, the due flags with their entries
+  logic [GAPS-1:0] hold_due_d;
+  logic [GAPS-1:0] abandon_due_d;
+  logic [GAPS-1:0] hold_due_q;
+  logic [GAPS-1:0] abandon_due_q;
+
   always_comb begin
     for (int i = 0; i < GAPS; i++) begin
       table_d[i] = written[i];
+      hold_due_d[i] = table_q[i].valid && hold_soon[i];
+      abandon_due_d[i] = table_q[i].valid && abandon_soon[i];
       if (gap.ins_valid) begin
-        if (4'(i) == gap.ins_index) table_d[i] = new_entry;
-        else if ((i > 0) && (4'(i) > gap.ins_index)) table_d[i] = written[(i>0)?i-1 : 0];
+        if (4'(i) == gap.ins_index) begin
+          table_d[i] = new_entry;
+          hold_due_d[i] = new_hold_soon;
+          abandon_due_d[i] = new_abandon_soon;
+        end else if ((i > 0) && (4'(i) > gap.ins_index)) begin
+          table_d[i] = written[(i>0)?i-1 : 0];
+          hold_due_d[i] = table_q[(i>0)?i-1 : 0].valid && hold_soon[(i>0)?i-1 : 0];
+          abandon_due_d[i] = table_q[(i>0)?i-1 : 0].valid && abandon_soon[(i>0)?i-1 : 0];
+        end
       end else if (gap.rm_valid && (4'(i) >= gap.rm_index)) begin
-        if (i == GAPS - 1) table_d[i] = '0;
-        else table_d[i] = written[(i<GAPS-1)?i+1 : i];
+        if (i == GAPS - 1) begin
+          table_d[i] = '0;
+          hold_due_d[i] = 1'b0;
+          abandon_due_d[i] = 1'b0;
+        end else begin
+          table_d[i] = written[(i<GAPS-1)?i+1 : i];
+          hold_due_d[i] = table_q[(i<GAPS-1)?i+1 : i].valid && hold_soon[(i<GAPS-1)?i+1 : i];
+          abandon_due_d[i] = table_q[(i<GAPS-1)?i+1 : i].valid && abandon_soon[(i<GAPS-1)?i+1 : i];
+        end
       end
     end
   end
@@ -132,23 +193,25 @@ module pfh_gap_ctrl
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < GAPS; i++) table_q[i] <= '0;
+      hold_due_q    <= '0;
+      abandon_due_q <= '0;
     end else if (gap.clear) begin
       for (int i = 0; i < GAPS; i++) table_q[i] <= '0;
+      hold_due_q    <= '0;
+      abandon_due_q <= '0;
     end else begin
       for (int i = 0; i < GAPS; i++) begin
         table_q[i] <= table_d[i];
         if (gap.promote) table_q[i].newer <= 1'b0;
       end
+      hold_due_q    <= hold_due_d;
+      abandon_due_q <= abandon_due_d;
     end
   end
 
   // Export the table and its deadlines
   always_comb begin
     for (int i = 0; i < GAPS; i++) begin
-      cyc_t hold_diff;
-      cyc_t abandon_diff;
-      hold_diff          = now - table_q[i].hold_at;
-      abandon_diff       = now - table_q[i].abandon_at;
       gap.valid[i]       = table_q[i].valid;
       gap.newer[i]       = table_q[i].valid && table_q[i].newer;
       gap.owed[i]        = table_q[i].valid && table_q[i].owed;
@@ -159,8 +222,8 @@ module pfh_gap_ctrl
       gap.prev[i]        = table_q[i].prev;
       gap.next_valid[i]  = table_q[i].next_valid;
       gap.next[i]        = table_q[i].next;
-      gap.hold_due[i]    = table_q[i].valid && !hold_diff[CYC_W-1];
-      gap.abandon_due[i] = table_q[i].valid && !abandon_diff[CYC_W-1];
+      gap.hold_due[i]    = hold_due_q[i];
+      gap.abandon_due[i] = abandon_due_q[i];
     end
   end
 

@@ -50,6 +50,9 @@ module pfh_seq_tracker_chk
     input cmd_t               push1_cmd,
 
     input logic declare_due,
+    input logic commit_stage,
+    input logic summary_match,
+    input logic hit_match,
 
     input logic pending,
     input logic newer_any,
@@ -201,6 +204,11 @@ module pfh_seq_tracker_chk
   a_declare_bound :
   assert property (@(posedge clk) disable iff (!rst_n) declare_wait < 7'(DECLARE_BOUND));
 
+  // The commit stage reads the table summary and the gap hits taken in the compare cycle, which
+  // holds only while nothing but the commit writes the gap table
+  a_commit_summary :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_stage |-> summary_match && hit_match);
+
   // No decision or gap event starts while held runs of a disabled feed are being queued
   a_flush_alone :
   assert property (@(posedge clk) disable iff (!rst_n) flush_active |-> !job_start);
@@ -312,6 +320,9 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
                      (push0_cmd.ins.kind == REC_GAP)),
     .window_empty(window_empty),
     .declare_due(declare_due),
+    .commit_stage(stage == STAGE_COMMIT),
+    .summary_match(commit_summary == live_summary),
+    .hit_match(gap.clear || ({hit_any, hit_index, hit_more} == {hit_any_d, hit_index_d, hit_more_d})),
     .flush_active(flush_active),
     .job_start(start_packet || start_event),
     .fence_push(push0 && !push1 && (push0_cmd.kind == CMD_FENCE)),

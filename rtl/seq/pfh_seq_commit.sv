@@ -73,6 +73,7 @@ module pfh_seq_commit
     input logic session_ending,
     input logic session_valid,
     input logic table_full,
+    input logic [4:0] table_count,
     input logic table_full_pending,
     input seq_t top_seq,
     input logic cur_room,
@@ -147,7 +148,7 @@ module pfh_seq_commit
   assign packet_gap.next_valid = gap.next_valid;
   assign packet_gap.next = gap.next;
   assign packet_gap.newer = gap.newer;
-  assign packet_gap.count = gap.count;
+  assign packet_gap.count = table_count;
 
   pfh_seq_packet u_packet (
       .gap(packet_gap),
@@ -512,7 +513,7 @@ module pfh_seq_commit
                              session, new_session);
       gap.promote = 1'b1;
       // Drain the new session up to its first gap, which becomes the oldest gap
-      if (gap.count != '0) begin
+      if (table_count != '0) begin
         if (gap.prev_valid[0]) begin
           push1 = 1'b1;
           push1_cmd = drain_command(new_head, gap.prev[0]);

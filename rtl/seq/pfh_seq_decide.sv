@@ -4,13 +4,13 @@ module pfh_seq_decide
   import pfh_pkg::*;
   import pfh_seq_pkg::*;
 (
-    input logic [GAPS_PER_FEED-1:0] gap_valid,
-    input logic [GAPS_PER_FEED-1:0] gap_newer,
     input logic [1:0] gap_state[GAPS_PER_FEED],
     input seq_t gap_first[GAPS_PER_FEED],
     input seq_t gap_stop[GAPS_PER_FEED],
 
-    input logic [GAPS_PER_FEED-1:0] a_lt_g1,
+    input logic hit_any,
+    input logic [3:0] hit_index,
+    input logic hit_more,
     input logic a_lt_new,
     input logic a_lt_top,
     input logic [GAPS_PER_FEED-1:0] b_lt_g1,
@@ -26,7 +26,6 @@ module pfh_seq_decide
     /* verilator lint_on UNUSEDSIGNAL */
     input logic fits,
     input logic [GAPS_PER_FEED-1:0] g0_lt_a,
-    input logic [GAPS_PER_FEED-1:0] g0_lt_b,
     input logic [3:0] head_index,
     input logic head_valid,
     input logic [QUOTA_W-1:0] held_blocks,
@@ -51,7 +50,6 @@ module pfh_seq_decide
     input logic handle_valid,
     input logic hold_back,
 
-    output logic [3:0] hit_index,
     output logic fill_start,
     output logic fill_stop,
     output seq_t run_first,
@@ -67,30 +65,11 @@ module pfh_seq_decide
     output flags_t run_flags
 );
 
-  logic [GAPS_PER_FEED-1:0] hit;
-  logic hit_any;
-  logic hit_more;
   logic per_packet;
-
-  localparam int unsigned GAPS = GAPS_PER_FEED;
 
   // Run of the packet inside the gap table
 
   always_comb begin
-    hit_any   = 1'b0;
-    hit_index = '0;
-    for (int i = GAPS - 1; i >= 0; i--) begin
-      hit[i] = gap_valid[i] && (gap_newer[i] != same_session) && g0_lt_b[i] && a_lt_g1[i] &&
-          (gap_state[i] != GAP_FILLING);
-      if (hit[i]) begin
-        hit_any   = 1'b1;
-        hit_index = 4'(i);
-      end
-    end
-    hit_more = 1'b0;
-    for (int i = 0; i < GAPS; i++) begin
-      if (hit[i] && (4'(i) > hit_index)) hit_more = 1'b1;
-    end
     fill_start = !g0_lt_a[hit_index];
     fill_stop  = !b_lt_g1[hit_index];
     if (hit_any) begin

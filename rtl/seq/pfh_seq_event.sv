@@ -30,27 +30,63 @@ module pfh_seq_event
     input logic gap_req_room,
     input logic gap_boundary_due,
 
+    // Table summary registered for the commit stage
+    input logic [4:0] commit_old_count,
+    input logic commit_head_valid,
+    input logic [3:0] commit_head_index,
+
     output event_e ev_q,
     output logic [3:0] ev_index_q,
     output logic ev_hold,
-    output logic declare_due
+    output logic declare_due,
+    output logic commit_declare_due
 );
 
   localparam int unsigned GAPS = GAPS_PER_FEED;
 
   // Name the declarations that wait for an empty flight window
+  typedef struct packed {
+    logic session_end_due;
+    logic session_end_ready;
+    logic head_abandon_due;
+    logic head_publish_due;
+  } due_t;
+
+  function automatic due_t due_terms(logic [4:0] count, logic valid, logic [3:0] index);
+    due_t due;
+    due.session_end_due = session_ending || (pending && (gap_boundary_due || (count == '0)));
+    due.session_end_ready = (count == '0) || (gap_state[0] != GAP_FILLING);
+    due.head_abandon_due = (policy == POLICY_STALL) && valid &&
+        (gap_state[index] != GAP_FILLING) && gap_abandon_due[index];
+    due.head_publish_due = (policy == POLICY_PUBLISH) && valid && gap_hold_due[index] &&
+        ((gap_state[index] == GAP_REQUESTED) || ((gap_state[index] == GAP_OPEN) && gap_req_room));
+    return due;
+  endfunction
+
+  // Decide whether a declaration is due. It acts once no emitted unit is in flight, and until
+  // then no packet is emitted and no gap is filled, so that the feed's records come out as if
+  // it had acted at once and new emissions cannot keep it waiting.
+  function automatic logic declare(due_t due);
+    if (!enable || give_back || fencing || !session_valid) return 1'b0;
+    if (due.session_end_due) return due.session_end_ready;
+    return table_full_pending || quota_pending || due.head_abandon_due || due.head_publish_due;
+  endfunction
+
+  due_t live_due;
+  due_t commit_due;
   logic session_end_due;
   logic session_end_ready;
   logic head_abandon_due;
   logic head_publish_due;
 
-  assign session_end_due = session_ending || (pending && (gap_boundary_due || (old_count == '0)));
-  assign session_end_ready = (old_count == '0) || (gap_state[0] != GAP_FILLING);
-  assign head_abandon_due = (policy == POLICY_STALL) && head_valid &&
-      (gap_state[head_index] != GAP_FILLING) && gap_abandon_due[head_index];
-  assign head_publish_due = (policy == POLICY_PUBLISH) && head_valid && gap_hold_due[head_index] &&
-      ((gap_state[head_index] == GAP_REQUESTED) ||
-       ((gap_state[head_index] == GAP_OPEN) && gap_req_room));
+  assign live_due = due_terms(old_count, head_valid, head_index);
+  assign commit_due = due_terms(commit_old_count, commit_head_valid, commit_head_index);
+  assign session_end_due = live_due.session_end_due;
+  assign session_end_ready = live_due.session_end_ready;
+  assign head_abandon_due = live_due.head_abandon_due;
+  assign head_publish_due = live_due.head_publish_due;
+  assign declare_due = declare(live_due);
+  assign commit_declare_due = declare(commit_due);
 
   // Event candidate, dropped in the cycle after a commit because the table moves
   event_e ev_next;
@@ -108,20 +144,6 @@ module pfh_seq_event
     end else if (quota_pending) begin
       ev_next = EV_QUOTA;
       ev_next_index = head_index;
-    end
-  end
-
-  // A declaration is due. It acts once no emitted unit is in flight, and until then no packet is
-  // emitted and no gap is filled, so that the feed's records come out as if it had acted at once
-  // and new emissions cannot keep it waiting.
-  always_comb begin
-    declare_due = 1'b0;
-    if (enable && !give_back && !fencing && session_valid) begin
-      if (session_end_due) begin
-        declare_due = session_end_ready;
-      end else begin
-        declare_due = table_full_pending || quota_pending || head_abandon_due || head_publish_due;
-      end
     end
   end
 

@@ -163,12 +163,67 @@ module pfh_seq_tracker
     table_full  = (gap.count == 5'(GAPS));
   end
 
+  // Table summary for the commit stage
+  // Only the commit stage writes the gap table, so the summary taken in the compare cycle still
+  // holds in the commit cycle, and the commit reads no encode of the table. A clear at the end of
+  // the compare cycle leaves the summary of the empty table.
+  typedef struct packed {
+    logic [GAPS-1:0] is_current;
+    logic [4:0]      old_count;
+    logic [4:0]      count;
+    logic            head_valid;
+    logic [3:0]      head_index;
+    logic            head2_valid;
+    logic [3:0]      head2_index;
+    logic [3:0]      last_index;
+    logic            last_open;
+    logic            table_full;
+  } summary_t;
+
+  localparam summary_t EMPTY_SUMMARY = '{
+      is_current: '0,
+      old_count: '0,
+      count: '0,
+      head_valid: 1'b0,
+      head_index: 4'd0,
+      head2_valid: 1'b0,
+      head2_index: 4'd1,
+      last_index: 4'(GAPS - 1),
+      last_open: 1'b0,
+      table_full: 1'b0
+  };
+
+  summary_t live_summary;
+  summary_t commit_summary;
+
+  assign live_summary = '{
+          is_current: is_current,
+          old_count: old_count,
+          count: gap.count,
+          head_valid: head_valid,
+          head_index: head_index,
+          head2_valid: head2_valid,
+          head2_index: head2_index,
+          last_index: last_index,
+          last_open: last_open,
+          table_full: table_full
+      };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) commit_summary <= EMPTY_SUMMARY;
+    else if (stage == STAGE_COMPARE) commit_summary <= gap.clear ? EMPTY_SUMMARY : live_summary;
+  end
+
   // Gap events
   logic window_empty;
   event_e ev_q;
   logic [3:0] ev_index_q;
   logic ev_hold;
+  // The live declaration is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic declare_due;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic commit_declare_due;
 
   assign window_empty = (flight_lo == next_seq);
 
@@ -196,10 +251,14 @@ module pfh_seq_tracker
       .gap_owed          (gap.owed),
       .gap_req_room      (gap.req_room),
       .gap_boundary_due  (gap.boundary_due),
+      .commit_old_count  (commit_summary.old_count),
+      .commit_head_valid (commit_summary.head_valid),
+      .commit_head_index (commit_summary.head_index),
       .ev_q              (ev_q),
       .ev_index_q        (ev_index_q),
       .ev_hold           (ev_hold),
-      .declare_due       (declare_due)
+      .declare_due       (declare_due),
+      .commit_declare_due(commit_declare_due)
   );
 
   // Command queue and flush
@@ -328,8 +387,6 @@ module pfh_seq_tracker
   end
 
   // Compare stage, 64-bit compares in their own cycle
-  logic [GAPS-1:0] g0_lt_b;
-  logic [GAPS-1:0] a_lt_g1;
   logic [GAPS-1:0] g0_lt_a;
   logic [GAPS-1:0] b_lt_g1;
   logic a_lt_top;
@@ -365,14 +422,44 @@ module pfh_seq_tracker
 
   assign after_store = (QUOTA_W + 1)'(held_blocks) + (QUOTA_W + 1)'(cur_blocks);
 
+  // Gaps that the packet's range meets, and the lowest of them
+  logic [GAPS-1:0] hit_d;
+  logic hit_any_d;
+  logic [3:0] hit_index_d;
+  logic hit_more_d;
+  logic hit_any;
+  logic [3:0] hit_index;
+  logic hit_more;
+
+  always_comb begin
+    logic same_session_d;
+    same_session_d = (cur.session == session);
+    hit_any_d = 1'b0;
+    hit_index_d = '0;
+    for (int i = GAPS - 1; i >= 0; i--) begin
+      hit_d[i] = !gap.clear && gap.valid[i] && (gap.newer[i] != same_session_d) &&
+          serial32(gap.first[i][31:0], cur_b[31:0]) && serial32(cur_a[31:0], gap.stop[i][31:0]) &&
+          (gap.state[i] != GAP_FILLING);
+      if (hit_d[i]) begin
+        hit_any_d   = 1'b1;
+        hit_index_d = 4'(i);
+      end
+    end
+    hit_more_d = 1'b0;
+    for (int i = 0; i < GAPS; i++) begin
+      if (hit_d[i] && (4'(i) > hit_index_d)) hit_more_d = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (stage == STAGE_COMPARE) begin
       for (int i = 0; i < GAPS; i++) begin
-        g0_lt_b[i] <= serial32(gap.first[i][31:0], cur_b[31:0]);
-        a_lt_g1[i] <= serial32(cur_a[31:0], gap.stop[i][31:0]);
         g0_lt_a[i] <= serial32(gap.first[i][31:0], cur_a[31:0]);
         b_lt_g1[i] <= serial32(cur_b[31:0], gap.stop[i][31:0]);
       end
+      hit_any <= hit_any_d;
+      hit_index <= hit_index_d;
+      hit_more <= hit_more_d;
       a_lt_top <= seq_before(cur_a, top_seq);
       top_lt_a <= seq_before(top_seq, cur_a);
       top_lt_b <= seq_before(top_seq, cur_b);
@@ -405,9 +492,9 @@ module pfh_seq_tracker
   logic [3:0] rep_index;
 
   always_comb begin
-    rep_index = old_count[3:0];
+    rep_index = commit_summary.old_count[3:0];
     for (int i = GAPS - 1; i >= 0; i--) begin
-      if (is_current[i] && rep_before_gap[i]) rep_index = 4'(i);
+      if (commit_summary.is_current[i] && rep_before_gap[i]) rep_index = 4'(i);
     end
   end
 
@@ -427,7 +514,6 @@ module pfh_seq_tracker
   assign event_commit  = (stage == STAGE_COMMIT) && (job == JOB_EVENT) && fcfg.enable;
 
   // Packet classification
-  logic [3:0] hit_index;
   logic fill_start;
   logic fill_stop;
   seq_t run_first;
@@ -443,12 +529,12 @@ module pfh_seq_tracker
   flags_t run_flags;
 
   pfh_seq_decide u_decide (
-      .gap_valid(gap.valid),
-      .gap_newer(gap.newer),
       .gap_state(gap.state),
       .gap_first(gap.first),
       .gap_stop(gap.stop),
-      .a_lt_g1(a_lt_g1),
+      .hit_any(hit_any),
+      .hit_index(hit_index),
+      .hit_more(hit_more),
       .a_lt_new(a_lt_new),
       .a_lt_top(a_lt_top),
       .b_lt_g1(b_lt_g1),
@@ -459,9 +545,8 @@ module pfh_seq_tracker
       .fcfg(fcfg),
       .fits(fits),
       .g0_lt_a(g0_lt_a),
-      .g0_lt_b(g0_lt_b),
-      .head_index(head_index),
-      .head_valid(head_valid),
+      .head_index(commit_summary.head_index),
+      .head_valid(commit_summary.head_valid),
       .held_blocks(held_blocks),
       .in_abandoned(in_abandoned),
       .in_flight(in_flight),
@@ -474,7 +559,7 @@ module pfh_seq_tracker
       .prev_session_hit(prev_session_hit),
       .same_session(same_session),
       .session_valid(session_valid),
-      .table_full(table_full),
+      .table_full(commit_summary.table_full),
       .top_lt_a(top_lt_a),
       .top_lt_b(top_lt_b),
       .top_seq(top_seq),
@@ -482,8 +567,7 @@ module pfh_seq_tracker
       .cur_tail_done(desc.tail_done[cur_pos]),
       .cur_frame_error(desc.frame_error[cur_pos]),
       .handle_valid(store.handle_valid),
-      .hold_back(declare_due),
-      .hit_index(hit_index),
+      .hold_back(commit_declare_due),
       .fill_start(fill_start),
       .fill_stop(fill_stop),
       .run_first(run_first),
@@ -562,14 +646,14 @@ module pfh_seq_tracker
       .flight_at_next(flight_at_next),
       .flight_lo(flight_lo),
       .give_back(give_back),
-      .head2_index(head2_index),
-      .head2_valid(head2_valid),
-      .head_index(head_index),
-      .head_valid(head_valid),
+      .head2_index(commit_summary.head2_index),
+      .head2_valid(commit_summary.head2_valid),
+      .head_index(commit_summary.head_index),
+      .head_valid(commit_summary.head_valid),
       .hit_index(hit_index),
-      .last_index(last_index),
-      .old_count(old_count),
-      .last_open(last_open),
+      .last_index(commit_summary.last_index),
+      .old_count(commit_summary.old_count),
+      .last_open(commit_summary.last_open),
       .list_tail(list_tail),
       .list_valid(list_valid),
       .need_insert(need_insert),
@@ -604,7 +688,8 @@ module pfh_seq_tracker
       .session(session),
       .session_ending(session_ending),
       .session_valid(session_valid),
-      .table_full(table_full),
+      .table_full(commit_summary.table_full),
+      .table_count(commit_summary.count),
       .table_full_pending(table_full_pending),
       .top_seq(top_seq),
       .cur_room(verdict.room[cur_pos]),

@@ -402,3 +402,45 @@ checked again in the pipeline model.
        are discarded uncounted, and ``FLUSHING`` in ``STATE`` reads 1 until
        the feed holds nothing. An enable is refused while it reads 1.
      - Top-level test ``feed_disable`` (both builds).
+
+Gap table summary at compare
+----------------------------
+
+The tracker's commit stage reads the gap table summary (head, second head,
+last entry, counts) and the packet's gap hits as registered in the compare
+cycle, and the gap controller registers its due flags a cycle ahead. This
+change was reviewed before it was built, with the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A flush is active and an end report is loaded. ``flush_done``
+       clears the table at the end of the compare cycle. The encode of the
+       empty table gives ``last_index`` 15 and ``head2_index`` 1, so a
+       summary reset to zero would differ from the table that the commit
+       sees.
+     - Minor
+     - The registered summary takes the encode of the empty table on a
+       clear and on reset.
+     - The assertion ``a_commit_summary`` in every commit cycle, and the
+       top-level test ``feed_disable``.
+   * - Once the hits are formed before the compare register, the registers
+       of ``g0_lt_b`` and ``a_lt_g1`` have no reader, which lint reports and
+       which leaves 32 dead flops a feed.
+     - Minor
+     - Both registers are removed. The checker forms the hits from the
+       table in the commit cycle.
+     - ``make lint`` and the assertion ``a_commit_summary``.
+   * - The place of an out-of-order emit's given-back range (``rep_index``)
+       and the insert index of a new gap ahead of a pending session read
+       the live encode of ``is_current`` and the live entry count, on the
+       same path from the table into its shift selects.
+     - Minor
+     - ``rep_index`` and the entry count come from the registered summary.
+     - The assertion ``a_commit_summary``, and the top-level tests
+       ``ooo_framing`` and ``give_back_fill``.

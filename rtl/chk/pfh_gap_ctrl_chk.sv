@@ -7,10 +7,13 @@ module pfh_gap_ctrl_chk
     input logic rst_n,
 
     input cyc_t                     now,
-    input cyc_t                     hold_at    [GAPS_PER_FEED],
-    input cyc_t                     abandon_at [GAPS_PER_FEED],
+    input cyc_t                     hold_at        [GAPS_PER_FEED],
+    input cyc_t                     abandon_at     [GAPS_PER_FEED],
     input logic [GAPS_PER_FEED-1:0] hold_due,
     input logic [GAPS_PER_FEED-1:0] abandon_due,
+    input logic                     boundary_active,
+    input cyc_t                     boundary_at,
+    input logic                     boundary_due,
 
     input logic [GAPS_PER_FEED-1:0] valid,
     input logic [              1:0] state[GAPS_PER_FEED],
@@ -47,6 +50,14 @@ module pfh_gap_ctrl_chk
   // The due flags are formed a cycle ahead, so the cycle count must step by one
   a_cycle_step :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (now == $past(now) + 1'b1));
+
+  cyc_t boundary_diff;
+
+  assign boundary_diff = now - boundary_at;
+
+  a_boundary_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      boundary_due == (boundary_active && !boundary_diff[CYC_W-1]));
 
   for (genvar i = 0; i < GAPS_PER_FEED; i++) begin : g_due
     cyc_t hold_diff;
@@ -107,26 +118,29 @@ module pfh_gap_ctrl_chk
 endmodule
 
 bind pfh_gap_ctrl pfh_gap_ctrl_chk u_pfh_gap_ctrl_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .now        (now),
-    .hold_at    (hold_at),
-    .abandon_at (abandon_at),
-    .hold_due   (gap.hold_due),
-    .abandon_due(gap.abandon_due),
-    .valid      (gap.valid),
-    .state      (gap.state),
-    .first      (gap.first),
-    .stop       (gap.stop),
-    .count      (gap.count),
-    .newer      (gap.newer),
-    .ins_valid  (gap.ins_valid),
-    .rm_valid   (gap.rm_valid),
-    .clear      (gap.clear),
-    .req_push   (gap.req_push),
-    .req_room   (gap.req_room),
-    .req_valid  (req.valid),
-    .req_ready  (req.ready),
-    .req_first  (req.first),
-    .req_count  (req.count)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .now            (now),
+    .hold_at        (hold_at),
+    .abandon_at     (abandon_at),
+    .hold_due       (gap.hold_due),
+    .abandon_due    (gap.abandon_due),
+    .boundary_active(boundary_active),
+    .boundary_at    (boundary_at),
+    .boundary_due   (gap.boundary_due),
+    .valid          (gap.valid),
+    .state          (gap.state),
+    .first          (gap.first),
+    .stop           (gap.stop),
+    .count          (gap.count),
+    .newer          (gap.newer),
+    .ins_valid      (gap.ins_valid),
+    .rm_valid       (gap.rm_valid),
+    .clear          (gap.clear),
+    .req_push       (gap.req_push),
+    .req_room       (gap.req_room),
+    .req_valid      (req.valid),
+    .req_ready      (req.ready),
+    .req_first      (req.first),
+    .req_count      (req.count)
 );

@@ -233,22 +233,30 @@ module pfh_gap_ctrl
     for (int i = 0; i < GAPS; i++) gap.count = gap.count + 5'(table_q[i].valid);
   end
 
-  // Session boundary deadline
+  // Session boundary deadline, its due flag a cycle ahead like the entries'
+  cyc_t boundary_diff;
+  logic boundary_due_q;
+
+  assign boundary_diff = soon - boundary_at;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       boundary_active <= 1'b0;
       boundary_at     <= '0;
+      boundary_due_q  <= 1'b0;
     end else if (gap.clear) begin
       boundary_active <= 1'b0;
+      boundary_due_q  <= 1'b0;
     end else if (gap.boundary_start) begin
       boundary_active <= 1'b1;
       boundary_at     <= fresh_hold;
+      boundary_due_q  <= fresh_hold_soon;
+    end else begin
+      boundary_due_q <= boundary_active && !boundary_diff[CYC_W-1];
     end
   end
 
-  cyc_t boundary_diff;
-  assign boundary_diff    = now - boundary_at;
-  assign gap.boundary_due = boundary_active && !boundary_diff[CYC_W-1];
+  assign gap.boundary_due = boundary_due_q;
 
   // Recovery request queue
   logic [              REQ_W-1:0] req_in;

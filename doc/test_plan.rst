@@ -1491,8 +1491,12 @@ table because its line is gone. It named the older-beat term of
 older beat is not a last beat with a frame error and so is never true. Its
 eqy proof showed the row equivalent, and the term was then removed. Row 31
 was then drawn from the framer by ``draw.py`` to keep 30 rows. It survived
-the framer's tests and is waived, with its reason in the table. The earlier
-runs under Results below were made with rows 1 to 30.
+the framer's tests and is waived, with its reason in the table. Row 24 has
+left the table too. It forced ``gap.wr_fresh`` in ``pfh_seq_packet.sv``, a
+flag that the tracker never set, and the flag and the gap controller's
+fresh-deadline write were removed. Row 32 was drawn from the tracker's files
+by ``draw.py`` in its place. The earlier runs under Results below were made
+with rows 1 to 30.
 
 For every row, ``dv/mutants/run.sh`` copies the tracked files into a folder
 of its own under ``build/mutants``, replaces the line in that copy and runs

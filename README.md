@@ -247,14 +247,18 @@ Open design work:
 - A verdict reaches the line FIFO 6 cycles after its header completes,
   against 4 in the latency budget, although the end-to-end latency meets
   its target. The tracker takes 5 of them.
-- The small build's whole top misses 425 MHz after synthesis by up to 36 ps
+- The small build's whole top missed 425 MHz after synthesis by up to 36 ps
   on paths from the gap table through the tracker's event select and
-  decision back into the gap table, and meets it by 1 ps after the
+  decision back into the gap table, and met it by 1 ps after the
   floorplan step's resizing (`make synth SYN_BUILD=small`, see
   `syn/README.rst`). That is the best of three runs (−65 ps and −1,819 ps
-  after synthesis before). Those paths are 54 cells deep, and about 3,600
-  endpoints have less than the 10% margin, so the decision and the gap
-  table write need another stage or a narrower select before layout.
+  after synthesis before). Those paths were 54 cells deep, and about 3,600
+  endpoints had less than the 10% margin. Since then the gap controller
+  registers its due flags a cycle ahead, and the tracker's commit stage
+  reads the gap table summary and the packet's gap hits as registered in
+  the compare cycle. The small top has not been synthesized again, so
+  whether every endpoint now keeps 235 ps is not known. The tracker alone
+  still misses it (see `syn/README.rst`).
 - The large build's whole top could not be synthesized on this machine.
   Two attempts were stopped unfinished in ABC's mapping of its kept
   modules, after 186 and 49 modules and 2 hours 23 minutes and 2 hours 18
@@ -263,14 +267,22 @@ Open design work:
   sequencer (+863 ps), the control block (+994 ps) and the line FIFO
   (+469 ps), each against the port budgets of `constraint.sdc`.
 
-- The tracker never sets `wr_fresh` on a gap table write, so the branch of
-  `pfh_gap_ctrl.sv` that gives a written entry fresh deadlines is dead. It
-  sits on the gap table's worst path. Mutant row 24 forces the flag and is
-  killed, and removing the flag takes that row's line with it, so a new row
-  must be drawn in the same change.
-- The tracker has grown to about 100,000 cells in the small top, and with
-  its gap controller to 131,959 cells in the large build, against 40,337 on
-  an earlier revision. Which additions cost the most was not measured.
+- The tracker with its gap controller has 149,180 cells in the large build
+  (unit synthesis with the hierarchy kept, before the compare-stage summary,
+  see `syn/README.rst`), against
+  the budget of 60,000 for a unit that `make pnr` lays out. The gap table
+  (40,155 cells) keeps 16 entries of 64-bit first and stop sequences and
+  32-bit deadlines in flops, because the tracker reads every entry in
+  parallel. The earlier figure of 40,337 cells was taken while every gap
+  table write and the request push had a second, conflicting driver in
+  the netlist. The same revision synthesized with the hierarchy kept has
+  146,645 cells, so most of the difference is that measurement and not
+  growth of the RTL.
+- The tracker compares a packet's range with the gap table entries on the
+  low 32 bits of the sequences only, although the specification compares
+  sequences serially on 64 bits. A 64-bit wire sequence that lies 2^31 or
+  more units from a gap's ends can therefore be placed wrongly against that
+  gap. This was found by reading the RTL and is not tested.
 
 Not built or not run yet: the gate-level test of a synthesized netlist,
 and layout of any unit but the ingress filter.

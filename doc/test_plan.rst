@@ -1496,7 +1496,12 @@ left the table too. It forced ``gap.wr_fresh`` in ``pfh_seq_packet.sv``, a
 flag that the tracker never set, and the flag and the gap controller's
 fresh-deadline write were removed. Row 32 was drawn from the tracker's files
 by ``draw.py`` in its place. The earlier runs under Results below were made
-with rows 1 to 30.
+with rows 1 to 30. The tracker's rows (21 to 23, 25, 26 and 32) were run
+again on their own after the tracker's area and timing changes, with
+``dv/mutants/run.sh`` on a table that held only them: every row but the
+waived row 25 was killed, row 32 by ``small/gap_table_stall``. The results
+below give the rows' current lines and, for the other units, the last whole
+run.
 
 For every row, ``dv/mutants/run.sh`` copies the tracked files into a folder
 of its own under ``build/mutants``, replaces the line in that copy and runs
@@ -1667,27 +1672,23 @@ minutes for the mutants is not shown.
      - killed by ``small/empty 1``
    * - 21
      - seq
-     - ``pfh_seq_packet.sv:252``
+     - ``pfh_seq_packet.sv:251``
      - killed by ``small/give_back_fill``
    * - 22
      - seq
-     - ``pfh_seq_packet.sv:318``
+     - ``pfh_seq_packet.sv:317``
      - killed by ``small/defer_head``
    * - 23
      - seq
-     - ``pfh_seq_packet.sv:263``
+     - ``pfh_seq_packet.sv:262``
      - killed by ``small/two_ranges``
-   * - 24
-     - seq
-     - ``pfh_seq_packet.sv:129``
-     - killed by ``small/recovery_publish``
    * - 25
      - seq
      - ``pfh_seq_packet.sv:127``
      - waived
    * - 26
      - seq
-     - ``pfh_seq_packet.sv:131``
+     - ``pfh_seq_packet.sv:130``
      - killed by ``small/recovery_publish``
    * - 27
      - store
@@ -1709,3 +1710,7 @@ minutes for the mutants is not shown.
      - out
      - ``pfh_msg_framer.sv:303``
      - waived, after it survived ``small/framing``, ``small/malformed`` and ``small/two_ranges``
+   * - 32
+     - seq
+     - ``pfh_seq_commit.sv:463``
+     - killed by ``small/gap_table_stall``

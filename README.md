@@ -256,9 +256,12 @@ Open design work:
   endpoints had less than the 10% margin. Since then the gap controller
   registers its due flags a cycle ahead, and the tracker's commit stage
   reads the gap table summary and the packet's gap hits as registered in
-  the compare cycle. The small top has not been synthesized again, so
-  whether every endpoint now keeps 235 ps is not known. The tracker alone
-  still misses it (see `syn/README.rst`).
+  the compare cycle. The tracker synthesized alone with its hierarchy kept
+  now has +441 ps on its worst register-to-register path, but −38 ps from
+  the `cfg_feed` ports under their 706 ps input budget, and 3,954 endpoints
+  under 235 ps (see `syn/README.rst`). The small top has not been
+  synthesized again, so whether every endpoint keeps 235 ps there is not
+  known.
 - The large build's whole top could not be synthesized on this machine.
   Two attempts were stopped unfinished in ABC's mapping of its kept
   modules, after 186 and 49 modules and 2 hours 23 minutes and 2 hours 18
@@ -267,11 +270,10 @@ Open design work:
   sequencer (+863 ps), the control block (+994 ps) and the line FIFO
   (+469 ps), each against the port budgets of `constraint.sdc`.
 
-- The tracker with its gap controller has 149,180 cells in the large build
-  (unit synthesis with the hierarchy kept, before the compare-stage summary,
-  see `syn/README.rst`), against
+- The tracker with its gap controller has 151,531 cells in the large build
+  (unit synthesis with the hierarchy kept, see `syn/README.rst`), against
   the budget of 60,000 for a unit that `make pnr` lays out. The gap table
-  (40,155 cells) keeps 16 entries of 64-bit first and stop sequences and
+  (39,945 cells) keeps 16 entries of 64-bit first and stop sequences and
   32-bit deadlines in flops, because the tracker reads every entry in
   parallel. The earlier figure of 40,337 cells was taken while every gap
   table write and the request push had a second, conflicting driver in

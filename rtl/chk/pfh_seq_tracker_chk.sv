@@ -4,14 +4,14 @@ module pfh_seq_tracker_chk
   import pfh_pkg::*;
 #(
     parameter  int unsigned NUM_SRC     = 9,
-    parameter  int unsigned FEED_INDEX  = 0,
     parameter  int unsigned QUEUE_DEPTH = 8,
     parameter  int unsigned RCV_LAG     = 12,
     localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
-    input logic clk,
-    input logic rst_n,
-    input cyc_t now,
+    input logic  clk,
+    input logic  rst_n,
+    input cyc_t  now,
+    input feed_t feed_index,
 
     input logic                     enable,
     input numbering_e               numbering,
@@ -50,8 +50,15 @@ module pfh_seq_tracker_chk
     input seq_t               next_seq,
     input logic               pointer_back,
     input logic               cmd_push,
+    input logic               push0,
+    input logic               push1,
+    input cmd_t               push0_cmd,
+    input cmd_t               push1_cmd,
 
     input logic declare_due,
+    input logic commit_stage,
+    input logic summary_match,
+    input logic hit_match,
 
     input logic pending,
     input logic newer_any,
@@ -117,6 +124,23 @@ module pfh_seq_tracker_chk
       cmd_valid && !cmd_ready |=> cmd_valid && $stable(
       cmd_data
   ));
+
+  // The queue lays an insert's record over the packet fields, so a pushed command fills only
+  // the fields of its own kind
+  function automatic logic mixed(cmd_t c);
+    if (c.kind == CMD_INSERT) begin
+      return (c.count != '0) || (c.first_idx != '0) || (c.last_idx != '0) || (c.seq != '0) ||
+          (c.ingress_time != '0) || (c.head != '0) || (c.tail != '0);
+    end
+    return (c.ins != '0);
+  endfunction
+
+  a_push_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) !(push0 && mixed(
+      push0_cmd
+  )) && !(push1 && mixed(
+      push1_cmd
+  )));
 
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE_CNT_W'(QUEUE_DEPTH));
@@ -196,6 +220,11 @@ module pfh_seq_tracker_chk
   a_declare_bound :
   assert property (@(posedge clk) disable iff (!rst_n) declare_wait < 7'(DECLARE_BOUND));
 
+  // The commit stage reads the table summary and the gap hits taken in the compare cycle, which
+  // holds only while nothing but the commit writes the gap table
+  a_commit_summary :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_stage |-> summary_match && hit_match);
+
   // No decision or gap event starts while held runs of a disabled feed are being queued
   a_flush_alone :
   assert property (@(posedge clk) disable iff (!rst_n) flush_active |-> !job_start);
@@ -237,10 +266,10 @@ module pfh_seq_tracker_chk
     overtakes_head = 1'b0;
     for (int t = 0; t < NUM_SRC; t++) begin
       if (pop_valid && (pop_src == src_t'(t))) begin
-        shown = next_valid[t] && (next_feed[t] == feed_t'(FEED_INDEX));
+        shown = next_valid[t] && (next_feed[t] == feed_index);
         stamp = next_stamp[t];
       end else begin
-        shown = head_valid[t] && (head[t].feed == feed_t'(FEED_INDEX));
+        shown = head_valid[t] && (head[t].feed == feed_index);
         stamp = head[t].stamp;
       end
       age = stamp - head[packet_src].stamp;
@@ -260,7 +289,7 @@ module pfh_seq_tracker_chk
     line_late = 1'b0;
     for (int t = 0; t < NUM_SRC - 1; t++) begin
       lag = now - head[t].stamp;
-      if (head_valid[t] && !head_seen[t] && (head[t].feed == feed_t'(FEED_INDEX)) &&
+      if (head_valid[t] && !head_seen[t] && (head[t].feed == feed_index) &&
           (lag > cyc_t'(RCV_LAG))) begin
         line_late = 1'b1;
       end
@@ -287,13 +316,13 @@ endmodule
 
 bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .NUM_SRC    (NUM_SRC),
-    .FEED_INDEX (FEED_INDEX),
     .QUEUE_DEPTH(QUEUE_DEPTH),
     .RCV_LAG    (RCV_LAG)
 ) u_pfh_seq_tracker_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .now(cfg.cycle),
+    .now(cycle),
+    .feed_index(feed_index),
     .enable(fcfg.enable),
     .numbering(fcfg.numbering),
     .quota(quota),
@@ -323,12 +352,19 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .next_seq(next_seq),
     .pointer_back(session_open || session_switch || (event_commit && (cur_ev == EV_GIVE_BACK))),
     .cmd_push(push0 || push1),
+    .push0(push0),
+    .push1(push1),
+    .push0_cmd(push0_cmd),
+    .push1_cmd(push1_cmd),
     .pending(pending),
     .newer_any(|gap.newer),
     .gap_record     (event_commit && push0 && (push0_cmd.kind == CMD_INSERT) &&
                      (push0_cmd.ins.kind == REC_GAP)),
     .window_empty(window_empty),
     .declare_due(declare_due),
+    .commit_stage(stage == STAGE_COMMIT),
+    .summary_match(commit_summary == live_summary),
+    .hit_match(gap.clear || ({hit_any, hit_index, hit_more} == {hit_any_d, hit_index_d, hit_more_d})),
     .flush_active(flush_active),
     .job_start(start_packet || start_event || start_lost),
     .fence_push(push0 && !push1 && (push0_cmd.kind == CMD_FENCE)),

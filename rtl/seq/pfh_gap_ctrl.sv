@@ -2,23 +2,20 @@
 
 module pfh_gap_ctrl
   import pfh_pkg::*;
-#(
-    parameter int unsigned NUM_FEEDS  = 4,
-    parameter int unsigned FEED_INDEX = 0
-) (
+(
     input logic            clk,
     input logic            rst_n,
-          pfh_cfg_if.unit  cfg,
+    // Only the deadlines and the enable are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input feed_cfg_t       fcfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input cyc_t            cycle,
           pfh_gap_if.gap   gap,
           pfh_req_if.gap   req,
           pfh_flush_if.gap flush
 );
 
   localparam int unsigned GAPS = GAPS_PER_FEED;
-
-  if (FEED_INDEX >= NUM_FEEDS) begin : g_bad_index
-    $error("FEED_INDEX out of range");
-  end
   localparam int unsigned REQ_DEPTH = 4;
   localparam int unsigned REQ_W = SESSION_W + SEQ_W + 64;
 
@@ -48,7 +45,7 @@ module pfh_gap_ctrl
   logic   boundary_active;
   cyc_t   boundary_at;
 
-  assign now = cfg.cycle;
+  assign now = cycle;
 
   // Fresh deadlines
   always_ff @(posedge clk) begin
@@ -56,8 +53,8 @@ module pfh_gap_ctrl
       fresh_hold    <= '0;
       fresh_abandon <= '0;
     end else begin
-      fresh_hold    <= now + cyc_t'(cfg.feed[FEED_INDEX].hold_cycles) + 1'b1;
-      fresh_abandon <= now + cyc_t'(cfg.feed[FEED_INDEX].abandon_cycles) + 1'b1;
+      fresh_hold    <= now + cyc_t'(fcfg.hold_cycles) + 1'b1;
+      fresh_abandon <= now + cyc_t'(fcfg.abandon_cycles) + 1'b1;
     end
   end
 
@@ -73,10 +70,6 @@ module pfh_gap_ctrl
         written[i].prev       = gap.wr_prev;
         written[i].next_valid = gap.wr_next_valid;
         written[i].next       = gap.wr_next;
-        if (gap.wr_fresh) begin
-          written[i].hold_at    = fresh_hold;
-          written[i].abandon_at = fresh_abandon;
-        end
         if (gap.req_push) written[i].owed = 1'b0;
       end
       if (gap.pnext_valid && (gap.pnext_index == 4'(i))) begin
@@ -91,14 +84,13 @@ module pfh_gap_ctrl
   end
 
   // Copy the deadlines of the written entry
-  // A write only changes deadlines when it is fresh, so the late write index selects among the
-  // table registers rather than among the written entries.
+  // A write never changes deadlines, so the late write index selects among the table registers
+  // rather than among the written entries.
   cyc_t copy_hold;
   cyc_t copy_abandon;
 
-  assign copy_hold = (gap.wr_valid && gap.wr_fresh) ? fresh_hold : table_q[gap.wr_index].hold_at;
-  assign copy_abandon = (gap.wr_valid && gap.wr_fresh) ? fresh_abandon :
-      table_q[gap.wr_index].abandon_at;
+  assign copy_hold = table_q[gap.wr_index].hold_at;
+  assign copy_abandon = table_q[gap.wr_index].abandon_at;
 
   // Build the inserted entry
   always_comb begin
@@ -122,16 +114,77 @@ module pfh_gap_ctrl
     end
   end
 
-  // Shift for an insert or a removal
+  // Deadlines that fall due in the next cycle
+  // The due flags are registered a cycle ahead from the cycle count plus one, so that no
+  // subtraction lies between the table and the tracker's event select. This relies on the count
+  // stepping by one every cycle.
+  cyc_t            soon;
+  cyc_t            hold_at            [GAPS];
+  cyc_t            abandon_at         [GAPS];
+  logic [GAPS-1:0] hold_soon;
+  logic [GAPS-1:0] abandon_soon;
+  logic            fresh_hold_soon;
+  logic            fresh_abandon_soon;
+  logic            new_hold_soon;
+  logic            new_abandon_soon;
+
+  assign soon = now + 1'b1;
+
+  always_comb begin
+    for (int i = 0; i < GAPS; i++) begin
+      cyc_t hold_diff;
+      cyc_t abandon_diff;
+      hold_at[i]      = table_q[i].hold_at;
+      abandon_at[i]   = table_q[i].abandon_at;
+      hold_diff       = soon - hold_at[i];
+      abandon_diff    = soon - abandon_at[i];
+      hold_soon[i]    = !hold_diff[CYC_W-1];
+      abandon_soon[i] = !abandon_diff[CYC_W-1];
+    end
+  end
+
+  always_comb begin
+    cyc_t hold_diff;
+    cyc_t abandon_diff;
+    hold_diff          = soon - fresh_hold;
+    abandon_diff       = soon - fresh_abandon;
+    fresh_hold_soon    = !hold_diff[CYC_W-1];
+    fresh_abandon_soon = !abandon_diff[CYC_W-1];
+    new_hold_soon      = gap.ins_copy ? hold_soon[gap.wr_index] : fresh_hold_soon;
+    new_abandon_soon   = gap.ins_copy ? abandon_soon[gap.wr_index] : fresh_abandon_soon;
+  end
+
+  // Shift for an insert or a removal, the due flags with their entries
+  logic [GAPS-1:0] hold_due_d;
+  logic [GAPS-1:0] abandon_due_d;
+  logic [GAPS-1:0] hold_due_q;
+  logic [GAPS-1:0] abandon_due_q;
+
   always_comb begin
     for (int i = 0; i < GAPS; i++) begin
       table_d[i] = written[i];
+      hold_due_d[i] = table_q[i].valid && hold_soon[i];
+      abandon_due_d[i] = table_q[i].valid && abandon_soon[i];
       if (gap.ins_valid) begin
-        if (4'(i) == gap.ins_index) table_d[i] = new_entry;
-        else if ((i > 0) && (4'(i) > gap.ins_index)) table_d[i] = written[(i>0)?i-1 : 0];
+        if (4'(i) == gap.ins_index) begin
+          table_d[i] = new_entry;
+          hold_due_d[i] = new_hold_soon;
+          abandon_due_d[i] = new_abandon_soon;
+        end else if ((i > 0) && (4'(i) > gap.ins_index)) begin
+          table_d[i] = written[(i>0)?i-1 : 0];
+          hold_due_d[i] = table_q[(i>0)?i-1 : 0].valid && hold_soon[(i>0)?i-1 : 0];
+          abandon_due_d[i] = table_q[(i>0)?i-1 : 0].valid && abandon_soon[(i>0)?i-1 : 0];
+        end
       end else if (gap.rm_valid && (4'(i) >= gap.rm_index)) begin
-        if (i == GAPS - 1) table_d[i] = '0;
-        else table_d[i] = written[(i<GAPS-1)?i+1 : i];
+        if (i == GAPS - 1) begin
+          table_d[i] = '0;
+          hold_due_d[i] = 1'b0;
+          abandon_due_d[i] = 1'b0;
+        end else begin
+          table_d[i] = written[(i<GAPS-1)?i+1 : i];
+          hold_due_d[i] = table_q[(i<GAPS-1)?i+1 : i].valid && hold_soon[(i<GAPS-1)?i+1 : i];
+          abandon_due_d[i] = table_q[(i<GAPS-1)?i+1 : i].valid && abandon_soon[(i<GAPS-1)?i+1 : i];
+        end
       end
     end
   end
@@ -140,23 +193,25 @@ module pfh_gap_ctrl
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < GAPS; i++) table_q[i] <= '0;
+      hold_due_q    <= '0;
+      abandon_due_q <= '0;
     end else if (gap.clear) begin
       for (int i = 0; i < GAPS; i++) table_q[i] <= '0;
+      hold_due_q    <= '0;
+      abandon_due_q <= '0;
     end else begin
       for (int i = 0; i < GAPS; i++) begin
         table_q[i] <= table_d[i];
         if (gap.promote) table_q[i].newer <= 1'b0;
       end
+      hold_due_q    <= hold_due_d;
+      abandon_due_q <= abandon_due_d;
     end
   end
 
   // Export the table and its deadlines
   always_comb begin
     for (int i = 0; i < GAPS; i++) begin
-      cyc_t hold_diff;
-      cyc_t abandon_diff;
-      hold_diff          = now - table_q[i].hold_at;
-      abandon_diff       = now - table_q[i].abandon_at;
       gap.valid[i]       = table_q[i].valid;
       gap.newer[i]       = table_q[i].valid && table_q[i].newer;
       gap.owed[i]        = table_q[i].valid && table_q[i].owed;
@@ -167,8 +222,8 @@ module pfh_gap_ctrl
       gap.prev[i]        = table_q[i].prev;
       gap.next_valid[i]  = table_q[i].next_valid;
       gap.next[i]        = table_q[i].next;
-      gap.hold_due[i]    = table_q[i].valid && !hold_diff[CYC_W-1];
-      gap.abandon_due[i] = table_q[i].valid && !abandon_diff[CYC_W-1];
+      gap.hold_due[i]    = hold_due_q[i];
+      gap.abandon_due[i] = abandon_due_q[i];
     end
   end
 
@@ -178,22 +233,30 @@ module pfh_gap_ctrl
     for (int i = 0; i < GAPS; i++) gap.count = gap.count + 5'(table_q[i].valid);
   end
 
-  // Session boundary deadline
+  // Session boundary deadline, its due flag a cycle ahead like the entries'
+  cyc_t boundary_diff;
+  logic boundary_due_q;
+
+  assign boundary_diff = soon - boundary_at;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       boundary_active <= 1'b0;
       boundary_at     <= '0;
+      boundary_due_q  <= 1'b0;
     end else if (gap.clear) begin
       boundary_active <= 1'b0;
+      boundary_due_q  <= 1'b0;
     end else if (gap.boundary_start) begin
       boundary_active <= 1'b1;
       boundary_at     <= fresh_hold;
+      boundary_due_q  <= fresh_hold_soon;
+    end else begin
+      boundary_due_q <= boundary_active && !boundary_diff[CYC_W-1];
     end
   end
 
-  cyc_t boundary_diff;
-  assign boundary_diff    = now - boundary_at;
-  assign gap.boundary_due = boundary_active && !boundary_diff[CYC_W-1];
+  assign gap.boundary_due = boundary_due_q;
 
   // Recovery request queue
   logic [              REQ_W-1:0] req_in;
@@ -217,13 +280,13 @@ module pfh_gap_ctrl
       .in_ready (req_fifo_ready),
       .in_data  (req_in),
       .out_valid(req_fifo_valid),
-      .out_ready(req.ready || !cfg.feed[FEED_INDEX].enable),
+      .out_ready(req.ready || !fcfg.enable),
       .out_data (req_out),
       .count    (req_level)
   );
 
   // Drop the queued requests of a disabled feed, one a cycle
-  assign req.valid = req_fifo_valid && cfg.feed[FEED_INDEX].enable;
+  assign req.valid = req_fifo_valid && fcfg.enable;
   assign flush.request_valid = req_fifo_valid;
 
   assign gap.req_room = req_fifo_ready;

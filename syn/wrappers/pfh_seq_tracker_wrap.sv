@@ -12,58 +12,53 @@ module pfh_seq_tracker_wrap
     localparam int unsigned NUM_SRC      = NUM_LINES + 1,
     localparam int unsigned STORE_BLOCKS = STORE_KIB * 1024 / BLOCK_BYTES
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  cyc_t                            cfg_cycle,
-    input  feed_cfg_t    [   NUM_FEEDS-1:0] cfg_feed,
-    input  slot_cfg_t    [ PROTO_SLOTS-1:0] cfg_slot,
-    input  logic         [STEP_LIMIT_W-1:0] cfg_step_limit,
-    input  logic                            cfg_mt_wr_valid,
-    input  logic         [ MATCH_IDX_W-1:0] cfg_mt_wr_index,
-    input  match_entry_t                    cfg_mt_wr_entry,
-    input  logic         [     NUM_SRC-1:0] desc_head_valid,
-    input  pkt_desc_t    [     NUM_SRC-1:0] desc_head,
-    input  logic         [     NUM_SRC-1:0] desc_tail_done,
-    input  logic         [     NUM_SRC-1:0] desc_frame_error,
-    output logic                            desc_pop_valid,
-    output src_t                            desc_pop_src,
-    output logic                            verdict_valid,
-    output src_t                            verdict_src,
-    output verdict_t                        verdict_data,
-    input  logic         [     NUM_SRC-1:0] verdict_room,
-    output logic                            cmd_valid,
-    input  logic                            cmd_ready,
-    output cmd_t                            cmd_data,
-    input  logic                            store_handle_valid,
-    input  blk_t                            store_handle,
-    output logic                            store_handle_take,
-    output logic                            store_link_valid,
-    output blk_t                            store_link_from,
-    output blk_t                            store_link_to,
-    input  logic                            store_handback_valid,
-    input  blk_t                            store_handback_handle,
-    input  logic         [     QUOTA_W-1:0] store_handback_blocks,
-    input  logic                            end_valid,
-    output logic                            end_ready,
-    input  end_report_t                     end_report,
-    output logic                            status_feed_direct,
-    output seq_t                            status_next_seq,
-    output session_t                        status_session,
-    output logic         [             4:0] status_open_gaps,
-    output logic         [     QUOTA_W-1:0] status_held_blocks,
-    output logic                            status_busy,
-    output cnt_evt_t                        cnt_feed_tracker,
-    output cnt_evt_t                        cnt_src_tracker,
-    output src_t                            cnt_tracker_src,
-    output logic                            req_valid,
-    input  logic                            req_ready,
-    output session_t                        req_session,
-    output seq_t                            req_first,
-    output logic         [            63:0] req_count,
-    output logic                            req_queued
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  feed_t                     feed_index,
+    input  cyc_t                      cfg_cycle,
+    input  feed_cfg_t                 cfg_feed,
+    input  logic        [NUM_SRC-1:0] desc_head_valid,
+    input  pkt_desc_t   [NUM_SRC-1:0] desc_head,
+    input  logic        [NUM_SRC-1:0] desc_tail_done,
+    input  logic        [NUM_SRC-1:0] desc_frame_error,
+    output logic                      desc_pop_valid,
+    output src_t                      desc_pop_src,
+    output logic                      verdict_valid,
+    output src_t                      verdict_src,
+    output verdict_t                  verdict_data,
+    input  logic        [NUM_SRC-1:0] verdict_room,
+    output logic                      cmd_valid,
+    input  logic                      cmd_ready,
+    output cmd_t                      cmd_data,
+    input  logic                      store_handle_valid,
+    input  blk_t                      store_handle,
+    output logic                      store_handle_take,
+    output logic                      store_link_valid,
+    output blk_t                      store_link_from,
+    output blk_t                      store_link_to,
+    input  logic                      store_handback_valid,
+    input  blk_t                      store_handback_handle,
+    input  logic        [QUOTA_W-1:0] store_handback_blocks,
+    input  logic                      end_valid,
+    output logic                      end_ready,
+    input  end_report_t               end_report,
+    output logic                      status_feed_direct,
+    output seq_t                      status_next_seq,
+    output session_t                  status_session,
+    output logic        [        4:0] status_open_gaps,
+    output logic        [QUOTA_W-1:0] status_held_blocks,
+    output logic                      status_busy,
+    output cnt_evt_t                  cnt_feed_tracker,
+    output cnt_evt_t                  cnt_src_tracker,
+    output src_t                      cnt_tracker_src,
+    output logic                      req_valid,
+    input  logic                      req_ready,
+    output session_t                  req_session,
+    output seq_t                      req_first,
+    output logic        [       63:0] req_count,
+    output logic                      req_queued
 );
 
-  pfh_cfg_if #(.NUM_FEEDS(NUM_FEEDS)) cfg ();
   pfh_desc_if #(
       .NUM_SRC  (NUM_SRC),
       .NUM_FEEDS(NUM_FEEDS)
@@ -82,19 +77,6 @@ module pfh_seq_tracker_wrap
   pfh_tracker_cnt_if cnt ();
   pfh_req_if req ();
   pfh_flush_if flush ();
-
-  // Drive configuration
-  for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_feed
-    assign cfg.feed[feed] = cfg_feed[feed];
-  end
-  for (genvar slot = 0; slot < PROTO_SLOTS; slot++) begin : g_slot
-    assign cfg.slot[slot] = cfg_slot[slot];
-  end
-  assign cfg.cycle = cfg_cycle;
-  assign cfg.step_limit = cfg_step_limit;
-  assign cfg.mt_wr_valid = cfg_mt_wr_valid;
-  assign cfg.mt_wr_index = cfg_mt_wr_index;
-  assign cfg.mt_wr_entry = cfg_mt_wr_entry;
 
   // Connect decoder heads
   for (genvar src = 0; src < NUM_SRC; src++) begin : g_src
@@ -131,7 +113,7 @@ module pfh_seq_tracker_wrap
   assign end_rep.report            = end_report;
   assign end_ready                 = end_rep.ready;
 
-  // Connect status and counters of feed 0
+  // Connect status and counters
   assign status_feed_direct        = status.direct;
   assign status_next_seq           = status.next_seq;
   assign status_session            = status.session;
@@ -152,13 +134,13 @@ module pfh_seq_tracker_wrap
 
   pfh_seq_tracker #(
       .NUM_SRC     (NUM_SRC),
-      .NUM_FEEDS   (NUM_FEEDS),
-      .FEED_INDEX  (0),
       .STORE_BLOCKS(STORE_BLOCKS)
   ) u_tracker (
       .clk         (clk),
       .rst_n       (rst_n),
-      .cfg         (cfg),
+      .feed_index  (feed_index),
+      .fcfg        (cfg_feed),
+      .cycle       (cfg_cycle),
       .desc        (desc),
       .desc_pop    (desc_pop),
       .verdict     (verdict),
@@ -171,13 +153,11 @@ module pfh_seq_tracker_wrap
       .cnt         (cnt)
   );
 
-  pfh_gap_ctrl #(
-      .NUM_FEEDS (NUM_FEEDS),
-      .FEED_INDEX(0)
-  ) u_gap_ctrl (
+  pfh_gap_ctrl u_gap_ctrl (
       .clk  (clk),
       .rst_n(rst_n),
-      .cfg  (cfg),
+      .fcfg (cfg_feed),
+      .cycle(cfg_cycle),
       .gap  (gap),
       .req  (req),
       .flush(flush)

@@ -194,6 +194,7 @@ struct FeedState {
   uint64_t new_start = 0;
   uint64_t change_deadline = 0;
   std::vector<PacketPtr> pending_new;
+  std::map<uint64_t, uint64_t, SerialLess> pending_units;
   unsigned pending_blocks = 0;
   std::set<uint64_t> closed;
 
@@ -1033,6 +1034,7 @@ struct Model::Impl {
     fs.changing = false;
     std::vector<PacketPtr> pending;
     pending.swap(fs.pending_new);
+    fs.pending_units.clear();
     fs.pending_blocks = 0;
     for (const PacketPtr& packet : pending) decide(f, packet, true);
   }
@@ -1044,6 +1046,19 @@ struct Model::Impl {
       return;
     }
     if (packet->frame_error) return;
+
+    // Drop a copy with nothing beyond the new session's held units
+    if (!packet->extended) {
+      packet->extended = true;
+      packet->first = extend(*packet, fs.new_start);
+      packet->units = regs[f].per_packet() ? 1 : packet->count;
+      packet->resume = packet->first;
+    }
+    std::vector<std::pair<uint64_t, uint64_t>> useful = unheld_new_units(fs, *packet);
+    if (useful.empty()) {
+      count(f, *packet, PFH_CNT_DUPLICATES);
+      return;
+    }
 
     // The new session's data lies behind every old gap, so the quota rule
     // declares the oldest unpublished one, and with none left the old session ends
@@ -1079,6 +1094,29 @@ struct Model::Impl {
     }
     fs.pending_new.push_back(packet);
     fs.pending_blocks += packet->blocks;
+    packet->resume = useful.front().first;
+    for (const auto& range : useful) fs.pending_units[range.first] = range.second;
+  }
+
+  // Units of a packet that lie at or past the new session's start and that
+  // no stored packet of the pending session holds yet
+  std::vector<std::pair<uint64_t, uint64_t>> unheld_new_units(const FeedState& fs,
+                                                               const Packet& packet) const {
+    std::vector<std::pair<uint64_t, uint64_t>> ranges;
+    uint64_t unit = serial_max(packet.first, fs.new_start);
+    uint64_t end = packet.first + packet.units;
+    while (before(unit, end)) {
+      auto held = fs.pending_units.upper_bound(unit);
+      if (held != fs.pending_units.begin() && before(unit, std::prev(held)->second)) {
+        unit = std::prev(held)->second;
+        continue;
+      }
+      uint64_t stop = end;
+      if (held != fs.pending_units.end()) stop = serial_min(stop, held->first);
+      ranges.push_back({unit, stop});
+      unit = stop;
+    }
+    return ranges;
   }
 
   // An early end of the change acts up to kDeadlineSlack cycles late in the
@@ -1438,6 +1476,15 @@ struct Model::Impl {
     if (record.kind() == PFH_KIND_ERROR) ++feed_counts[f][PFH_CNT_ERRORS];
   }
 
+  // With no free gap entry, units an out-of-order emit did not release are
+  // given up at once, so no request names them and a later copy is late
+  void give_up_returned(unsigned f, const OutItem& back) {
+    FeedState& fs = feeds[f];
+    insert(f, inserted_record(f, PFH_KIND_ABANDON, PFH_CAUSE_TABLE_FULL, back.first, back.first,
+                              back.end - back.first));
+    abandon_units(fs, back.first, back.end);
+  }
+
   // Frame the head item and take back what it gives
   void resolve_head(unsigned f) {
     FeedState& fs = feeds[f];
@@ -1465,7 +1512,9 @@ struct Model::Impl {
         }
       }
       for (const OutItem& back : returned) {
-        if (back.out_of_order)
+        if (back.out_of_order && fs.gaps.size() >= kMaxGaps)
+          give_up_returned(f, back);
+        else if (back.out_of_order)
           add_gap(f, back.first, back.end, true);
         else if (before(back.first, fs.next))
           fs.next = back.first;

@@ -1280,6 +1280,91 @@ void test_give_back() {
   check_value(clean.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "deferred copy ends as a duplicate");
 }
 
+// Give-back into a full gap table
+
+void test_full_table_give_back() {
+  std::printf("give-back into a full gap table\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, PFH_FEED_CTRL_PUBLISH, 1000, 20000);
+
+  // Open and publish 14 single-unit gaps and the gap 129 to 131
+  for (unsigned k = 0; k < 15; ++k) send(model, 0, 100 + 2 * k, 1, 1000 + 50 * k);
+  send(model, 0, 132, 1, 1800);
+  model.advance_to(3000);
+  check_value(model.open_gaps(0), 15, "15 published gaps");
+  check_value(model.requests(0).size(), 15, "one request per published gap");
+  model.records(0).clear();
+
+  // Split the wide gap into the 16th entry with a recovered unit that ends short
+  std::vector<std::vector<uint8_t>> bad = messages(130, 1);
+  bad[0][0] = 120;
+  std::vector<uint8_t> bytes = payload(130, bad);
+  model.recovered_packet(0, bytes, beats(bytes.size() + 8, 3000), false, 0x1000 + 3000);
+  model.advance_to(3200);
+  pfh::Record error = expected_error(PFH_SOURCE_RECOVERY, PFH_CAUSE_LEN_PAST_END, 130, 3000, 130, 1);
+  error.set_flags(PFH_FLAG_RECOVERED | PFH_FLAG_OUT_OF_ORDER);
+  expect_records(model, {error, expected_inserted(PFH_KIND_ABANDON, PFH_CAUSE_TABLE_FULL, 130, 1)},
+                 "unit not released given up with cause gap table full");
+  check_value(model.open_gaps(0), 16, "split halves keep their entries");
+
+  // Check that no request follows and a later copy is late
+  send(model, 1, 130, 1, 3300);
+  model.advance_to(3300 + 2000);
+  check_value(model.requests(0).size(), 15, "no request for the given-up unit");
+  expect_records(model, {}, "later copy gives no record");
+  check_value(model.feed_counters(0)[PFH_CNT_LATE], 1, "later copy counted late");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 0, "later copy not a duplicate");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 16, "15 gap records and one abandoned-gap record");
+}
+
+// Copies of a pending session's units
+
+void send_pending_session(pfh::Model& model, bool copies) {
+  Options options;
+  options.session = true;
+  configure(model, 0, 5000, 20000, options);
+  send(model, 0, 100, 1, 1000, false, 1);
+  send(model, 0, 102, 1, 1100, false, 1);
+  send(model, 0, 500, 2, 1200, false, 2);
+  send(model, 1, 500, 4, 1400, false, 2);
+  if (copies) {
+    send(model, 0, 502, 2, 1600, false, 2);
+    send(model, 1, 500, 2, 1800, false, 2);
+    send(model, 1, 499, 1, 1900, false, 2);
+  }
+  model.advance_to(2500);
+}
+
+void test_pending_session_copies() {
+  std::printf("copies of a pending session's units\n");
+  pfh::Model model(pfh::Build::small());
+  send_pending_session(model, true);
+  pfh::Model reference(pfh::Build::small());
+  send_pending_session(reference, false);
+
+  // Check the verdicts while the change is pending
+  check(model.session(0) == 1, "change still pending behind the gap at 101");
+  check_value(model.source_counters(0)[PFH_CNT_DUPLICATES], 1, "line 0 copy of held units a duplicate");
+  check_value(model.source_counters(1)[PFH_CNT_DUPLICATES], 2, "line 1 copies of held or earlier units duplicates");
+  check_value(model.read_reg(PFH_REG_HELD(0)), reference.read_reg(PFH_REG_HELD(0)),
+              "duplicates take no store block");
+
+  // Fill the old gap and check the new session's sources
+  model.records(0).clear();
+  send(model, 1, 101, 1, 2600, false, 1);
+  model.advance_to(3000);
+  pfh::Record session = expected_inserted(PFH_KIND_SESSION, PFH_CAUSE_SESSION, 500, 1);
+  session.set_body_word(0, 1);
+  session.set_body_word(1, 2);
+  expect_records(model,
+                 {expected_message(1, 101, 0, 2600), expected_message(0, 102, 0, 1100), session,
+                  expected_message(0, 500, 0, 1200),
+                  expected_message(0, 501, 1, 1200), expected_message(1, 502, 2, 1400),
+                  expected_message(1, 503, 3, 1400)},
+                 "trimmed copy supplies 502 and 503");
+  check_value(model.read_reg(PFH_REG_HELD(0)), 0, "nothing held after the change");
+}
+
 // A deferred copy holds up the later packets of its line
 
 void test_defer_order() {
@@ -1919,6 +2004,8 @@ int main() {
   test_store_wait();
   test_length_fields();
   test_give_back();
+  test_full_table_give_back();
+  test_pending_session_copies();
   test_defer_order();
   test_drain_copies();
   test_disable();

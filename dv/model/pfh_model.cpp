@@ -1124,8 +1124,19 @@ struct Model::Impl {
   void check_session(unsigned f) {
     FeedState& fs = feeds[f];
     if (!fs.changing || !fs.gaps.empty() || filling(fs)) return;
+
+    // Wait until every packet emitted before the end fell due has ended.
+    // The block may, and until then copies of emitted old-session units are duplicates.
+    if (follow_output && (packet_in_flight(fs) || departed_count[f] < released_count[f])) return;
     fs.last_deadline = now();
     complete_change(f, fs.new_session, fs.new_start);
+  }
+
+  bool packet_in_flight(const FeedState& fs) const {
+    for (const OutItem& item : fs.out) {
+      if (item.is_packet) return true;
+    }
+    return false;
   }
 
   // Decide a packet
@@ -1611,6 +1622,10 @@ struct Model::Impl {
 
   // Run events in cycle order
   void advance_to(uint64_t target) {
+    for (unsigned f = 0; f < build.feeds; ++f) {
+      check_session(f);
+      flush(f);
+    }
     for (;;) {
       uint64_t best = kNever;
       int phase = 3;

@@ -1365,6 +1365,38 @@ void test_pending_session_copies() {
   check_value(model.read_reg(PFH_REG_HELD(0)), 0, "nothing held after the change");
 }
 
+// Early session end behind records still in flight
+
+void test_session_end_wait() {
+  std::printf("early session end waits for records in flight\n");
+  Options options;
+  options.session = true;
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  configure(model, 0, 5000, 20000, options);
+  send(model, 0, 100, 1, 1000, false, 1);
+  send(model, 0, 102, 1, 1100, false, 1);
+  send(model, 0, 500, 1, 1200, false, 2);
+  send(model, 1, 101, 1, 1300, false, 1);
+  model.advance_to(1400);
+  size_t released = model.records(0).size();
+  check_value(released, 3, "old session records released");
+  check(model.session(0) == 1, "old session open while its records are in flight");
+
+  // Check that a copy decided before the records leave is a duplicate
+  send(model, 1, 102, 1, 1500, false, 1);
+  model.advance_to(1600);
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "copy during the wait a duplicate");
+
+  // Let the records leave, then check that a copy is late
+  for (size_t i = 0; i < released; ++i) model.record_left(0);
+  model.advance_to(1700);
+  check(model.session(0) == 2, "session ends once the records have left");
+  send(model, 1, 100, 1, 1800, false, 1);
+  model.advance_to(1900);
+  check_value(model.feed_counters(0)[PFH_CNT_LATE], 1, "copy after the end late");
+}
+
 // A deferred copy holds up the later packets of its line
 
 void test_defer_order() {
@@ -2006,6 +2038,7 @@ int main() {
   test_give_back();
   test_full_table_give_back();
   test_pending_session_copies();
+  test_session_end_wait();
   test_defer_order();
   test_drain_copies();
   test_disable();

@@ -1125,11 +1125,15 @@ struct Model::Impl {
     FeedState& fs = feeds[f];
     if (!fs.changing || !fs.gaps.empty() || filling(fs)) return;
 
-    // Wait until every packet emitted before the end fell due has ended.
-    // The block may, and until then copies of emitted old-session units are duplicates.
-    if (follow_output && (packet_in_flight(fs) || departed_count[f] < released_count[f])) return;
+    if (end_waits(f)) return;
     fs.last_deadline = now();
     complete_change(f, fs.new_session, fs.new_start);
+  }
+
+  // The end of a session may wait until every packet emitted before it fell due has ended.
+  // The block does, and until then copies of emitted old-session units are duplicates.
+  bool end_waits(unsigned f) const {
+    return follow_output && (packet_in_flight(feeds[f]) || departed_count[f] < released_count[f]);
   }
 
   bool packet_in_flight(const FeedState& fs) const {
@@ -1178,7 +1182,7 @@ struct Model::Impl {
       }
       uint64_t start = r.first_seen() ? first_seen_unit(packet, r) : r.first_sequence();
       // The old session's held data drains behind a fill in flight, so the change waits for it
-      if (fs.gaps.empty() && !filling(fs)) {
+      if (fs.gaps.empty() && !filling(fs) && !end_waits(f)) {
         complete_change(f, packet.session_id, start);
       } else {
         fs.changing = true;

@@ -1395,6 +1395,20 @@ void test_session_end_wait() {
   send(model, 1, 100, 1, 1800, false, 1);
   model.advance_to(1900);
   check_value(model.feed_counters(0)[PFH_CNT_LATE], 1, "copy after the end late");
+
+  // Check the same wait for a change with nothing missing
+  pfh::Model direct(pfh::Build::small());
+  direct.follow_record_output();
+  configure(direct, 0, 5000, 20000, options);
+  send(direct, 0, 100, 1, 1000, false, 1);
+  send(direct, 0, 500, 1, 1100, false, 2);
+  send(direct, 1, 100, 1, 1200, false, 1);
+  direct.advance_to(1300);
+  check(direct.session(0) == 1, "change with nothing missing waits for the record in flight");
+  check_value(direct.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "copy during that wait a duplicate");
+  direct.record_left(0);
+  direct.advance_to(1400);
+  check(direct.session(0) == 2, "session ends once the record has left");
 }
 
 // A deferred copy holds up the later packets of its line

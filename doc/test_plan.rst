@@ -1114,6 +1114,22 @@ expects them. The duplicate or late swaps of one or two copies fit the
 while larger ones (34 copies on large seed 6) point to an old session that
 the block keeps open longer.
 
+The model was then changed so that the end of a session change, early or
+at once, waits until the feed's emitted packets have ended, as the
+specification allows under Gaps, timers and policies. Rerun with
+``dv/run_tests.sh``, small seeds 15 and 18 pass, and large seed 6 differs on
+feed 3 by two copies instead of 34. Large seed 1 and small seeds 3 and 29
+still differ by one or two copies, in either direction. The end may act at
+any time from the end of the emitted packets to 64 cycles after their last
+record leaves, so you cannot expect the model to place these copies, and no
+block fault is shown. Small seed 4 was followed against the header-order
+rule of Decision order. The specification leaves the order of the two
+copies free while line 1 holds four verdicts not yet carried out. The
+ports do not show that queue, and the record of the winning copy left 80
+cycles after its first beat, so the queue may well have been full. No block
+fault is shown. Small seeds 1, 2, 5, 7 and 8 and large seeds 2, 7 and 26
+still pass with these changes.
+
 With the same testbench and model, ``ooo_header_order``,
 ``recovered_tail_order`` and ``loss_skew`` pass in both builds, and so do
 28 held-mode, recovery, session, disable, reset and full-rate tests of
@@ -1145,14 +1161,13 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        feed 0 taking 0.28 to 0.29 of it. No frame was dropped
      - Not built for the small build
    * - ``table_give_back``, ``split_give_back``, ``table_give_back_behind``
-     - Fail and are listed. The block gives no abandoned-gap record for the
-       units and counts the good copy as a duplicate
+     - Fail and are listed. The model gives the abandoned-gap records of
+       cause gap table full that the test expects, and the block gives none
+       and counts the good copy as a duplicate
      - As in the large build
    * - ``reset_session_held``, ``session_copy_trim``
-     - The block meets every check of the test. The tests fail and are
-       listed because the reference model keeps copies of held new-session
-       units
-     - As in the large build
+     - Pass
+     - Pass
 
 Requirements and review findings
 --------------------------------

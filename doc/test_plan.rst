@@ -1130,6 +1130,15 @@ cycles after its first beat, so the queue may well have been full. No block
 fault is shown. Small seeds 1, 2, 5, 7 and 8 and large seeds 2, 7 and 26
 still pass with these changes.
 
+The other large seeds of the old-session cause (4, 8, 10, 12, 17, 18, 21,
+23, 27, 31, 32 and 35) were rerun as well. The old-session difference is
+gone on seeds 10 and 12. On the others a few copies still differ, and on
+seeds 17, 18, 23, 27 and 35 the model now counts more duplicates than the
+block, because it waits for the last record to leave while the block may
+end the session earlier. On large seed 4 the model counts 87 more
+duplicates than the block on feed 2, whose records already differ after
+the reset. Every one of these seeds still fails for its other causes.
+
 With the same testbench and model, ``ooo_header_order``,
 ``recovered_tail_order`` and ``loss_skew`` pass in both builds, and so do
 28 held-mode, recovery, session, disable, reset and full-rate tests of

@@ -1411,6 +1411,24 @@ void test_session_end_wait() {
   check(direct.session(0) == 2, "session ends once the record has left");
 }
 
+// Header order with room in every verdict queue
+
+void test_header_order_one_cycle() {
+  std::printf("copies one header cycle apart\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 100000, 200000);
+
+  // Give line 1's copy a VLAN tag less, so its header completes one cycle earlier
+  std::vector<uint8_t> tagged = frame(payload(100, messages(100, 2)), 1);
+  std::vector<uint8_t> plain = frame(payload(100, messages(100, 2)));
+  model.line_frame(0, tagged, beats(tagged.size(), 1000), false, 0x1000 + 1000);
+  model.line_frame(1, plain, beats(plain.size(), 1000), false, 0x1000 + 1000);
+  model.advance_to(1200);
+  expect_records(model, {expected_message(1, 100, 0, 1000), expected_message(1, 101, 1, 1000)},
+                 "earlier header wins across lines");
+  check_value(model.source_counters(0)[PFH_CNT_DUPLICATES], 1, "later header a duplicate");
+}
+
 // A deferred copy holds up the later packets of its line
 
 void test_defer_order() {
@@ -2053,6 +2071,7 @@ int main() {
   test_full_table_give_back();
   test_pending_session_copies();
   test_session_end_wait();
+  test_header_order_one_cycle();
   test_defer_order();
   test_drain_copies();
   test_disable();

@@ -1137,7 +1137,12 @@ seeds 17, 18, 23, 27 and 35 the model now counts more duplicates than the
 block, because it waits for the last record to leave while the block may
 end the session earlier. On large seed 4 the model counts 87 more
 duplicates than the block on feed 2, whose records already differ after
-the reset. Every one of these seeds still fails.
+the reset. Every one of these seeds still fails. With the final model,
+``session_change``, ``session_high_water``, ``feed_disable``,
+``reset_traffic``, ``reset_session``, ``reset_held``, ``ooo_header_order``,
+``recovered_tail_order``, ``loss_skew`` and ``ooo_framing`` pass in both
+builds and ``give_back_fill`` in the small build. The rest of ``make test``
+was not run with these changes.
 
 With the same testbench and model, ``ooo_header_order``,
 ``recovered_tail_order`` and ``loss_skew`` pass in both builds, and so do

@@ -1114,6 +1114,36 @@ expects them. The duplicate or late swaps of one or two copies fit the
 while larger ones (34 copies on large seed 6) point to an old session that
 the block keeps open longer.
 
+The model was then changed so that the end of a session change, early or
+at once, waits until the feed's emitted packets have ended, as the
+specification allows under Gaps, timers and policies. Rerun with
+``dv/run_tests.sh``, small seeds 15 and 18 pass, and large seed 6 differs on
+feed 3 by two copies instead of 34. Large seed 1 and small seeds 3 and 29
+still differ by one or two copies, in either direction. The end may act at
+any time from the end of the emitted packets to 64 cycles after their last
+record leaves, so you cannot expect the model to place these copies, and no
+block fault is shown. Small seed 4 was followed against the header-order
+rule of Decision order. The specification leaves the order of the two
+copies free while line 1 holds four verdicts not yet carried out. The
+ports do not show that queue, and the record of the winning copy left 80
+cycles after its first beat, so the queue may well have been full. No block
+fault is shown. Small seeds 1, 2, 5, 7 and 8 and large seeds 2, 7 and 26
+still pass with these changes.
+
+The other large seeds of the old-session cause (4, 8, 10, 12, 17, 18, 21,
+23, 27, 31, 32 and 35) were rerun as well. The old-session difference is
+gone on seeds 10 and 12. On the others a few copies still differ, and on
+seeds 17, 18, 23, 27 and 35 the model now counts more duplicates than the
+block, because it waits for the last record to leave while the block may
+end the session earlier. On large seed 4 the model counts 87 more
+duplicates than the block on feed 2, whose records already differ after
+the reset. Every one of these seeds still fails. With the final model,
+``session_change``, ``session_high_water``, ``feed_disable``,
+``reset_traffic``, ``reset_session``, ``reset_held``, ``ooo_header_order``,
+``recovered_tail_order``, ``loss_skew`` and ``ooo_framing`` pass in both
+builds and ``give_back_fill`` in the small build. The rest of ``make test``
+was not run with these changes.
+
 With the same testbench and model, ``ooo_header_order``,
 ``recovered_tail_order`` and ``loss_skew`` pass in both builds, and so do
 28 held-mode, recovery, session, disable, reset and full-rate tests of
@@ -1145,14 +1175,13 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        feed 0 taking 0.28 to 0.29 of it. No frame was dropped
      - Not built for the small build
    * - ``table_give_back``, ``split_give_back``, ``table_give_back_behind``
-     - Fail and are listed. The block gives no abandoned-gap record for the
-       units and counts the good copy as a duplicate
+     - Fail and are listed. The model gives the abandoned-gap records of
+       cause gap table full that the test expects, and the block gives none
+       and counts the good copy as a duplicate
      - As in the large build
    * - ``reset_session_held``, ``session_copy_trim``
-     - The block meets every check of the test. The tests fail and are
-       listed because the reference model keeps copies of held new-session
-       units
-     - As in the large build
+     - Pass
+     - Pass
 
 Requirements and review findings
 --------------------------------

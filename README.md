@@ -182,14 +182,17 @@ Faults and gaps that the `loss_random` seeds show:
   the gap's hold deadline. The early answers also reorder recovered runs
   against line packets.
 - Two copies of one unit whose headers complete one cycle apart on the two
-  lines of a pair can be decided in the wrong order, as the header-order
-  weakness below allows, so the other line's copy is emitted and the
-  lines' duplicate counters differ by one.
-- Copies of old-session units that the model drops as late are counted as
-  duplicates by the block, by up to 34 copies on one feed, so the block
-  seems to keep the old session open after nothing of it is missing. Swaps
-  of one or two copies can also come from the 64-cycle tolerance of an
-  early end, which the model cannot place.
+  lines of a pair can be decided in the other order than the model's, so
+  the other line's copy is emitted and the lines' duplicate counters differ
+  by one. The specification leaves the order free while the earlier head's
+  source has four verdicts waiting, and the ports do not show that queue,
+  so these seeds show no block fault that could be placed.
+- One or two copies of old-session units decided around an early session
+  end count as duplicates in one of the block and the model and as late in
+  the other. The specification lets the end act up to 64 cycles late, and
+  the model, which now waits for the feed's emitted packets to end as the
+  block may, cannot place the block's cycle within that tolerance from the
+  ports. No block fault is shown by these seeds.
 - After a reset with `FIRST_SEEN` set, a recovered packet of an earlier
   session starts a session change whose new session begins at `FIRST_SEQ`
   instead of the packet's sequence.
@@ -244,17 +247,9 @@ Faults found by reasoning or by a test that still passes:
   at once. `recovery_full` drives bursts of 2,048-byte recovered packets
   into a stalled block and passes, but the ports do not show how much of
   the recovery FIFO is free, so the exact case rests on reading the RTL.
-- The specification makes the other line's copy of a held unit of a
-  pending session a duplicate, as the block does. `reset_session_held` and
-  `session_copy_trim` read `HELD` and the counters during the change and
-  agree with the values worked from the specification, but they stay on
-  the known-issue list until the reference model follows the rule.
-- When an out-of-order emit ends short while the feed's gap table holds 16
-  entries, its unreleased units are now given up with an abandoned-gap
-  record of cause gap table full. The message model checks this rule.
-  `table_give_back`, `split_give_back` and `table_give_back_behind` fill the
-  table before such a give-back, and are listed until they pass against the
-  block and the model.
+- The reference model does not see when a source's verdict queue is full,
+  so it decides every packet in header order and cannot check the
+  exception that the specification makes there.
 - The testbench's once-only check keys records by unit and message index in
   both numbering modes, so under per-message numbering it misses a repeated
   unit that carries a higher index, as the planted fault of
@@ -305,15 +300,24 @@ Open design work:
   under 235 ps (see `syn/README.rst`). The small top has not been
   synthesized again, so whether every endpoint keeps 235 ps there is not
   known.
-- The large build's whole top could not be synthesized on this machine.
-  Two attempts were stopped unfinished in ABC's mapping of its kept
-  modules, after 186 and 49 modules and 2 hours 23 minutes and 2 hours 18
-  minutes. Its units were synthesized alone at full size instead: the
-  tracker with its gap controller (+56 ps), the store (+100 ps), the record
-  sequencer (+863 ps, and +832 ps with its shallower queues and submodules
-  kept), the control block (+994 ps), the line FIFO (+469 ps), the header
-  decoder (+337 ps) and the framer (+620 ps), each against the port budgets
-  of `constraint.sdc`.
+- The large build's whole top now synthesizes to a netlist that the
+  netlist check finds whole (`make synth`, 2,280,625 cells, 235,204 flops
+  and 362 macros, on the revision before this round of area cuts), because
+  the flow merges identical instance modules before ABC. The flow's
+  metrics step ran 30 minutes on it in 11.5 GiB and was stopped, so the
+  large top has no slack figure, and its floorplan step was not run. Its
+  units were synthesized alone at full size instead, each against the port
+  budgets of `constraint.sdc`: the tracker with its gap controller, the
+  store (+489 ps after the cuts), the record sequencer (+832 ps), the line
+  FIFO (+400 ps), the header decoder (+337 ps), the framer (+620 ps), the
+  filter (+657 ps) and the engine (+210 ps).
+- The block misses its cell budget. The large top was 2,280,625 cells
+  before the cuts, and the sum of its units after them is about 1,960,000,
+  against 1,000,000. The small top was last 577,602 cells, against 300,000,
+  and was not synthesized again. Ten units stay above their budgets in
+  `syn/README.rst`, and the engine, the tracker with its gap controller,
+  the store and the dispatch stay above the 60,000 cells of a unit laid out
+  whole.
 - The engine dispatch is 63,888 cells in the large build (synthesized alone,
   see `syn/README.rst`), above the 60,000-cell limit of a unit that
   `make pnr` lays out whole, and has no submodules. Its skid entries and
@@ -346,9 +350,11 @@ Open design work:
   without a buffer.
 
 Not built or not run yet: the gate-level test of a synthesized netlist,
-and layout of any unit but the ingress filter.
+the reset check from X, layout of any unit but the ingress filter, and a
+proof of the second invariant on the tracker and gap controller.
 
 The formal proofs of the line FIFO's word order and of the store's block
-and packet links are bounded (depth 9 and 13), and the store proof leaves
-out insertion in the middle of a held list and packets of three or more
-blocks.
+and packet links are bounded (depth 9 and 13). The store proof leaves out
+packets of three or more blocks: a run at depth 22 outside `make formal`
+found no failure through step 17 and timed out in step 18 (see the test
+plan).

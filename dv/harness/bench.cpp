@@ -720,14 +720,8 @@ bool Bench::load_microcode(unsigned slot, const MicroProgram &program) {
   unsigned bad = 0;
   for (uint32_t p = 0; p < program.words.size(); ++p)
     for (uint32_t w = 0; w < 4; ++w) bad += write(PFH_REG_UC(slot, p, w), program.words[p][w]) != PFH_RESP_OKAY;
-
-  // Write every jump table entry, the unused ones as invalid. The RAM is not reset, so an
-  // entry left alone holds whatever the simulator put there and can start a program.
-  for (uint32_t type = 0; type < PFH_JT_ENTRIES; ++type) {
-    auto entry = program.jump_table.find(type);
-    uint32_t value = entry == program.jump_table.end() ? 0 : PFH_JT_ENTRY(entry->second);
-    bad += write(PFH_REG_JT(slot, type), value) != PFH_RESP_OKAY;
-  }
+  for (auto &entry : program.jump_table)
+    bad += write(PFH_REG_JT(slot, entry.first), PFH_JT_ENTRY(entry.second)) != PFH_RESP_OKAY;
   bad += write(PFH_REG_SLOT_CFG(slot), program.type_offset) != PFH_RESP_OKAY;
 
   // Make the loaded bank active

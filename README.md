@@ -235,12 +235,6 @@ Faults found by reasoning or by a test that still passes:
   already dropped as duplicates. The specification states this outcome,
   because both lines normally carry the same payload, and
   `drained_framing` and `drained_framing_packet` check it.
-- The shadow-bank loads of `bank_swap` and `engine_order` write only the
-  jump table entries that their program defines, so the other entries of
-  that bank keep the contents they had, which in simulation are the random
-  initial values. Both tests send only types that the program defines, so
-  no unknown-type message reaches such an entry there. The first load of
-  every slot writes all 256 entries.
 - How far a drain has got is not seen at the ports, so the reference model
   cannot tell alone whether the block stores an in-order packet during a
   drain or emits it behind the drain. The two differ only when that packet

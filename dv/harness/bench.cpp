@@ -722,6 +722,13 @@ bool Bench::load_microcode(unsigned slot, const MicroProgram &program) {
     for (uint32_t w = 0; w < 4; ++w) bad += write(PFH_REG_UC(slot, p, w), program.words[p][w]) != PFH_RESP_OKAY;
   for (auto &entry : program.jump_table)
     bad += write(PFH_REG_JT(slot, entry.first), PFH_JT_ENTRY(entry.second)) != PFH_RESP_OKAY;
+
+  // Clear the entry of a type that the case sends with no program. The RAM is not reset, so
+  // the entry would otherwise hold whatever the simulator put there and could start a program.
+  if (case_params.count("unknown_type")) {
+    uint32_t type = uint32_t(strtoul(case_params["unknown_type"].c_str(), nullptr, 0));
+    if (!program.jump_table.count(type)) bad += write(PFH_REG_JT(slot, type), 0) != PFH_RESP_OKAY;
+  }
   bad += write(PFH_REG_SLOT_CFG(slot), program.type_offset) != PFH_RESP_OKAY;
 
   // Make the loaded bank active

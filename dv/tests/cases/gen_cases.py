@@ -341,6 +341,7 @@ def framing_case(out, build, seed):
     case.line(line_a, a_frames, spacing_us=1.0)
     case.line(line_b, [frame(0, "B", p) for _, p in payloads], spacing_us=1.0)
     case.params["b_delay_cycles"] = 300
+    case.params["unknown_type"] = 0x7A
     case.copies[0] = [frame(0, "A", p) for _, p in payloads]
     case.write()
 

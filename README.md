@@ -235,6 +235,14 @@ Faults found by reasoning or by a test that still passes:
   already dropped as duplicates. The specification states this outcome,
   because both lines normally carry the same payload, and
   `drained_framing` and `drained_framing_packet` check it.
+- The testbench loads only the jump table entries that a program defines,
+  and the entry of a type that a case sends with no program (0x7A in
+  `framing`). The RAM is not reset, so every other entry keeps the
+  simulator's random initial value, and a message of such a type could
+  start a program where the model reports an unknown type. The tests send
+  no such type. Writing all 256 entries at every load was tried, and it
+  moves the configuration by about 2,300 cycles, which takes `defer_drain`
+  out of the timing its scenario needs.
 - How far a drain has got is not seen at the ports, so the reference model
   cannot tell alone whether the block stores an in-order packet during a
   drain or emits it behind the drain. The two differ only when that packet

@@ -144,6 +144,7 @@ printed by the tests themselves in `make test`.
 | Engine latency, isolated message and at full load | 10 and 12 cycles | | 12 | `make test-unit-fx` (`performance`) |
 | Store writer and reader | 16 bytes a cycle each | 16 bytes a cycle each | 16 | `make test-unit-store` (`throughput`) |
 | Microwords a message (formats 1, 2, 3) | 1.35, 1.27, 2.00 | | 3 | `make test` (`microcode`) |
+| Cells of the whole top after synthesis, before this round of cuts (netlist whole) | 2,280,625 | 577,602 (earlier revision) | 1,000,000 (large), 300,000 (small) | `make synth` |
 | Ingress filter after routing, WC setup / BC hold slack, before its split | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
 | Protocol model states (messages, pipeline) | 20,643, 921,400 | | no error | `make model` |
 | Formal proofs, thirteen tasks, eleven unbounded or by k-induction, the line FIFO order at depth 9 and the store links at depth 13 | 13 passed | | no failure or undecided result | `make formal` |

@@ -84,7 +84,6 @@ module pfh_seq_order
   cyc_t rcv_age;
   logic rcv_settled;
 
-
   assign rcv_age = now - head[RCV_SRC].stamp;
   assign rcv_settled = (rcv_age >= cyc_t'(RCV_LAG));
 

@@ -159,7 +159,8 @@ Each of these outputs is gated with ``rst_n`` at the top level, after its
 last register, and is not gated again inside the units. It is therefore low
 from the moment ``rst_n`` falls, before the first clock edge of reset.
 
-Reset clears all control state. It empties every FIFO and the reorder
+Reset clears all control state, even when ``rst_n`` is low for a single
+cycle. It empties every FIFO and the reorder
 store, drops every packet and record in flight, invalidates every match
 table entry, disables every feed, sets every register to its reset value
 and clears the counters. RAM contents are not reset, so you must load the
@@ -216,6 +217,8 @@ frame is counted.
      - dropped
    * - The protocol is 17 (UDP)
      - dropped
+   * - The frame holds the 8 bytes of the UDP header
+     - malformed
    * - The UDP length is at least 8 and at most the total length less ``IHL * 4``
      - malformed
    * - The match table holds (destination address, destination port)
@@ -290,7 +293,10 @@ A recovery request is four 64-bit beats with ``m_req_tlast`` on the last.
 
 Requests of different feeds may interleave only at request boundaries and
 in any order. Requests of one feed leave in the order their gaps expired. A
-stalled request output delays only recovery, never the feed's other work.
+stalled request output delays recovery. Under publish-through it also
+delays the gap record and the drain of a hold deadline, because that
+deadline falls due only once the request queue has room (see `Gaps, timers
+and policies`_).
 
 Application header
 ------------------
@@ -312,14 +318,17 @@ A 32-bit sequence is extended to 64 bits against the feed's next expected
 sequence ``P``: the extended value is ``P + d``, where ``d`` is the 32-bit
 difference ``seq - P[31:0]`` read as a signed number. The first packet of a
 feed's first session is extended against ``FIRST_SEQ`` in the same way, or
-zero-extended when ``FIRST_SEEN`` is set. A 64-bit sequence is
-used as it is. All sequence comparisons in this document are serial: ``a``
+zero-extended when ``FIRST_SEEN`` is set. The first packet of a later
+session is extended against ``FIRST_SEQ`` when ``FIRST_SEEN`` is clear, and
+against ``P`` of the old session when it is set. A 64-bit sequence is used
+as it is. All sequence comparisons in this document are serial: ``a``
 precedes ``b`` when bit 63 of ``a - b`` is set.
 
 Per-message numbering
   The header sequence is the sequence of the packet's first message, and
   message ``i`` (counting from 0) has sequence ``seq + i``. A packet with a
-  count of zero is a heartbeat. It is counted as a packet and discarded.
+  count of zero is a heartbeat. It is counted as a packet and discarded, and
+  it does not set or change the session.
 
 Per-packet numbering
   The header sequence numbers packets, and each packet is one unit of

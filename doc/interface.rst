@@ -160,12 +160,12 @@ last register, and is not gated again inside the units. It is therefore low
 from the moment ``rst_n`` falls, before the first clock edge of reset.
 
 Reset clears all control state, even when ``rst_n`` is low for a single
-cycle. It empties every FIFO and the reorder
-store, drops every packet and record in flight, invalidates every match
-table entry, disables every feed, sets every register to its reset value
-and clears the counters. RAM contents are not reset, so you must load the
-microcode and the jump tables before you enable a feed. Records that were
-not accepted at ``m_rec_tdata`` before reset are lost.
+cycle. It empties every FIFO and the reorder store, drops every packet and
+record in flight, invalidates every match table entry, disables every feed,
+sets every register to its reset value and clears the counters. RAM contents
+are not reset, so you must load the microcode and the jump tables before you
+enable a feed. Records that were not accepted at ``m_rec_tdata`` before
+reset are lost.
 
 A packet belongs to the side of the reset on which its first beat was
 accepted. A frame or recovered packet whose first beat is accepted in the
@@ -185,9 +185,9 @@ only partly sent when reset began is abandoned, and host software must
 discard its beats.
 
 The counters restart at zero and count only packets whose first beat came
-after reset. Nothing of a feed's tracker survives a reset, so when you enable
-the feed again its first packet sets the session and ``P`` as described
-under Session change, and every unit below ``NEXT_SEQ`` is accounted for by
+after reset. Nothing of a feed's tracker survives a reset, so when you
+enable the feed again the session and ``P`` are set as described under
+Session change, and every unit below ``NEXT_SEQ`` is accounted for by
 records issued after the reset.
 
 Line input and ingress filter
@@ -377,8 +377,9 @@ source below four entries.
 
 A decision looks at the units the packet covers and accepts the lowest
 contiguous run of useful units, that is units that are neither emitted nor
-inside an abandoned range. If useful units remain beyond that run, the
-packet is decided again for the next run, so one packet can contribute
+inside an abandoned range. A run that fills a gap ends at the end of that
+gap, even when useful units follow. If useful units remain beyond the run,
+the packet is decided again for the next run, so one packet can contribute
 several ranges. Messages outside every accepted range are dropped.
 
 .. list-table:: Verdicts
@@ -391,7 +392,7 @@ several ranges. Messages outside every accepted range are dropped.
      - No useful unit, and the packet's session is current
      - Dropped, duplicates counted
    * - Late
-     - No useful unit, and at least one of its units lies in a remembered abandoned range, or the packet belongs to a closed session
+     - No useful unit, and at least one of its units lies in a remembered abandoned range, or the packet belongs to the session closed last
      - Dropped, late counted
    * - Emit
      - In direct mode the run starts at ``P``, or in any mode it starts at the start of the oldest gap that is not published
@@ -446,7 +447,8 @@ counted as a duplicate.
 Held mode and the reorder store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A stored packet occupies ``ceil((32 + payload) / 64)`` blocks of 64 bytes.
+A stored packet occupies ``ceil((32 + payload) / 64)`` blocks of 64 bytes,
+and a packet stored as more than one run takes that many for each run.
 The store has 4,096 blocks in the large build and 512 in the small one.
 Each feed may hold at most ``QUOTA`` blocks. The store keeps one block
 ready for each feed's next stored packet, so the sum of the quotas must not
@@ -455,19 +457,22 @@ requested and nothing is held, and in held mode otherwise. A published gap
 does not hold the feed, so units beyond it are emitted in cut-through.
 
 When the oldest gap closes, the held run behind it up to the next gap is
-emitted in sequence order. Once the blocks left to drain fall below
-``DRAIN_THRESHOLD``, an in-order packet that is decided before its last byte
-has arrived is emitted behind the drain, so the feed returns to cut-through
-and to direct mode within a few packets. An in-order packet that has fully
-arrived when it is decided is stored instead while any block of the feed is
-held, unless it does not fit in the quota. This is the case for a packet
-that first waited for its last byte to be stored. The store writer empties
-it from the line FIFO at 16 bytes a cycle, whereas behind the drain it would
-keep its FIFO space until the drain ended, and the next frames of its line
-would find no room.
+emitted in sequence order. An in-order packet below is one whose run starts
+at ``P`` while no gap that is not published is open. Once the blocks left to
+drain fall below ``DRAIN_THRESHOLD``, an in-order packet that is decided
+before its last byte has arrived is emitted behind the drain, so the feed
+returns to cut-through and to direct mode within a few packets. An in-order
+packet that has fully arrived when it is decided is stored instead while any
+block of the feed is held, unless it does not fit in the quota. This is the
+case for a packet that first waited for its last byte to be stored. The
+store writer empties it from the line FIFO at 16 bytes a cycle, whereas
+behind the drain it would keep its FIFO space until the drain ended, and the
+next frames of its line would find no room. A fill of the oldest gap that is
+not published is not covered by these rules and is emitted, as the verdict
+table says.
 
-When a store decision brings the feed's held blocks to within
-``HIGH_WATER`` blocks of its quota, the oldest gap that has held data
+When a store decision leaves fewer than ``HIGH_WATER`` blocks of the
+feed's quota free, the oldest gap that has held data
 behind it is declared at once with a gap record of cause quota, and the
 held run behind it drains, including the packet whose decision triggered
 it. Under the stall policy the declared gap is given up, as at its abandon
@@ -528,9 +533,9 @@ What follows depends on the feed's policy.
      - Dropped as late
      - Dropped as late
 
-A 17th gap first declares the feed's oldest gap with cause gap table full:
-a gap record if it was not yet published, or an abandoned-gap record if it
-was.
+A 17th gap first declares the feed's oldest gap with cause gap table full.
+A gap that was not yet published gets a gap record that gives its units up,
+and a published gap gets an abandoned-gap record.
 
 End of an emitted packet
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -547,10 +552,14 @@ or a count that disagrees with the lengths) gives the rest back:
 3. The given-back units are then treated like units that were never seen.
    A copy already waiting (deferred) or arriving later fills them in order,
    otherwise they form a gap of their own, in front of the oldest gap, with
-   fresh deadlines. If the oldest gap was being filled, they join it
-   instead and take its deadlines, so a gap whose fills keep ending short
-   reaches its abandon deadline no later than ``ABANDON`` cycles after it
-   first opened.
+   fresh deadlines. These start when the tracker takes the give-back, up
+   to 8 cycles after the short packet's end for each block of the drained
+   packets discarded behind it. If the oldest gap was being filled, the
+   units join it instead and take its deadlines, so a gap whose fills keep
+   ending short reaches its abandon deadline no later than ``ABANDON``
+   cycles after it first opened. When that gap's hold deadline has already
+   passed, it acts at once on the joined gap, so the given-back units are
+   requested.
 
 A declaration that issues a gap record, or that moves ``P`` past a gap,
 waits until no emitted unit of the feed is still in flight, so a later
@@ -609,9 +618,9 @@ them with suspicion. The rest of the packet is given back.
 Session change
 ~~~~~~~~~~~~~~
 
-The first packet after a feed is enabled sets its session. ``P`` starts at
-``FIRST_SEQ``, or at the first packet's sequence when ``FIRST_SEEN`` is set,
-so a lost first packet is an ordinary gap.
+After a feed is enabled, its first packet that is not a heartbeat sets its
+session. ``P`` starts at ``FIRST_SEQ``, or at the first packet's sequence
+when ``FIRST_SEEN`` is set, so a lost first packet is an ordinary gap.
 
 A packet with a different session ID starts a session change. The old
 session stays open for one ``HOLD`` time: its packets are still accepted and
@@ -620,9 +629,12 @@ behind it. At the end of that time, or earlier once nothing of the old
 session is missing, the remaining gaps of the old session are declared
 with cause session, its held data drains, a session record is emitted and
 the new session follows, starting at ``FIRST_SEQ`` or at its first packet's
-sequence. If the new session's data reaches the high-water mark while
+sequence. If a store decision of the new session passes the high-water mark
+(see `Held mode and the reorder store`_) while
 nothing but the session boundary is left to declare, the old session ends
-at once in the same way. Packets of a closed session are dropped as late. When the old session ends
+at once in the same way. A packet of the session closed last is dropped as
+late. Only that session is remembered, so a packet of an older session
+starts a session change. When the old session ends
 early because nothing of it is missing, a loss at its very end on the
 leading line is not yet visible, so the lagging line's copy of that unit is
 later dropped as late with no gap record.
@@ -665,7 +677,8 @@ feed's work is thrown away rather than finished:
 * A packet of the feed that reaches the tracker while the feed is disabled,
   from a line or from the recovery input, is dropped. It is counted in its
   source's packets counter when it is admitted, as every packet is, and in
-  no other counter.
+  no other counter. The same holds for a packet whose decision the disable
+  cuts off, so it is not counted in the feed's packets counter.
 
 Nothing discarded by a disable is counted. The held packets, the discarded
 records and the removed gaps add nothing to the duplicates, gaps, late,
@@ -690,13 +703,13 @@ refused with SLVERR. A write that leaves a disabled feed disabled starts no
 new flush.
 
 When the feed is enabled again it starts fresh, as after reset, except that
-its counters keep their values. The first packet that reaches the tracker sets the session and ``P`` as
-described under `Session change`_, with its sequence extended against
-``FIRST_SEQ``. Nothing of the earlier enable is remembered, so a copy of an
-old unit is decided as new traffic. This holds as well for packets of the
-feed that were still waiting in a line FIFO and for recovered packets that
-host software returns after the enable. To start from a clean state, stop
-the feed's traffic and its recovery before you enable it again.
+its counters keep their values. The session and ``P`` are set again as
+described under `Application header`_ and `Session change`_. Nothing of the
+earlier enable is remembered, so a copy of an old unit is decided as new
+traffic. This holds as well for packets of the feed that were still waiting
+in a line FIFO and for recovered packets that host software returns after
+the enable. To start from a clean state, stop the feed's traffic and its
+recovery before you enable it again.
 
 Message framing
 ---------------
@@ -1222,7 +1235,7 @@ is accepted.
    * - 0
      - packets
      - Packets admitted to the FIFO
-     - Packets that reached the tracker, whatever the verdict, malformed ones included
+     - Packets whose decision the tracker completed while the feed was enabled, whatever the verdict, malformed ones included
    * - 1
      - duplicates
      - Packets dropped as duplicates

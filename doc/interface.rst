@@ -748,7 +748,7 @@ first of these faults.
      - Error record, rest of the range given back, next packet
    * - A message longer than 128 bytes
      - oversize
-     - Error record for that message only, framing continues
+     - Error record for that message only if it lies inside the accepted range, framing continues
 
 An error record found before or inside the accepted range carries the
 sequence of the message where the fault was found and the cause in its
@@ -764,10 +764,17 @@ length of zero or less is a zero length. The error record of an oversize
 message gives that message's unit and a count of zero.
 
 A frame error record carries the first unit that was not released, or the
-unit after the range when everything was released. A framing fault found
-before the last beat keeps its own error record, and the frame error record
-follows it. Under per-packet numbering the counts in these bodies are 0 or
-1, because the packet is one unit.
+unit after the range when everything was released. Under per-packet
+numbering the counts in these bodies are 0 or 1, because the packet is one
+unit.
+
+A framing fault found before the last beat keeps its own error record, and
+the frame error record follows it. A zero length is found as soon as its
+length field is read. A length past end and a count mismatch are found only
+at the end of the payload, so under the frame-error flag they give no record
+of their own. A frame cut short at the filter is still framed against its
+UDP length, so a message that runs past the cut shows only in the frame
+error record.
 
 Under per-packet numbering a packet with a count of zero is not walked and
 ends complete with no record, even when bytes follow its header or its last

@@ -907,24 +907,27 @@ zero and sets the field-error flag of the record. Its write still happens.
 A slot that neither writes (``DEST`` 40 or more) nor is compared by a branch
 is ignored and never sets the flag.
 
-The converter reads its source the same way and produces a signed 64-bit
-value at 1e-8, ``v * 10^(8 - d)``. For ASCII, ``d`` is the number of digits
-after the decimal point. For binary and varint sources ``d`` is ``SCALE``.
-When ``d`` exceeds 8 the value is truncated toward zero. A result outside
-the signed 64-bit range saturates to the nearest limit and sets the
-field-error flag.
+The converter finds its source the same way and produces a signed 64-bit
+value at 1e-8, ``v * 10^(8 - d)``. A binary source in field mode is read as
+bytes of its own width from the first byte of the field, not as a stop-bit
+integer. For ASCII, ``d`` is the number of digits after the decimal point.
+For binary and varint sources ``d`` is ``SCALE``. When ``d`` exceeds 8 the
+value is truncated toward zero. A result outside the signed 64-bit range
+saturates to the nearest limit and sets the field-error flag.
 
 An ASCII field has optional leading spaces, an optional ``+`` or ``-``, then
 digits with at most one decimal point, 18 digits at most. In byte mode it
-ends at the first character that does not fit this form or after ``LEN``
-characters. In field mode it is the whole stop-bit field with bit 7 of the
-last character cleared, and every character must fit. ``LEN`` is not used in field
-mode. No digit, more than 18 digits, or a character that does not fit in
-field mode sets the field-error flag with the value zero. The converted
-length is the number of characters consumed in byte mode, the number of
-field bytes in field mode, the number of varint bytes, or the binary width.
-A varint or a field-mode string without a stop bit has a converted length
-of zero. Every other fault keeps the length given above.
+ends at the first character that does not fit this form, after ``LEN``
+characters or at the message end, and none of these is a fault. In field
+mode it is the whole stop-bit field with bit 7 of the last character
+cleared, and every character must fit. ``LEN`` is not used in field mode. No
+digit, more than 18 digits, or a character that does not fit in field mode
+sets the field-error flag with the value zero. The converted length is the
+number of characters consumed in byte mode, the number of field bytes in
+field mode, the number of varint bytes, or the binary width. A varint or a
+field-mode string without a stop bit has a converted length of zero. Every
+other fault keeps the length given above. A converter fault sets the
+field-error flag even when the converter's ``DEST`` is 40 or more.
 
 The converter's result is written after every slot write of the message,
 so it wins where they overlap. Among slots, later microwords win over
@@ -933,14 +936,18 @@ earlier ones, and a higher slot number wins within one microword.
 A branch compares the value of slot ``CMP_SLOT`` of the same microword with
 ``IMM``. Next, jump and end may also write ``IMM`` to the record's action
 code. After the microword the cursor advances. Bytes add ``ADV_AMOUNT`` to
-``C``. Fields move ``C`` to the start of field ``ADV_AMOUNT``. Converted
-length adds the converter's length plus ``ADV_AMOUNT``, and this one takes
-effect one microword late: the microword right after it still sees the old
-cursor.
+``C``. Fields move ``C`` to the start of field ``ADV_AMOUNT``, or to the end
+of the message when there is no such field. Converted length adds the
+converter's length plus ``ADV_AMOUNT``, and this one takes effect one
+microword late. The microword right after it still sees the old cursor, and
+the converted-length advance is added to that microword's own advance.
 
-A message whose program runs more than ``STEP_LIMIT`` microwords without
-reaching end gives an error record with cause step limit. An end microword
-completes the message after its own slots.
+A message whose program does not reach an end microword within
+``STEP_LIMIT`` microwords gives an error record with cause step limit. The
+limit counts every microword that the message runs, its end microword
+included. An end microword completes the message after its own slots. A
+message that runs while ``STEP_LIMIT`` is written ends under either the old
+or the new value.
 
 Microcode banks
 ~~~~~~~~~~~~~~~
@@ -1014,8 +1021,10 @@ are the body. Multi-byte fields are little-endian.
 
 Gap, abandoned-gap and session records have source ``0xF``, type, action
 and time zero. Error records found by the framer carry the packet's source
-and time. Error records found by an engine carry the message's header with
-a zero body.
+and time, with type and action zero. Error records found by an engine carry
+the message's header with action zero, the field-error flag clear and a
+zero body. Only the error record of cause frame error sets the frame-error
+flag.
 
 .. list-table:: Causes
    :header-rows: 1
@@ -1098,7 +1107,7 @@ progress on the other channel.
    * - ``0x0000C``
      - ``STEP_LIMIT``
      - RW
-     - 7:0 microwords per message, reset 64
+     - 7:0 microwords per message, 1 to 255, reset 64
    * - ``0x00010``
      - ``STORE_FREE``
      - RO
@@ -1290,6 +1299,8 @@ Concurrent requests
      - Packets whose first message is framed after the swap's write response use the new bank. For a packet starting during the swap's write, the order is free, but all its messages use one bank
    * - Feed register write and traffic
      - Refused while the feed is enabled
+   * - ``SLOT_CFG`` write and traffic
+     - Not refused, and the outcome for messages of the slot is not defined. You must write ``SLOT_CFG`` only while every feed that uses the slot is disabled
    * - Feed disable and traffic
      - The feed stops at the write response. At most two records of the feed leave after it, as described under `Feed disable and enable`_
    * - Reset and traffic

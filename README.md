@@ -103,12 +103,10 @@ These work today and are exercised by the tests named in the test plan:
 - Gaps with hold and abandon timers under the stall and publish-through
   policies, recovery requests and recovered packets, the 17th gap, the
   store quota with early declaration, and a session change. Held mode under
-  loss at full line rate drops no frame with no skew and at half the hold
-  window, and still drops one frame just under the window in the large
-  build (see the known issues). Deadlines act
-  within the bound the specification gives, which `drain_deadline` and
-  `short_fills` check behind a long drain and against fills that keep
-  ending short.
+  loss at full line rate drops no frame with no skew, at half the hold
+  window and just under it. Deadlines act within the bound the
+  specification gives, which `drain_deadline` and `short_fills` check
+  behind a long drain and against fills that keep ending short.
 - The reorder store with per-feed quotas, held-list links and drains at
   16 bytes a cycle.
 - Message framing with the framing faults, the count check and the

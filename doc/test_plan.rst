@@ -828,6 +828,49 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        33 gap and abandoned-gap records must leave. The test relies on A's
        copy taking longer to frame its 43 messages than B's copy takes to
        be decided, and says so when B's copy is emitted instead
+   * - ``quota_request``
+     - Publish-through with the le32 format, ``FIRST_SEEN`` set, a hold of
+       4,000 and an abandon time of 9,000 cycles, ``QUOTA`` 60,
+       ``HIGH_WATER`` 20 and no recovery answers. Line A alone sends units
+       100 and 101, loses 102 and 103, and then sends twelve packets of six
+       units from 104 on, one every 100 cycles. The store decision that
+       brings the held blocks within ``HIGH_WATER`` of the quota must be
+       followed by one gap record of cause quota for 102 and 103, and every
+       held unit must leave before the hold deadline. The one recovery
+       request for 102 and 103 must be valid on ``m_req`` no earlier than
+       ``HOLD`` cycles after the last beat of the packet that opened the gap,
+       and no later than 128 cycles after that. The abandoned-gap record must
+       follow the abandon deadline within the same slack and 40 cycles
+   * - ``quota_request_recovered``
+     - ``quota_request`` with the server answering the request after 300
+       cycles. Units 102 and 103 must leave in order after the drained run,
+       from the recovery input with the recovered and out-of-order flags. No
+       abandoned-gap record may follow, and the feed's recovered counter must
+       read 1
+   * - ``step_limit``
+     - The le32 format with programs that never reach end, 48 packets of six
+       messages on line A, 600 cycles apart. While they run, ``STEP_LIMIT``
+       is written over and over with 1 to 20, 64, 20 down to 1 and 64. A
+       message that runs while the limit changes may end under the old or the
+       new value, and both give the same record, so every message must leave
+       exactly one error record of cause step limit and no other record may
+       leave. ``STEP_LIMIT`` must then read 64, and the feed's errors counter
+       must count every message
+   * - ``reset_pulse``
+     - The bin64 pair case on feeds 0 and 1 (feed 0 in the small build).
+       Once 40 records have left, ``m_rec_tready`` stays low until packets
+       wait in the line FIFOs (more admitted on the lines than counted on the
+       feeds) and a record waits at the output. ``rst_n`` then goes low for
+       exactly one clock edge, first falling and rising right after clock
+       edges, and in a second round in the low half of the cycle. A read of
+       ``STEP_LIMIT``, a write of ``HOLD`` and the prefix beat of a recovered
+       packet for feed 0 must be accepted in the first cycle after each
+       reset. For 200 cycles no record or request may be valid, and every
+       register must read its reset value. Every counter must read zero,
+       apart from one dropped or malformed count on each line whose frame
+       the reset cut and one packet on the recovery input, which the
+       disabled feed drops. The whole case then runs and must match the
+       model record for record. No checker assertion may fire
 
 Random formats
 --------------

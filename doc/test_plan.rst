@@ -27,7 +27,9 @@ random state with its assertions on.
        (small build), charging 8 bytes of preamble, 4 bytes of FCS, 12 bytes of
        inter-frame gap and the padding of short frames. A frame starts no earlier
        than its pcap time plus the line's skew. Frames can be lost or sent with
-       ``tuser`` on the last beat, by frame number or at random.
+       ``tuser`` on the last beat, by frame number or at random. A frame that a
+       test appends can hold ``tvalid`` low for a set number of cycles before
+       any of its beats.
    * - Time of day
      - ``ptp_tod`` is a free-running counter, ``0x0001000000000000`` plus the cycle.
    * - Recovery server

@@ -27,8 +27,9 @@ constexpr bool kSessionIdIs32Bits = false;
 
 // Tracker
 
-// The high-water check fires when QUOTA - (held + packet) <= HIGH_WATER
-constexpr bool kHighWaterInclusive = true;
+// The high-water check fires when QUOTA - (held + packet) < HIGH_WATER.
+// The other reading also fires with exactly HIGH_WATER blocks free.
+constexpr bool kHighWaterInclusive = false;
 
 // With FIRST_SEEN a 32-bit first sequence is zero-extended, as no P exists
 // yet to extend it against. The other reading extends it against FIRST_SEQ.

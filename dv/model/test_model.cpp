@@ -750,16 +750,18 @@ void test_quota() {
   pfh::Model model(pfh::Build::small());
   Options options;
   options.quota = 4;
-  options.high_water = 1;
+  options.high_water = 2;
   configure(model, 0, 1000, 3000, options);
   send(model, 0, 100, 1, 1000);
   send(model, 0, 102, 1, 1100);
   send(model, 0, 103, 1, 1200);
+  model.advance_to(1290);
+  expect_records(model, {expected_message(0, 100, 0, 1000)},
+                 "exactly HIGH_WATER blocks free declares nothing");
   send(model, 0, 104, 1, 1300);
   model.advance_to(1500);
   expect_records(model,
-                 {expected_message(0, 100, 0, 1000),
-                  expected_inserted(PFH_KIND_GAP, PFH_CAUSE_QUOTA, 101, 1),
+                 {expected_inserted(PFH_KIND_GAP, PFH_CAUSE_QUOTA, 101, 1),
                   expected_message(0, 102, 0, 1100), expected_message(0, 103, 0, 1200),
                   expected_message(0, 104, 0, 1300)},
                  "high water declares the gap");
@@ -827,7 +829,7 @@ void test_session() {
   // New session data reaching the high-water mark
   pfh::Model full(pfh::Build::small());
   options.quota = 4;
-  options.high_water = 1;
+  options.high_water = 2;
   configure(full, 0, 100000, 200000, options);
   send(full, 0, 100, 1, 1000, false, 1);
   send(full, 0, 102, 1, 1100, false, 1);

@@ -124,6 +124,7 @@ bool Bench::compare_with_model() {
   // records and requests are kept per reset epoch.
   unsigned read_reports = 0;
   unsigned settling_writes = 0;
+  std::map<uint32_t, std::pair<uint32_t, uint32_t>> counter_reads;  // last read seen and expected
   unsigned epoch = 0;
   std::vector<unsigned> segment(shape.feeds, 0);
   std::vector<std::vector<std::pair<unsigned, pfh::Record>>> expected_records(shape.feeds);
@@ -187,11 +188,19 @@ bool Bench::compare_with_model() {
           bool predictable = model.reg_predictable(access.address);
           uint32_t response = 0;
           uint32_t data = model.read_reg(access.address, &response);
-          bool differs = response != access.response || (response == PFH_RESP_OKAY && data != access.data);
+
+          // Old-session copies around a session end may count as either duplicates or late
+          uint32_t below = 0, above = 0;
+          model.read_slack(access.address, &below, &above);
+          bool inside = uint64_t(access.data) + below >= data && access.data <= uint64_t(data) + above;
+          bool differs = response != access.response || (response == PFH_RESP_OKAY && !inside);
           if (predictable && differs && read_reports++ < 10)
             fail("read of " + hex64(access.address) + " at cycle " + std::to_string(event.cycle) + " gave " +
                  hex64(access.data) + " resp " + std::to_string(access.response) + ", model " + hex64(data) +
-                 " resp " + std::to_string(response));
+                 " resp " + std::to_string(response) +
+                 (below || above ? " less " + std::to_string(below) + " to plus " + std::to_string(above) : ""));
+          if (predictable && response == PFH_RESP_OKAY && access.response == PFH_RESP_OKAY)
+            counter_reads[access.address] = {access.data, data};
 
           // The block's own STATE tells when a flush has ended
           for (unsigned f = 0; f < shape.feeds; ++f)
@@ -231,6 +240,34 @@ bool Bench::compare_with_model() {
   }
   model.advance_to(cycle_);
   for (unsigned feed = 0; feed < shape.feeds; ++feed) hand_over(feed);
+
+  // A copy that moved between the two counters leaves their sum unchanged. Check
+  // the sum where both last reads expected the model's final values.
+  auto check_sum = [&](const std::string &name, uint32_t duplicates, uint32_t late, const pfh::Counters &final,
+                       const pfh::Counters &either) {
+    auto read_duplicates = counter_reads.find(duplicates), read_late = counter_reads.find(late);
+    if (read_duplicates == counter_reads.end() || read_late == counter_reads.end()) return;
+    if (read_duplicates->second.second != uint32_t(final[PFH_CNT_DUPLICATES]) ||
+        read_late->second.second != uint32_t(final[PFH_CNT_LATE]))
+      return;
+    uint64_t seen = uint64_t(read_duplicates->second.first) + read_late->second.first;
+    uint64_t expected = uint64_t(read_duplicates->second.second) + read_late->second.second;
+    if (seen != expected)
+      fail(name + " counts " + std::to_string(seen) + " duplicates and late copies together, model " +
+           std::to_string(expected));
+    else if (either[PFH_CNT_DUPLICATES] || either[PFH_CNT_LATE])
+      printf("  %s: %" PRIu64 " duplicates and %" PRIu64 " late copies, model %" PRIu64 " and %" PRIu64
+             ", of which %" PRIu64 " and %" PRIu64 " fell around a session end and may count either way\n",
+             name.c_str(), uint64_t(read_duplicates->second.first), uint64_t(read_late->second.first),
+             uint64_t(read_duplicates->second.second), uint64_t(read_late->second.second),
+             either[PFH_CNT_DUPLICATES], either[PFH_CNT_LATE]);
+  };
+  for (unsigned source = 0; source < pfh::kSources; ++source)
+    check_sum("source " + std::to_string(source), PFH_REG_SRC_CNT_LO(source, PFH_CNT_DUPLICATES),
+              PFH_REG_SRC_CNT_LO(source, PFH_CNT_LATE), model.source_counters(source), model.source_either(source));
+  for (unsigned feed = 0; feed < shape.feeds; ++feed)
+    check_sum("feed " + std::to_string(feed), PFH_REG_FEED_CNT_LO(feed, PFH_CNT_DUPLICATES),
+              PFH_REG_FEED_CNT_LO(feed, PFH_CNT_LATE), model.feed_counters(feed), model.feed_either(feed));
   if (settling_writes)
     note(std::to_string(settling_writes) +
          " bank writes or feed enables fell while the bank was freeing or the feed flushing, taken as answered");
@@ -294,6 +331,19 @@ bool Bench::compare_with_model() {
                  ", %zu bytes%s\n", frame.line, frame.number, frame.beat_cycles[0], header_cycle, frame.bytes.size(),
                  frame.frame_error ? ", frame error" : "");
         }
+        // Name the recovered packets of either record
+        for (auto &packet : log.recovered) {
+          if (packet.beat_cycles.empty()) continue;
+          if (packet.tod != actual[position]->time() && packet.tod != expected[position]->time()) continue;
+          printf("    stimulus: recovered packet of feed %u, prefix beat at cycle %" PRIu64 ", last beat at cycle %" PRIu64
+                 ", %zu payload bytes%s\n", packet.feed, packet.prefix_cycle, packet.beat_cycles.back(),
+                 packet.payload.size(), packet.error ? ", errored" : "");
+        }
+        for (auto &frame : log.frames) {
+          if (frame.tod != expected[position]->time() || frame.beat_cycles.empty()) continue;
+          printf("    expected from line %u frame %u, first beat at cycle %" PRIu64 ", last beat at cycle %" PRIu64
+                 "\n", frame.line, frame.number, frame.beat_cycles.front(), frame.beat_cycles.back());
+        }
         if (position > 0) printf("    previous %s\n", actual[position - 1]->describe().c_str());
         break;
       }
@@ -335,9 +385,15 @@ bool Bench::compare_with_model() {
           break;
         }
       }
-      if (sent.size() > wanted.size() || (key == final_key && sent.size() != wanted.size()))
+      if (sent.size() > wanted.size() || (key == final_key && sent.size() != wanted.size())) {
         fail("feed " + std::to_string(feed) + ": block sent " + std::to_string(sent.size()) + " recovery requests " +
              key_text(key) + ", model " + std::to_string(wanted.size()));
+        if (sent.size() > request_count)
+          printf("    first extra %s at cycle %" PRIu64 "\n",
+                 pfh::Request::from_beats(sent[request_count]->beats.data()).str().c_str(), sent[request_count]->cycle);
+        else
+          printf("    first missing %s\n", wanted[request_count]->str().c_str());
+      }
     }
   }
   printf("  model: %zu records compared in order\n", compared);

@@ -210,6 +210,14 @@ struct FeedState {
   std::vector<PacketPtr> deferred;
   uint64_t last_deadline = kNever;
 
+  // Window around a session end in which an old-session copy may be a
+  // duplicate or late in the block, and the drops of the last kDecisionSlack
+  // cycles before it opens
+  uint64_t window_session = 0;
+  uint64_t window_from = kNever;
+  uint64_t window_to = kNever;
+  std::deque<std::pair<uint64_t, std::pair<unsigned, unsigned>>> recent_drops;
+
   // Packets waiting for their last byte hold up the packets whose headers
   // completed after their own, and a deferred packet holds up the later
   // packets of its own source
@@ -300,6 +308,8 @@ struct Model::Impl {
   std::set<std::pair<unsigned, uint64_t>> seen_quota;  // feed and first unit of quota gap records
   std::array<Counters, kSources> source_counts{};
   std::vector<Counters> feed_counts;
+  std::array<Counters, kSources> source_either{};
+  std::vector<Counters> feed_either;
   std::map<uint32_t, uint32_t> counter_latch;
 
   std::priority_queue<DecisionEvent, std::vector<DecisionEvent>, std::greater<DecisionEvent>>
@@ -324,7 +334,8 @@ struct Model::Impl {
         redecision_open(b.feeds, false),
         redecision_until(b.feeds, 0),
         redecision_settled(b.feeds, 0),
-        feed_counts(b.feeds) {
+        feed_counts(b.feeds),
+        feed_either(b.feeds) {
     reset();
     reset_cycle = 0;
     for (FeedRegs& r : regs) r.loaded_since_reset = true;
@@ -358,11 +369,13 @@ struct Model::Impl {
     for (unsigned f = 0; f < build.feeds; ++f) {
       feeds[f] = FeedState{};
       feed_counts[f] = Counters{};
+      feed_either[f] = Counters{};
       last_disabled_drop[f] = kNever;
       flush_until[f] = 0;
       clear_departures(f);
     }
     source_counts.fill(Counters{});
+    source_either.fill(Counters{});
     counter_latch.clear();
     events = decltype(events)();
     reset_cycle = now() + 1;
@@ -857,6 +870,37 @@ struct Model::Impl {
   void count(unsigned f, const Packet& packet, unsigned k) {
     ++feed_counts[f][k];
     ++source_counts[packet.source][k];
+    if (k != PFH_CNT_DUPLICATES && k != PFH_CNT_LATE) return;
+
+    // Note old-session drops near a session end
+    FeedState& fs = feeds[f];
+    bool open = fs.window_from != kNever && packet.session_id == fs.window_session;
+    if (open && now() >= fs.window_from && (fs.window_to == kNever || now() <= fs.window_to)) {
+      count_either(f, packet.source, k);
+    } else if (fs.changing && packet.session_id == fs.session) {
+      while (!fs.recent_drops.empty() && fs.recent_drops.front().first + kDecisionSlack < now())
+        fs.recent_drops.pop_front();
+      fs.recent_drops.push_back({now(), {packet.source, k}});
+    }
+  }
+
+  void count_either(unsigned f, unsigned source, unsigned k) {
+    ++feed_either[f][k];
+    ++source_either[source][k];
+  }
+
+  // Open the window of the pending session end at cycle from. The block may
+  // end the session from the cycle the end falls due, so a copy decided up to
+  // kDecisionSlack cycles before can be late in the block.
+  void open_window(unsigned f, uint64_t from) {
+    FeedState& fs = feeds[f];
+    if (fs.window_from != kNever && fs.window_session == fs.session && fs.window_to == kNever) return;
+    fs.window_session = fs.session;
+    fs.window_from = from;
+    fs.window_to = kNever;
+    for (const auto& drop : fs.recent_drops)
+      if (drop.first >= from) count_either(f, drop.second.first, drop.second.second);
+    fs.recent_drops.clear();
   }
 
   void accept(unsigned f, Packet& packet) {
@@ -1008,6 +1052,11 @@ struct Model::Impl {
     FeedState& fs = feeds[f];
     uint64_t old_session = fs.session;
 
+    // Close the window kDeadlineSlack cycles after the end. The model ends a
+    // waiting session in the cycle before the last record leaves, hence one more.
+    open_window(f, now() > kDecisionSlack ? now() - kDecisionSlack : 0);
+    fs.window_to = now() + 1 + kDeadlineSlack;
+
     // Declare what the old session still misses
     while (!fs.gaps.empty()) {
       Gap gap = fs.gaps.front();
@@ -1125,6 +1174,7 @@ struct Model::Impl {
     FeedState& fs = feeds[f];
     if (!fs.changing || !fs.gaps.empty() || filling(fs)) return;
 
+    open_window(f, now() > kDecisionSlack ? now() - kDecisionSlack : 0);
     if (end_waits(f)) return;
     fs.last_deadline = now();
     complete_change(f, fs.new_session, fs.new_start);
@@ -1181,6 +1231,11 @@ struct Model::Impl {
         return;
       }
       uint64_t start = r.first_seen() ? first_seen_unit(packet, r) : r.first_sequence();
+
+      // With nothing missing the end falls due at this decision, and copies
+      // whose headers completed earlier were decided before it
+      if (fs.gaps.empty() && !filling(fs)) open_window(f, now());
+
       // The old session's held data drains behind a fill in flight, so the change waits for it
       if (fs.gaps.empty() && !filling(fs) && !end_waits(f)) {
         complete_change(f, packet.session_id, start);
@@ -2357,6 +2412,26 @@ const Counters& Model::source_counters(unsigned source) const {
   return impl_->source_counts.at(source);
 }
 const Counters& Model::feed_counters(unsigned feed) const { return impl_->feed_counts.at(feed); }
+
+const Counters& Model::source_either(unsigned source) const { return impl_->source_either.at(source); }
+
+const Counters& Model::feed_either(unsigned feed) const { return impl_->feed_either.at(feed); }
+
+void Model::read_slack(uint32_t addr, uint32_t* below, uint32_t* above) const {
+  *below = 0;
+  *above = 0;
+  for (unsigned k : {unsigned(PFH_CNT_DUPLICATES), unsigned(PFH_CNT_LATE)}) {
+    unsigned other = k == PFH_CNT_LATE ? PFH_CNT_DUPLICATES : PFH_CNT_LATE;
+    const Counters* either = nullptr;
+    for (unsigned s = 0; s < kSources && !either; ++s)
+      if (addr == PFH_REG_SRC_CNT_LO(s, k)) either = &impl_->source_either[s];
+    for (unsigned f = 0; f < impl_->build.feeds && !either; ++f)
+      if (addr == PFH_REG_FEED_CNT_LO(f, k)) either = &impl_->feed_either[f];
+    if (!either) continue;
+    *below = uint32_t((*either)[k]);
+    *above = uint32_t((*either)[other]);
+  }
+}
 
 uint64_t Model::next_sequence(unsigned feed) const { return impl_->feeds.at(feed).next; }
 uint64_t Model::session(unsigned feed) const { return impl_->feeds.at(feed).session; }

@@ -298,6 +298,15 @@ class Model {
 
   // Expected counters
   const Counters& source_counters(unsigned source) const;
+
+  // How far below and above read_reg's value the block's read of a counter
+  // may lie. A copy of old-session units decided between the earliest and the
+  // latest point at which the block may end that session is a duplicate
+  // before the end and late after it, so each such copy may move one count
+  // between the two counters of its source and of its feed.
+  void read_slack(uint32_t addr, uint32_t* below, uint32_t* above) const;
+  const Counters& source_either(unsigned source) const;
+  const Counters& feed_either(unsigned feed) const;
   const Counters& feed_counters(unsigned feed) const;
 
   // Tracker state for checks

@@ -1413,6 +1413,71 @@ void test_session_end_wait() {
   check(direct.session(0) == 2, "session ends once the record has left");
 }
 
+// Copies around a session end
+
+void test_session_end_window() {
+  std::printf("copies around a session end may count either way\n");
+  Options options;
+  options.session = true;
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  configure(model, 0, 5000, 20000, options);
+  send(model, 0, 100, 1, 1000, false, 1);
+  send(model, 0, 102, 1, 1100, false, 1);
+  send(model, 0, 500, 1, 1200, false, 2);
+
+  // Check that a copy well before the end falls due counts exactly
+  send(model, 1, 100, 1, 1250, false, 1);
+  model.advance_to(1400);
+  check_value(model.feed_either(0)[PFH_CNT_DUPLICATES], 0, "copy long before the end counts exactly");
+
+  // Fill the gap, so the end falls due, with a copy decided just before it
+  send(model, 1, 102, 1, 1460, false, 1);
+  send(model, 1, 101, 1, 1500, false, 1);
+  model.advance_to(1550);
+  check_value(model.feed_either(0)[PFH_CNT_DUPLICATES], 1, "copy just before the end falls due");
+
+  // Check a copy while the records are in flight
+  send(model, 0, 101, 1, 1600, false, 1);
+  model.advance_to(1700);
+  check_value(model.feed_either(0)[PFH_CNT_DUPLICATES], 2, "copy during the wait");
+  size_t released = model.records(0).size();
+  for (size_t i = 0; i < released; ++i) model.record_left(0);
+  model.advance_to(1710);
+  check(model.session(0) == 2, "session ended once the records left");
+
+  // Check a late copy just after the end and one past the window
+  send(model, 1, 102, 1, 1740, false, 1);
+  model.advance_to(1800);
+  check_value(model.feed_either(0)[PFH_CNT_LATE], 1, "late copy inside the window");
+  send(model, 0, 100, 1, 1900, false, 1);
+  model.advance_to(2000);
+  check_value(model.feed_either(0)[PFH_CNT_LATE], 1, "late copy past the window counts exactly");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 3, "duplicates");
+  check_value(model.feed_counters(0)[PFH_CNT_LATE], 2, "late copies");
+  check_value(model.source_either(1)[PFH_CNT_DUPLICATES], 1, "line 1 copy either way");
+  check_value(model.source_either(0)[PFH_CNT_DUPLICATES], 1, "line 0 copy either way");
+  uint32_t below = 0, above = 0;
+  model.read_slack(PFH_REG_FEED_CNT_LO(0, PFH_CNT_DUPLICATES), &below, &above);
+  check(below == 2 && above == 1, "feed duplicates may read 2 lower or 1 higher");
+  model.read_slack(PFH_REG_FEED_CNT_LO(0, PFH_CNT_LATE), &below, &above);
+  check(below == 1 && above == 2, "feed late copies may read 1 lower or 2 higher");
+  model.read_slack(PFH_REG_FEED_CNT_LO(0, PFH_CNT_GAPS), &below, &above);
+  check(below == 0 && above == 0, "other counters exact");
+
+  // A change with nothing missing falls due at the new session's decision
+  pfh::Model direct(pfh::Build::small());
+  direct.follow_record_output();
+  configure(direct, 0, 5000, 20000, options);
+  send(direct, 0, 100, 1, 1000, false, 1);
+  send(direct, 1, 100, 1, 1050, false, 1);
+  send(direct, 0, 500, 1, 1100, false, 2);
+  send(direct, 1, 100, 1, 1200, false, 1);
+  direct.advance_to(1300);
+  check_value(direct.feed_counters(0)[PFH_CNT_DUPLICATES], 2, "both copies duplicates in the model");
+  check_value(direct.feed_either(0)[PFH_CNT_DUPLICATES], 1, "only the copy after the new session's header either way");
+}
+
 // Header order with room in every verdict queue
 
 void test_header_order_one_cycle() {
@@ -2073,6 +2138,7 @@ int main() {
   test_full_table_give_back();
   test_pending_session_copies();
   test_session_end_wait();
+  test_session_end_window();
   test_header_order_one_cycle();
   test_defer_order();
   test_drain_copies();

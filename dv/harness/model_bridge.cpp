@@ -338,6 +338,20 @@ bool Bench::compare_with_model() {
           printf("    stimulus: recovered packet of feed %u, prefix beat at cycle %" PRIu64 ", last beat at cycle %" PRIu64
                  ", %zu payload bytes%s\n", packet.feed, packet.prefix_cycle, packet.beat_cycles.back(),
                  packet.payload.size(), packet.error ? ", errored" : "");
+
+          // Count earlier recovered packets whose records had not all left by its last beat, as
+          // their verdicts may still fill the recovery input's queue of four
+          unsigned ahead = 0;
+          for (auto &earlier : log.recovered) {
+            if (&earlier == &packet || earlier.beat_cycles.empty() || earlier.prefix_cycle >= packet.prefix_cycle)
+              continue;
+            uint64_t last_left = 0;
+            for (auto &record : records)
+              if (record.source() == PFH_SOURCE_RECOVERY && record.time() == earlier.tod)
+                last_left = std::max(last_left, record.accept_cycle);
+            ahead += last_left > packet.beat_cycles.back();
+          }
+          printf("    %u earlier recovered packets still had records inside the block at its last beat\n", ahead);
         }
         for (auto &frame : log.frames) {
           if (frame.tod != expected[position]->time() || frame.beat_cycles.empty()) continue;

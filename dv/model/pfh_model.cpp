@@ -117,6 +117,7 @@ struct Packet {
   unsigned held_runs = 0;
   bool holds_blocks = false;
   bool stored_in_drain = false;
+  uint64_t pending_at = 0;  // decision that stored it in a pending session
 };
 using PacketPtr = std::shared_ptr<Packet>;
 
@@ -314,6 +315,8 @@ struct Model::Impl {
 
   std::priority_queue<DecisionEvent, std::vector<DecisionEvent>, std::greater<DecisionEvent>>
       events;
+  // Cycle a gap opened by the current decision takes its deadlines from
+  uint64_t gap_opened_at = kNever;
   uint64_t next_packet_id = 0;
   uint64_t reset_cycle = 0;
 
@@ -586,8 +589,11 @@ struct Model::Impl {
     gap.start = start;
     gap.end = end;
     gap.published = published;
-    gap.hold_at = now() + regs[f].hold;
-    gap.abandon_at = now() + regs[f].abandon;
+    uint64_t opened = gap_opened_at == kNever ? now() : gap_opened_at;
+    gap.hold_at = opened + regs[f].hold;
+    gap.abandon_at = opened + regs[f].abandon;
+    if (gap.hold_at < now())
+      warn("feed " + std::to_string(f) + " gap of a pending session passed its hold deadline before the change ended");
     if (rejoined) {
       gap.hold_at = rejoined->hold_at;
       gap.abandon_at = rejoined->abandon_at;
@@ -1085,7 +1091,14 @@ struct Model::Impl {
     pending.swap(fs.pending_new);
     fs.pending_units.clear();
     fs.pending_blocks = 0;
-    for (const PacketPtr& packet : pending) decide(f, packet, true);
+
+    // Decide the stored packets again, and date the gaps they open from their first decision,
+    // which decided them against the new session's units as in a current session
+    for (const PacketPtr& packet : pending) {
+      gap_opened_at = packet->pending_at;
+      decide(f, packet, true);
+      gap_opened_at = kNever;
+    }
   }
 
   void new_session_packet(unsigned f, const PacketPtr& packet, bool last_byte) {
@@ -1142,6 +1155,7 @@ struct Model::Impl {
       return;
     }
     fs.pending_new.push_back(packet);
+    packet->pending_at = now();
     fs.pending_blocks += packet->blocks;
     packet->resume = useful.front().first;
     for (const auto& range : useful) fs.pending_units[range.first] = range.second;

@@ -1413,6 +1413,32 @@ void test_session_end_wait() {
   check(direct.session(0) == 2, "session ends once the record has left");
 }
 
+// Gap of a pending session
+
+void test_pending_session_gap() {
+  std::printf("gap of a pending session\n");
+  Options options;
+  options.session = true;
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 1000, 5000, options);
+  send(model, 0, 100, 1, 1000, false, 1);
+  send(model, 0, 102, 1, 1100, false, 1);
+  send(model, 0, 500, 1, 1200, false, 2);
+  send(model, 0, 502, 1, 1300, false, 2);
+  send(model, 1, 101, 1, 1400, false, 1);
+
+  // Check that the gap at 501 keeps the deadline of the decision of 502
+  model.advance_to(1300 + 1000 - pfh::kRaceGuard);
+  check(model.session(0) == 2, "old session ended once 101 arrived");
+  check(model.requests(0).empty(), "no request before the hold time of 501");
+  model.advance_to(1300 + 1000 + pfh::kDecisionSlack);
+  check_value(model.requests(0).size(), 1, "request for 501 one hold time after 502 was decided");
+  if (!model.requests(0).empty()) {
+    check_value(model.requests(0).front().session, 2, "request names the new session");
+    check_value(model.requests(0).front().first, 501, "request names 501");
+  }
+}
+
 // Copies around a session end
 
 void test_session_end_window() {
@@ -2139,6 +2165,7 @@ int main() {
   test_pending_session_copies();
   test_session_end_wait();
   test_session_end_window();
+  test_pending_session_gap();
   test_header_order_one_cycle();
   test_defer_order();
   test_drain_copies();

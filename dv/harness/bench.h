@@ -337,6 +337,10 @@ class Bench {
   std::vector<Record> records;
   std::vector<Record> model_records;
   bool model_ran = false;
+  // Frames a line dropped for lack of FIFO room after the last reset, known
+  // only as a count, and the feed of each line
+  std::map<unsigned, uint64_t> unplaced_drops;
+  std::map<unsigned, unsigned> line_feed;
   std::map<unsigned, FeedSetup> feeds;
   std::map<std::string, MicroProgram> programs;
   uint64_t watchdog_cycles = 3000000;

@@ -124,6 +124,21 @@ bool Bench::compare_with_model() {
   // records and requests are kept per reset epoch.
   unsigned read_reports = 0;
   unsigned settling_writes = 0;
+  const unsigned final_epoch = unsigned(log.reset_low_cycles.size());
+  auto line_drops = [&](unsigned feed) {
+    uint64_t sum = 0;
+    for (auto &entry : unplaced_drops)
+      if (line_feed.count(entry.first) && line_feed.at(entry.first) == feed) sum += entry.second;
+    return sum;
+  };
+  auto unplaced_by_address = [&](uint32_t address, unsigned k) -> uint32_t {
+    for (auto &entry : unplaced_drops)
+      if (address == PFH_REG_SRC_CNT_LO(entry.first, k)) return uint32_t(entry.second);
+    if (k == PFH_CNT_DROPPED) return 0;
+    for (unsigned feed = 0; feed < shape.feeds; ++feed)
+      if (address == PFH_REG_FEED_CNT_LO(feed, k)) return uint32_t(line_drops(feed));
+    return 0;
+  };
   std::map<uint32_t, std::pair<uint32_t, uint32_t>> counter_reads;  // last read seen and expected
   unsigned epoch = 0;
   std::vector<unsigned> segment(shape.feeds, 0);
@@ -192,6 +207,15 @@ bool Bench::compare_with_model() {
           // Old-session copies around a session end may count as either duplicates or late
           uint32_t below = 0, above = 0;
           model.read_slack(access.address, &below, &above);
+
+          // A frame dropped for lack of FIFO room takes one packet and one duplicate or late copy
+          // off its line and feed, and adds a dropped frame to its line
+          if (epoch == final_epoch) {
+            below += unplaced_by_address(access.address, PFH_CNT_PACKETS) +
+                     unplaced_by_address(access.address, PFH_CNT_DUPLICATES) +
+                     unplaced_by_address(access.address, PFH_CNT_LATE);
+            above += unplaced_by_address(access.address, PFH_CNT_DROPPED);
+          }
           bool inside = uint64_t(access.data) + below >= data && access.data <= uint64_t(data) + above;
           bool differs = response != access.response || (response == PFH_RESP_OKAY && !inside);
           if (predictable && differs && read_reports++ < 10)
@@ -244,14 +268,14 @@ bool Bench::compare_with_model() {
   // A copy that moved between the two counters leaves their sum unchanged. Check
   // the sum where both last reads expected the model's final values.
   auto check_sum = [&](const std::string &name, uint32_t duplicates, uint32_t late, const pfh::Counters &final,
-                       const pfh::Counters &either) {
+                       const pfh::Counters &either, uint64_t drops) {
     auto read_duplicates = counter_reads.find(duplicates), read_late = counter_reads.find(late);
     if (read_duplicates == counter_reads.end() || read_late == counter_reads.end()) return;
     if (read_duplicates->second.second != uint32_t(final[PFH_CNT_DUPLICATES]) ||
         read_late->second.second != uint32_t(final[PFH_CNT_LATE]))
       return;
     uint64_t seen = uint64_t(read_duplicates->second.first) + read_late->second.first;
-    uint64_t expected = uint64_t(read_duplicates->second.second) + read_late->second.second;
+    uint64_t expected = uint64_t(read_duplicates->second.second) + read_late->second.second - drops;
     if (seen != expected)
       fail(name + " counts " + std::to_string(seen) + " duplicates and late copies together, model " +
            std::to_string(expected));
@@ -264,10 +288,30 @@ bool Bench::compare_with_model() {
   };
   for (unsigned source = 0; source < pfh::kSources; ++source)
     check_sum("source " + std::to_string(source), PFH_REG_SRC_CNT_LO(source, PFH_CNT_DUPLICATES),
-              PFH_REG_SRC_CNT_LO(source, PFH_CNT_LATE), model.source_counters(source), model.source_either(source));
+              PFH_REG_SRC_CNT_LO(source, PFH_CNT_LATE), model.source_counters(source), model.source_either(source),
+              unplaced_drops.count(source) ? unplaced_drops.at(source) : 0);
   for (unsigned feed = 0; feed < shape.feeds; ++feed)
     check_sum("feed " + std::to_string(feed), PFH_REG_FEED_CNT_LO(feed, PFH_CNT_DUPLICATES),
-              PFH_REG_FEED_CNT_LO(feed, PFH_CNT_LATE), model.feed_counters(feed), model.feed_either(feed));
+              PFH_REG_FEED_CNT_LO(feed, PFH_CNT_LATE), model.feed_counters(feed), model.feed_either(feed),
+              line_drops(feed));
+
+  // Every unplaced drop takes exactly one packet off its line and feed
+  auto check_packets = [&](const std::string &name, uint32_t address, uint64_t final, uint64_t drops) {
+    auto read = counter_reads.find(address);
+    if (!drops || read == counter_reads.end() || read->second.second != uint32_t(final)) return;
+    if (uint64_t(read->second.first) + drops != final)
+      fail(name + " counts " + std::to_string(read->second.first) + " packets, model " + std::to_string(final) +
+           " less " + std::to_string(drops) + " frames without FIFO room");
+    else
+      printf("  %s: %" PRIu64 " frames without FIFO room taken off the model's packets and copies\n", name.c_str(),
+             drops);
+  };
+  for (auto &entry : unplaced_drops)
+    check_packets("line " + std::to_string(entry.first), PFH_REG_SRC_CNT_LO(entry.first, PFH_CNT_PACKETS),
+                  model.source_counters(entry.first)[PFH_CNT_PACKETS], entry.second);
+  for (unsigned feed = 0; feed < shape.feeds; ++feed)
+    check_packets("feed " + std::to_string(feed), PFH_REG_FEED_CNT_LO(feed, PFH_CNT_PACKETS),
+                  model.feed_counters(feed)[PFH_CNT_PACKETS], line_drops(feed));
   if (settling_writes)
     note(std::to_string(settling_writes) +
          " bank writes or feed enables fell while the bank was freeing or the feed flushing, taken as answered");

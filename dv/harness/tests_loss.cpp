@@ -671,6 +671,18 @@ void test_loss_random(Bench &bench) {
          bench.cycle() - start, bench.records.size(), bench.log.requests.size(), bench.log.recovered.size(), reads);
   bench.drain(3000, 400000);
 
+  // Pass the frames dropped for lack of FIFO room to the replay as counts. The
+  // counters do not say which frames they were, so the model's records stay exact.
+  for (auto &plan : plans)
+    for (unsigned line : {plan.line_a, plan.line_b}) {
+      bench.line_feed[line] = plan.feed;
+      uint64_t drops = bench.read64(PFH_REG_SRC_CNT_LO(line, PFH_CNT_DROPPED));
+      if (!drops) continue;
+      bench.unplaced_drops[line] = drops;
+      printf("  line %u dropped %" PRIu64 " frames for lack of FIFO room, which the model takes as a count\n", line,
+             drops);
+    }
+
   // Check delivery per feed, then the invariants and the model
   uint64_t overruns = 0;
   for (auto &mac : bench.macs) overruns += mac->overrun_cycles;

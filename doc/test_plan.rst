@@ -706,7 +706,14 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        stalled in bursts of up to 20 to 150 cycles, and ``m_req_tready`` and
        ``s_rcv_tvalid`` are random. The duplicates and late counters are read
        every 5,000 cycles while traffic runs. Every record, request and
-       counter is compared with the model, the three invariants are checked,
+       counter is compared with the model. A copy of old-session units
+       decided between the earliest and the latest end of a session change
+       may count as a duplicate or as late, and frames that a line dropped
+       for lack of FIFO room are taken off the model's packets, duplicates
+       and late counts of the line and its feed as a count, because the
+       ports do not show which frames they were. The sum of the duplicates
+       and late counters, and the packets counter, must still match exactly.
+       The three invariants are checked,
        and every message that either line delivered whole must leave exactly
        once, live and outside every gap record, unless a gap record of cause
        quota names it. Gaps and errors counters must equal the gap and error
@@ -1083,27 +1090,25 @@ were followed record by record.
        pair are taken out of header order
      - 9, 11, 12, 13, 14, 16, 18, 19, 22, 25, 27, 28, 34, 37, 38, 39, 40
      - 4, 39
-   * - Copies of old-session units counted as duplicates by the block and as
-       late by the model
-     - 1, 4, 6, 8, 10, 12, 17, 18, 21, 23, 27, 31, 32, 35
-     - 3, 15, 18, 29
-   * - A gap record of cause quota placed elsewhere than in the model
-     - 5, 6, 17, 21, 25, 27, 31, 38
-     - 38
-   * - Recovery requests that the model does not send, on a feed without a
-       small quota under publish-through
-     - 1, 32
+   * - Copies of old-session units counted as duplicates in one of block and
+       model and as late in the other, beyond those decided around the end
+       of the session change
+     - 4, 17, 18, 23
      -
+   * - A gap record of cause quota placed elsewhere than in the model
+     - 5, 17, 21, 25, 27, 31, 38
+     - 38
    * - A new session started by a recovered packet after a reset begins at
        ``FIRST_SEQ`` although ``FIRST_SEEN`` is set
      - 4
      -
-   * - A line FIFO overflows under output stalls, and the test does not tell
-       the model which frames it dropped
-     - 20
+   * - The lagging line of a feed drops frames for lack of FIFO room, where
+       the test expects none (on seed 21 with the output always ready)
+     - 20, 21, 32
      -
    * - A recovered out-of-order run and a line packet leave in the other
-       order
+       order while four earlier recovered packets still have records inside
+       the block, where the order is free
      - 24
      -
 
@@ -1151,6 +1156,19 @@ With the same testbench and model, ``ooo_header_order``,
 ``frame_error_leading`` to ``reset_session`` (55 runs), all run with
 ``dv/run_tests.sh``. The rest of ``make test``
 was not run with these changes.
+
+The model was then changed again. The quota gap is declared only when fewer
+than ``HIGH_WATER`` blocks of the quota stay free, a gap of a pending session
+takes its deadlines from the decision that stored its packet, and copies
+decided around the end of a session change and frames without FIFO room are
+compared as described for ``loss_random``. Every ``loss_random`` line of
+``tests.list`` was rerun in its builds with ``dv/run_tests.sh`` (54 runs).
+Large seeds 1 and 6 and small seeds 3 and 29 now pass and are off the
+known-issue list, every seed that passed before still passes, and the other
+seeds fail on the causes in the table above. ``over_quota_stall``,
+``session_high_water``, ``store_envelope``, ``session_change``,
+``reset_session``, ``reset_session_held`` and ``session_copy_trim`` pass in
+both builds. The rest of ``make test`` was not run with these changes.
 
 The held-mode corner tests below were run with ``dv/run_tests.sh`` on their
 lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and

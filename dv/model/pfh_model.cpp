@@ -217,6 +217,7 @@ struct FeedState {
   uint64_t window_session = 0;
   uint64_t window_from = kNever;
   uint64_t window_to = kNever;
+  uint64_t window_release = 0;  // records released before the end, which must leave before it closes
   std::deque<std::pair<uint64_t, std::pair<unsigned, unsigned>>> recent_drops;
 
   // Packets waiting for their last byte hold up the packets whose headers
@@ -430,6 +431,10 @@ struct Model::Impl {
     else
       departing[f].pop_front();
     ++departed_count[f];
+    FeedState& fs = feeds[f];
+    if (fs.window_from != kNever && fs.window_to == kNever && fs.window_session != fs.session &&
+        departed_count[f] >= fs.window_release)
+      fs.window_to = now() + 1 + kDeadlineSlack;
     if (redecision_open[f] && departed_count[f] >= redecision_until[f]) {
       redecision_open[f] = false;
       redecision_settled[f] = now() + 1 + kDecisionSlack;
@@ -1060,8 +1065,14 @@ struct Model::Impl {
 
     // Close the window kDeadlineSlack cycles after the end. The model ends a
     // waiting session in the cycle before the last record leaves, hence one more.
+    // An end by deadline or quota does not wait here, but the block may, so
+    // the window then stays open until the records released so far have left.
     open_window(f, now() > kDecisionSlack ? now() - kDecisionSlack : 0);
     fs.window_to = now() + 1 + kDeadlineSlack;
+    if (follow_output && departed_count[f] < released_count[f]) {
+      fs.window_to = kNever;
+      fs.window_release = released_count[f];
+    }
 
     // Declare what the old session still misses
     while (!fs.gaps.empty()) {

@@ -1491,6 +1491,29 @@ void test_session_end_window() {
   model.read_slack(PFH_REG_FEED_CNT_LO(0, PFH_CNT_GAPS), &below, &above);
   check(below == 0 && above == 0, "other counters exact");
 
+  // An end forced by the quota may wait in the block for the records in flight
+  pfh::Model forced(pfh::Build::small());
+  forced.follow_record_output();
+  Options small_quota = options;
+  small_quota.quota = 4;
+  small_quota.high_water = 2;
+  configure(forced, 0, 100000, 200000, small_quota);
+  send(forced, 0, 100, 1, 1000, false, 1);
+  send(forced, 0, 102, 1, 1100, false, 1);
+  send(forced, 0, 500, 1, 1300, false, 2);
+  send(forced, 0, 501, 1, 1400, false, 2);
+  forced.advance_to(1490);
+  check(forced.session(0) == 2, "quota ends the session at once in the model");
+  send(forced, 1, 100, 1, 1600, false, 1);
+  forced.advance_to(1700);
+  check_value(forced.feed_either(0)[PFH_CNT_LATE], 1, "copy while the records are in flight either way");
+  size_t forced_released = forced.records(0).size();
+  for (size_t i = 0; i < forced_released; ++i) forced.record_left(0);
+  send(forced, 1, 102, 1, 1900, false, 1);
+  forced.advance_to(2000);
+  check_value(forced.feed_either(0)[PFH_CNT_LATE], 1, "copy once the records have left counts exactly");
+  check_value(forced.feed_counters(0)[PFH_CNT_LATE], 2, "both copies late in the model");
+
   // A change with nothing missing falls due at the new session's decision
   pfh::Model direct(pfh::Build::small());
   direct.follow_record_output();

@@ -217,7 +217,7 @@ struct FeedState {
   uint64_t window_session = 0;
   uint64_t window_from = kNever;
   uint64_t window_to = kNever;
-  uint64_t window_release = 0;  // records released before the end, which must leave before it closes
+  uint64_t window_release = 0;  // release count up to the session record, once it is released
   std::deque<std::pair<uint64_t, std::pair<unsigned, unsigned>>> recent_drops;
 
   // Packets waiting for their last byte hold up the packets whose headers
@@ -418,6 +418,14 @@ struct Model::Impl {
     records[f].push_back(record);
     if (!follow_output) return;
     ++released_count[f];
+
+    // Note the session record that closes the window of a session end
+    FeedState& fs = feeds[f];
+    if (record.kind() == PFH_KIND_SESSION && fs.window_from != kNever && fs.window_to == kNever &&
+        fs.window_release == kNever && fs.window_session != fs.session) {
+      fs.window_release = released_count[f];
+      if (departed_count[f] >= fs.window_release) fs.window_to = now() + 1 + kDeadlineSlack;
+    }
     if (departed_ahead[f] > 0) {
       --departed_ahead[f];
       return;
@@ -432,8 +440,7 @@ struct Model::Impl {
       departing[f].pop_front();
     ++departed_count[f];
     FeedState& fs = feeds[f];
-    if (fs.window_from != kNever && fs.window_to == kNever && fs.window_session != fs.session &&
-        departed_count[f] >= fs.window_release)
+    if (fs.window_to == kNever && fs.window_release != kNever && departed_count[f] >= fs.window_release)
       fs.window_to = now() + 1 + kDeadlineSlack;
     if (redecision_open[f] && departed_count[f] >= redecision_until[f]) {
       redecision_open[f] = false;
@@ -1063,16 +1070,14 @@ struct Model::Impl {
     FeedState& fs = feeds[f];
     uint64_t old_session = fs.session;
 
-    // Close the window kDeadlineSlack cycles after the end. The model ends a
-    // waiting session in the cycle before the last record leaves, hence one more.
-    // An end by deadline or quota does not wait here, but the block may, so
-    // the window then stays open until the records released so far have left.
+    // Close the window kDeadlineSlack cycles after the end. The block may wait
+    // for the records in flight, and it may treat the old session as open while
+    // its held data drains, so with departures reported the window stays open
+    // until the session record has left. The model ends a waiting session in
+    // the cycle before the last record leaves, hence one more cycle.
     open_window(f, now() > kDecisionSlack ? now() - kDecisionSlack : 0);
-    fs.window_to = now() + 1 + kDeadlineSlack;
-    if (follow_output && departed_count[f] < released_count[f]) {
-      fs.window_to = kNever;
-      fs.window_release = released_count[f];
-    }
+    fs.window_to = follow_output ? kNever : now() + 1 + kDeadlineSlack;
+    fs.window_release = kNever;
 
     // Declare what the old session still misses
     while (!fs.gaps.empty()) {

@@ -1471,6 +1471,7 @@ void test_session_end_window() {
   for (size_t i = 0; i < released; ++i) model.record_left(0);
   model.advance_to(1710);
   check(model.session(0) == 2, "session ended once the records left");
+  for (size_t i = released; i < model.records(0).size(); ++i) model.record_left(0);
 
   // Check a late copy just after the end and one past the window
   send(model, 1, 102, 1, 1740, false, 1);

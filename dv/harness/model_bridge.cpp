@@ -171,7 +171,7 @@ bool Bench::compare_with_model() {
         unsigned feed = record.feed();
         if (feed < shape.feeds && record.epoch == epoch &&
             feed_segment(feed, epoch, record.accept_cycle) == segment[feed])
-          model.record_left(feed);
+          model.record_left(feed, int(record.kind()));
         break;
       }
       case EventKind::Access: {

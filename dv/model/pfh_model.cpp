@@ -433,14 +433,15 @@ struct Model::Impl {
     departing[f].push_back(departure);
   }
 
-  void record_left(unsigned f) {
+  void record_left(unsigned f, int kind = -1) {
     if (departing[f].empty())
       ++departed_ahead[f];
     else
       departing[f].pop_front();
     ++departed_count[f];
     FeedState& fs = feeds[f];
-    if (fs.window_to == kNever && fs.window_release != kNever && departed_count[f] >= fs.window_release)
+    bool session_left = kind == PFH_KIND_SESSION && fs.window_from != kNever && fs.window_session != fs.session;
+    if (fs.window_to == kNever && (session_left || (fs.window_release != kNever && departed_count[f] >= fs.window_release)))
       fs.window_to = now() + 1 + kDeadlineSlack;
     if (redecision_open[f] && departed_count[f] >= redecision_until[f]) {
       redecision_open[f] = false;
@@ -2471,7 +2472,7 @@ bool Model::direct_mode(unsigned feed) const { return impl_->direct_mode(feed); 
 bool Model::flushing(unsigned feed) const { return impl_->flushing(feed); }
 
 void Model::follow_record_output() { impl_->follow_output = true; }
-void Model::record_left(unsigned feed) { impl_->record_left(feed); }
+void Model::record_left(unsigned feed, int kind) { impl_->record_left(feed, kind); }
 
 void Model::packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
                          const std::set<std::pair<unsigned, uint64_t>>& quota) {

@@ -1093,7 +1093,7 @@ were followed record by record.
    * - Copies of old-session units counted as duplicates in one of block and
        model and as late in the other, beyond those decided around the end
        of the session change
-     - 4, 17, 18, 23
+     - 4, 17, 23
      -
    * - A gap record of cause quota placed elsewhere than in the model
      - 5, 17, 21, 25, 27, 31, 38

@@ -117,6 +117,7 @@ struct Packet {
   unsigned held_runs = 0;
   bool holds_blocks = false;
   bool stored_in_drain = false;
+  uint64_t pending_at = 0;  // decision that stored it in a pending session
 };
 using PacketPtr = std::shared_ptr<Packet>;
 
@@ -209,6 +210,15 @@ struct FeedState {
   std::vector<PacketPtr> deferred;
   uint64_t last_deadline = kNever;
 
+  // Window around a session end in which an old-session copy may be a
+  // duplicate or late in the block, and the drops of the last kDecisionSlack
+  // cycles before it opens
+  uint64_t window_session = 0;
+  uint64_t window_from = kNever;
+  uint64_t window_to = kNever;
+  uint64_t window_release = 0;  // release count up to the session record, once it is released
+  std::deque<std::pair<uint64_t, std::pair<unsigned, unsigned>>> recent_drops;
+
   // Packets waiting for their last byte hold up the packets whose headers
   // completed after their own, and a deferred packet holds up the later
   // packets of its own source
@@ -299,10 +309,14 @@ struct Model::Impl {
   std::set<std::pair<unsigned, uint64_t>> seen_quota;  // feed and first unit of quota gap records
   std::array<Counters, kSources> source_counts{};
   std::vector<Counters> feed_counts;
+  std::array<Counters, kSources> source_either{};
+  std::vector<Counters> feed_either;
   std::map<uint32_t, uint32_t> counter_latch;
 
   std::priority_queue<DecisionEvent, std::vector<DecisionEvent>, std::greater<DecisionEvent>>
       events;
+  // Cycle a gap opened by the current decision takes its deadlines from
+  uint64_t gap_opened_at = kNever;
   uint64_t next_packet_id = 0;
   uint64_t reset_cycle = 0;
 
@@ -323,7 +337,8 @@ struct Model::Impl {
         redecision_open(b.feeds, false),
         redecision_until(b.feeds, 0),
         redecision_settled(b.feeds, 0),
-        feed_counts(b.feeds) {
+        feed_counts(b.feeds),
+        feed_either(b.feeds) {
     reset();
     reset_cycle = 0;
   }
@@ -351,11 +366,13 @@ struct Model::Impl {
     for (unsigned f = 0; f < build.feeds; ++f) {
       feeds[f] = FeedState{};
       feed_counts[f] = Counters{};
+      feed_either[f] = Counters{};
       last_disabled_drop[f] = kNever;
       flush_until[f] = 0;
       clear_departures(f);
     }
     source_counts.fill(Counters{});
+    source_either.fill(Counters{});
     counter_latch.clear();
     events = decltype(events)();
     reset_cycle = now() + 1;
@@ -394,6 +411,14 @@ struct Model::Impl {
     records[f].push_back(record);
     if (!follow_output) return;
     ++released_count[f];
+
+    // Note the session record that closes the window of a session end
+    FeedState& fs = feeds[f];
+    if (record.kind() == PFH_KIND_SESSION && fs.window_from != kNever && fs.window_to == kNever &&
+        fs.window_release == kNever && fs.window_session != fs.session) {
+      fs.window_release = released_count[f];
+      if (departed_count[f] >= fs.window_release) fs.window_to = now() + 1 + kDeadlineSlack;
+    }
     if (departed_ahead[f] > 0) {
       --departed_ahead[f];
       return;
@@ -401,12 +426,16 @@ struct Model::Impl {
     departing[f].push_back(departure);
   }
 
-  void record_left(unsigned f) {
+  void record_left(unsigned f, int kind = -1) {
     if (departing[f].empty())
       ++departed_ahead[f];
     else
       departing[f].pop_front();
     ++departed_count[f];
+    FeedState& fs = feeds[f];
+    bool session_left = kind == PFH_KIND_SESSION && fs.window_from != kNever && fs.window_session != fs.session;
+    if (fs.window_to == kNever && (session_left || (fs.window_release != kNever && departed_count[f] >= fs.window_release)))
+      fs.window_to = now() + 1 + kDeadlineSlack;
     if (redecision_open[f] && departed_count[f] >= redecision_until[f]) {
       redecision_open[f] = false;
       redecision_settled[f] = now() + 1 + kDecisionSlack;
@@ -566,8 +595,11 @@ struct Model::Impl {
     gap.start = start;
     gap.end = end;
     gap.published = published;
-    gap.hold_at = now() + regs[f].hold;
-    gap.abandon_at = now() + regs[f].abandon;
+    uint64_t opened = gap_opened_at == kNever ? now() : gap_opened_at;
+    gap.hold_at = opened + regs[f].hold;
+    gap.abandon_at = opened + regs[f].abandon;
+    if (gap.hold_at < now())
+      warn("feed " + std::to_string(f) + " gap of a pending session passed its hold deadline before the change ended");
     if (rejoined) {
       gap.hold_at = rejoined->hold_at;
       gap.abandon_at = rejoined->abandon_at;
@@ -850,6 +882,37 @@ struct Model::Impl {
   void count(unsigned f, const Packet& packet, unsigned k) {
     ++feed_counts[f][k];
     ++source_counts[packet.source][k];
+    if (k != PFH_CNT_DUPLICATES && k != PFH_CNT_LATE) return;
+
+    // Note old-session drops near a session end
+    FeedState& fs = feeds[f];
+    bool open = fs.window_from != kNever && packet.session_id == fs.window_session;
+    if (open && now() >= fs.window_from && (fs.window_to == kNever || now() <= fs.window_to)) {
+      count_either(f, packet.source, k);
+    } else if (fs.changing && packet.session_id == fs.session) {
+      while (!fs.recent_drops.empty() && fs.recent_drops.front().first + kDecisionSlack < now())
+        fs.recent_drops.pop_front();
+      fs.recent_drops.push_back({now(), {packet.source, k}});
+    }
+  }
+
+  void count_either(unsigned f, unsigned source, unsigned k) {
+    ++feed_either[f][k];
+    ++source_either[source][k];
+  }
+
+  // Open the window of the pending session end at cycle from. The block may
+  // end the session from the cycle the end falls due, so a copy decided up to
+  // kDecisionSlack cycles before can be late in the block.
+  void open_window(unsigned f, uint64_t from) {
+    FeedState& fs = feeds[f];
+    if (fs.window_from != kNever && fs.window_session == fs.session && fs.window_to == kNever) return;
+    fs.window_session = fs.session;
+    fs.window_from = from;
+    fs.window_to = kNever;
+    for (const auto& drop : fs.recent_drops)
+      if (drop.first >= from) count_either(f, drop.second.first, drop.second.second);
+    fs.recent_drops.clear();
   }
 
   void accept(unsigned f, Packet& packet) {
@@ -1001,6 +1064,15 @@ struct Model::Impl {
     FeedState& fs = feeds[f];
     uint64_t old_session = fs.session;
 
+    // Close the window kDeadlineSlack cycles after the end. The block may wait
+    // for the records in flight, and it may treat the old session as open while
+    // its held data drains, so with departures reported the window stays open
+    // until the session record has left. The model ends a waiting session in
+    // the cycle before the last record leaves, hence one more cycle.
+    open_window(f, now() > kDecisionSlack ? now() - kDecisionSlack : 0);
+    fs.window_to = follow_output ? kNever : now() + 1 + kDeadlineSlack;
+    fs.window_release = kNever;
+
     // Declare what the old session still misses
     while (!fs.gaps.empty()) {
       Gap gap = fs.gaps.front();
@@ -1029,7 +1101,14 @@ struct Model::Impl {
     pending.swap(fs.pending_new);
     fs.pending_units.clear();
     fs.pending_blocks = 0;
-    for (const PacketPtr& packet : pending) decide(f, packet, true);
+
+    // Decide the stored packets again, and date the gaps they open from their first decision,
+    // which decided them against the new session's units as in a current session
+    for (const PacketPtr& packet : pending) {
+      gap_opened_at = packet->pending_at;
+      decide(f, packet, true);
+      gap_opened_at = kNever;
+    }
   }
 
   void new_session_packet(unsigned f, const PacketPtr& packet, bool last_byte) {
@@ -1086,6 +1165,7 @@ struct Model::Impl {
       return;
     }
     fs.pending_new.push_back(packet);
+    packet->pending_at = now();
     fs.pending_blocks += packet->blocks;
     packet->resume = useful.front().first;
     for (const auto& range : useful) fs.pending_units[range.first] = range.second;
@@ -1118,6 +1198,7 @@ struct Model::Impl {
     FeedState& fs = feeds[f];
     if (!fs.changing || !fs.gaps.empty() || filling(fs)) return;
 
+    open_window(f, now() > kDecisionSlack ? now() - kDecisionSlack : 0);
     if (end_waits(f)) return;
     fs.last_deadline = now();
     complete_change(f, fs.new_session, fs.new_start);
@@ -1174,6 +1255,11 @@ struct Model::Impl {
         return;
       }
       uint64_t start = r.first_seen() ? first_seen_unit(packet, r) : r.first_sequence();
+
+      // With nothing missing the end falls due at this decision, and copies
+      // whose headers completed earlier were decided before it
+      if (fs.gaps.empty() && !filling(fs)) open_window(f, now());
+
       // The old session's held data drains behind a fill in flight, so the change waits for it
       if (fs.gaps.empty() && !filling(fs) && !end_waits(f)) {
         complete_change(f, packet.session_id, start);
@@ -2347,6 +2433,26 @@ const Counters& Model::source_counters(unsigned source) const {
 }
 const Counters& Model::feed_counters(unsigned feed) const { return impl_->feed_counts.at(feed); }
 
+const Counters& Model::source_either(unsigned source) const { return impl_->source_either.at(source); }
+
+const Counters& Model::feed_either(unsigned feed) const { return impl_->feed_either.at(feed); }
+
+void Model::read_slack(uint32_t addr, uint32_t* below, uint32_t* above) const {
+  *below = 0;
+  *above = 0;
+  for (unsigned k : {unsigned(PFH_CNT_DUPLICATES), unsigned(PFH_CNT_LATE)}) {
+    unsigned other = k == PFH_CNT_LATE ? PFH_CNT_DUPLICATES : PFH_CNT_LATE;
+    const Counters* either = nullptr;
+    for (unsigned s = 0; s < kSources && !either; ++s)
+      if (addr == PFH_REG_SRC_CNT_LO(s, k)) either = &impl_->source_either[s];
+    for (unsigned f = 0; f < impl_->build.feeds && !either; ++f)
+      if (addr == PFH_REG_FEED_CNT_LO(f, k)) either = &impl_->feed_either[f];
+    if (!either) continue;
+    *below = uint32_t((*either)[k]);
+    *above = uint32_t((*either)[other]);
+  }
+}
+
 uint64_t Model::next_sequence(unsigned feed) const { return impl_->feeds.at(feed).next; }
 uint64_t Model::session(unsigned feed) const { return impl_->feeds.at(feed).session; }
 unsigned Model::open_gaps(unsigned feed) const { return unsigned(impl_->feeds.at(feed).gaps.size()); }
@@ -2355,7 +2461,7 @@ bool Model::direct_mode(unsigned feed) const { return impl_->direct_mode(feed); 
 bool Model::flushing(unsigned feed) const { return impl_->flushing(feed); }
 
 void Model::follow_record_output() { impl_->follow_output = true; }
-void Model::record_left(unsigned feed) { impl_->record_left(feed); }
+void Model::record_left(unsigned feed, int kind) { impl_->record_left(feed, kind); }
 
 void Model::packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
                          const std::set<std::pair<unsigned, uint64_t>>& quota) {

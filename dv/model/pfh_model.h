@@ -271,9 +271,10 @@ class Model {
   // record_left for every record of the feed accepted at m_rec_tdata, in the
   // feed's order and at the cycle it was accepted. A bank is then known free
   // once the records of its last messages have left, instead of kRaceGuard
-  // cycles after their packets ended.
+  // cycles after their packets ended. kind, when given, is the record's kind,
+  // and a session record leaving closes the window of its session end.
   void follow_record_output();
-  void record_left(unsigned feed);
+  void record_left(unsigned feed, int kind = -1);
 
   // Sources (line, or kSourceRecovery) and ingress times of every packet
   // that has a record among the block's output, and the feed and first unit
@@ -297,6 +298,15 @@ class Model {
 
   // Expected counters
   const Counters& source_counters(unsigned source) const;
+
+  // How far below and above read_reg's value the block's read of a counter
+  // may lie. A copy of old-session units decided between the earliest and the
+  // latest point at which the block may end that session is a duplicate
+  // before the end and late after it, so each such copy may move one count
+  // between the two counters of its source and of its feed.
+  void read_slack(uint32_t addr, uint32_t* below, uint32_t* above) const;
+  const Counters& source_either(unsigned source) const;
+  const Counters& feed_either(unsigned feed) const;
   const Counters& feed_counters(unsigned feed) const;
 
   // Tracker state for checks

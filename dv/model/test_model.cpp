@@ -799,16 +799,18 @@ void test_quota() {
   pfh::Model model(pfh::Build::small());
   Options options;
   options.quota = 4;
-  options.high_water = 1;
+  options.high_water = 2;
   configure(model, 0, 1000, 3000, options);
   send(model, 0, 100, 1, 1000);
   send(model, 0, 102, 1, 1100);
   send(model, 0, 103, 1, 1200);
+  model.advance_to(1290);
+  expect_records(model, {expected_message(0, 100, 0, 1000)},
+                 "exactly HIGH_WATER blocks free declares nothing");
   send(model, 0, 104, 1, 1300);
   model.advance_to(1500);
   expect_records(model,
-                 {expected_message(0, 100, 0, 1000),
-                  expected_inserted(PFH_KIND_GAP, PFH_CAUSE_QUOTA, 101, 1),
+                 {expected_inserted(PFH_KIND_GAP, PFH_CAUSE_QUOTA, 101, 1),
                   expected_message(0, 102, 0, 1100), expected_message(0, 103, 0, 1200),
                   expected_message(0, 104, 0, 1300)},
                  "high water declares the gap");
@@ -920,7 +922,7 @@ void test_session() {
   // New session data reaching the high-water mark
   pfh::Model full(pfh::Build::small());
   options.quota = 4;
-  options.high_water = 1;
+  options.high_water = 2;
   configure(full, 0, 100000, 200000, options);
   send(full, 0, 100, 1, 1000, false, 1);
   send(full, 0, 102, 1, 1100, false, 1);
@@ -1502,6 +1504,121 @@ void test_session_end_wait() {
   direct.record_left(0);
   direct.advance_to(1400);
   check(direct.session(0) == 2, "session ends once the record has left");
+}
+
+// Gap of a pending session
+
+void test_pending_session_gap() {
+  std::printf("gap of a pending session\n");
+  Options options;
+  options.session = true;
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 1000, 5000, options);
+  send(model, 0, 100, 1, 1000, false, 1);
+  send(model, 0, 102, 1, 1100, false, 1);
+  send(model, 0, 500, 1, 1200, false, 2);
+  send(model, 0, 502, 1, 1300, false, 2);
+  send(model, 1, 101, 1, 1400, false, 1);
+
+  // Check that the gap at 501 keeps the deadline of the decision of 502
+  model.advance_to(1300 + 1000 - pfh::kRaceGuard);
+  check(model.session(0) == 2, "old session ended once 101 arrived");
+  check(model.requests(0).empty(), "no request before the hold time of 501");
+  model.advance_to(1300 + 1000 + pfh::kDecisionSlack);
+  check_value(model.requests(0).size(), 1, "request for 501 one hold time after 502 was decided");
+  if (!model.requests(0).empty()) {
+    check_value(model.requests(0).front().session, 2, "request names the new session");
+    check_value(model.requests(0).front().first, 501, "request names 501");
+  }
+}
+
+// Copies around a session end
+
+void test_session_end_window() {
+  std::printf("copies around a session end may count either way\n");
+  Options options;
+  options.session = true;
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  configure(model, 0, 5000, 20000, options);
+  send(model, 0, 100, 1, 1000, false, 1);
+  send(model, 0, 102, 1, 1100, false, 1);
+  send(model, 0, 500, 1, 1200, false, 2);
+
+  // Check that a copy well before the end falls due counts exactly
+  send(model, 1, 100, 1, 1250, false, 1);
+  model.advance_to(1400);
+  check_value(model.feed_either(0)[PFH_CNT_DUPLICATES], 0, "copy long before the end counts exactly");
+
+  // Fill the gap, so the end falls due, with a copy decided just before it
+  send(model, 1, 102, 1, 1460, false, 1);
+  send(model, 1, 101, 1, 1500, false, 1);
+  model.advance_to(1550);
+  check_value(model.feed_either(0)[PFH_CNT_DUPLICATES], 1, "copy just before the end falls due");
+
+  // Check a copy while the records are in flight
+  send(model, 0, 101, 1, 1600, false, 1);
+  model.advance_to(1700);
+  check_value(model.feed_either(0)[PFH_CNT_DUPLICATES], 2, "copy during the wait");
+  size_t released = model.records(0).size();
+  for (size_t i = 0; i < released; ++i) model.record_left(0);
+  model.advance_to(1710);
+  check(model.session(0) == 2, "session ended once the records left");
+  for (size_t i = released; i < model.records(0).size(); ++i) model.record_left(0);
+
+  // Check a late copy just after the end and one past the window
+  send(model, 1, 102, 1, 1740, false, 1);
+  model.advance_to(1800);
+  check_value(model.feed_either(0)[PFH_CNT_LATE], 1, "late copy inside the window");
+  send(model, 0, 100, 1, 1900, false, 1);
+  model.advance_to(2000);
+  check_value(model.feed_either(0)[PFH_CNT_LATE], 1, "late copy past the window counts exactly");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 3, "duplicates");
+  check_value(model.feed_counters(0)[PFH_CNT_LATE], 2, "late copies");
+  check_value(model.source_either(1)[PFH_CNT_DUPLICATES], 1, "line 1 copy either way");
+  check_value(model.source_either(0)[PFH_CNT_DUPLICATES], 1, "line 0 copy either way");
+  uint32_t below = 0, above = 0;
+  model.read_slack(PFH_REG_FEED_CNT_LO(0, PFH_CNT_DUPLICATES), &below, &above);
+  check(below == 2 && above == 1, "feed duplicates may read 2 lower or 1 higher");
+  model.read_slack(PFH_REG_FEED_CNT_LO(0, PFH_CNT_LATE), &below, &above);
+  check(below == 1 && above == 2, "feed late copies may read 1 lower or 2 higher");
+  model.read_slack(PFH_REG_FEED_CNT_LO(0, PFH_CNT_GAPS), &below, &above);
+  check(below == 0 && above == 0, "other counters exact");
+
+  // An end forced by the quota may wait in the block for the records in flight
+  pfh::Model forced(pfh::Build::small());
+  forced.follow_record_output();
+  Options small_quota = options;
+  small_quota.quota = 4;
+  small_quota.high_water = 2;
+  configure(forced, 0, 100000, 200000, small_quota);
+  send(forced, 0, 100, 1, 1000, false, 1);
+  send(forced, 0, 102, 1, 1100, false, 1);
+  send(forced, 0, 500, 1, 1300, false, 2);
+  send(forced, 0, 501, 1, 1400, false, 2);
+  forced.advance_to(1490);
+  check(forced.session(0) == 2, "quota ends the session at once in the model");
+  send(forced, 1, 100, 1, 1600, false, 1);
+  forced.advance_to(1700);
+  check_value(forced.feed_either(0)[PFH_CNT_LATE], 1, "copy while the records are in flight either way");
+  size_t forced_released = forced.records(0).size();
+  for (size_t i = 0; i < forced_released; ++i) forced.record_left(0);
+  send(forced, 1, 102, 1, 1900, false, 1);
+  forced.advance_to(2000);
+  check_value(forced.feed_either(0)[PFH_CNT_LATE], 1, "copy once the records have left counts exactly");
+  check_value(forced.feed_counters(0)[PFH_CNT_LATE], 2, "both copies late in the model");
+
+  // A change with nothing missing falls due at the new session's decision
+  pfh::Model direct(pfh::Build::small());
+  direct.follow_record_output();
+  configure(direct, 0, 5000, 20000, options);
+  send(direct, 0, 100, 1, 1000, false, 1);
+  send(direct, 1, 100, 1, 1050, false, 1);
+  send(direct, 0, 500, 1, 1100, false, 2);
+  send(direct, 1, 100, 1, 1200, false, 1);
+  direct.advance_to(1300);
+  check_value(direct.feed_counters(0)[PFH_CNT_DUPLICATES], 2, "both copies duplicates in the model");
+  check_value(direct.feed_either(0)[PFH_CNT_DUPLICATES], 1, "only the copy after the new session's header either way");
 }
 
 // Header order with room in every verdict queue
@@ -2166,6 +2283,8 @@ int main() {
   test_full_table_give_back();
   test_pending_session_copies();
   test_session_end_wait();
+  test_session_end_window();
+  test_pending_session_gap();
   test_header_order_one_cycle();
   test_defer_order();
   test_drain_copies();

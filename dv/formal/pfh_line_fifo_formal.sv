@@ -99,6 +99,13 @@ module pfh_line_fifo_formal
     in_bus.beat_stamp_early = '0;
     in_bus.beat_stamp_late = '0;
     in_bus.beat_split = '0;
+    in_bus.held_valid = 1'b0;
+    in_bus.held_data = '0;
+    in_bus.held_bytes = '0;
+    in_bus.held_last = 1'b0;
+    in_bus.held_stamp_early = '0;
+    in_bus.held_stamp_late = '0;
+    in_bus.held_split = '0;
   end
 
   // Drive the verdict bus and the readers

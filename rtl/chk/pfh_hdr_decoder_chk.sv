@@ -13,6 +13,7 @@ module pfh_hdr_decoder_chk
     input logic start,
     input logic beat,
     input logic beat_last,
+    input logic held_complete,
 
     // Descriptor queue
     input logic                desc_room,
@@ -67,6 +68,10 @@ module pfh_hdr_decoder_chk
   a_beat_in_packet :
   assert property (@(posedge clk) disable iff (!rst_n) beat |-> in_packet || start);
 
+  // Held bytes complete only the header of a started packet, never one of a frame not yet admitted
+  a_held_in_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) held_complete |-> in_packet || start);
+
   a_start_between_packets :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !in_packet);
 
@@ -109,19 +114,20 @@ bind pfh_hdr_decoder pfh_hdr_decoder_chk #(
     .QDEPTH(QDEPTH),
     .Q_W   (Q_W)
 ) u_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .start     (start),
-    .beat      (beat),
-    .beat_last (in.beat_last),
-    .desc_room (in.desc_room),
-    .q_count   (q_count),
-    .head_valid(head.valid),
-    .head_stamp(head.desc.stamp),
-    .head_desc (head.desc),
-    .pop       (pop),
-    .q_rd      (q_rd),
-    .y_valid   (y_valid),
-    .y_idx     (y_idx),
-    .y_desc    (y_desc)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (start),
+    .beat         (beat),
+    .beat_last    (in.beat_last),
+    .held_complete(complete && !beat_done),
+    .desc_room    (in.desc_room),
+    .q_count      (q_count),
+    .head_valid   (head.valid),
+    .head_stamp   (head.desc.stamp),
+    .head_desc    (head.desc),
+    .pop          (pop),
+    .q_rd         (q_rd),
+    .y_valid      (y_valid),
+    .y_idx        (y_idx),
+    .y_desc       (y_desc)
 );

@@ -23,6 +23,16 @@ interface pfh_ingress_if;
   cyc_t                     beat_stamp_late;
   logic       [        3:0] beat_split;
 
+  // Payload bytes the filter holds that no payload beat carries yet, at
+  // lane 0 and in the same form as a beat
+  logic                     held_valid;
+  logic       [LINE_DW-1:0] held_data;
+  logic       [        3:0] held_bytes;
+  logic                     held_last;
+  cyc_t                     held_stamp_early;
+  cyc_t                     held_stamp_late;
+  logic       [        3:0] held_split;
+
   modport filter(
       input free_bytes,
       input desc_room,
@@ -36,7 +46,14 @@ interface pfh_ingress_if;
       output beat_error,
       output beat_stamp_early,
       output beat_stamp_late,
-      output beat_split
+      output beat_split,
+      output held_valid,
+      output held_data,
+      output held_bytes,
+      output held_last,
+      output held_stamp_early,
+      output held_stamp_late,
+      output held_split
   );
 
   modport fifo(
@@ -63,6 +80,13 @@ interface pfh_ingress_if;
       input beat_error,
       input beat_stamp_early,
       input beat_stamp_late,
-      input beat_split
+      input beat_split,
+      input held_valid,
+      input held_data,
+      input held_bytes,
+      input held_last,
+      input held_stamp_early,
+      input held_stamp_late,
+      input held_split
   );
 endinterface

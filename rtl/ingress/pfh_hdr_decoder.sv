@@ -102,6 +102,11 @@ module pfh_hdr_decoder
   logic       [BYTES_W-1:0] bytes_after;
   logic       [        7:0] cur_hdr_len;
   logic                     complete;
+  logic                     beat_done;
+  logic                     held_done;
+  logic       [        3:0] held_beat;
+  logic       [BYTES_W-1:0] bytes_now;
+  logic       [BYTES_W-1:0] bytes_held;
   logic       [    Q_W-1:0] tail_rel;
   logic                     tail_in_queue;
 
@@ -132,8 +137,18 @@ module pfh_hdr_decoder
   end
 
   // The recovery input learns its length only at the tail, so its header completes there
-  assign complete = beat && !cur_hdr_done
-      && (in.beat_last || (!RECOVERY && (bytes_after >= BYTES_W'(cur_hdr_len))));
+  assign beat_done = beat && (in.beat_last || (!RECOVERY && (bytes_after >= BYTES_W'(cur_hdr_len))));
+
+  // Complete a line header from the bytes the filter still holds, so that a pause in the frame or
+  // bytes after the datagram never show the head late. A line beat is never refused, so
+  // beat_valid stands for a taken beat here and keeps the FIFO's ready out of the field select.
+  assign bytes_now = in.beat_valid ? bytes_after : cur_bytes;
+  assign bytes_held = bytes_now + ((!RECOVERY && in.held_valid) ? BYTES_W'(in.held_bytes) : '0);
+  assign held_beat = (in.beat_valid && (cur_beat != 4'(BEAT_MAX))) ? cur_beat + 4'd1 : cur_beat;
+  assign held_done = !RECOVERY && in.held_valid
+      && (in.held_last || (bytes_held >= BYTES_W'(cur_hdr_len)));
+
+  assign complete = !cur_hdr_done && (beat_done || held_done);
 
   // Stamp the port cycle of the beat that held the last header byte, which is the earlier of the
   // two port beats when that byte lies in the low part of a realigned beat
@@ -141,6 +156,9 @@ module pfh_hdr_decoder
   logic [BYTES_W-1:0] hdr_end;
   logic [BYTES_W-1:0] hdr_in_beat;
   logic               hdr_early;
+  logic [BYTES_W-1:0] held_end;
+  logic [BYTES_W-1:0] hdr_in_held;
+  logic               held_early;
   cyc_t               stamp_now;
 
   always_comb begin
@@ -148,22 +166,28 @@ module pfh_hdr_decoder
     hdr_end = (bytes_after < hdr_need) ? bytes_after : hdr_need;
     hdr_in_beat = hdr_end - cur_bytes;
     hdr_early = (hdr_in_beat != '0) && (hdr_in_beat <= BYTES_W'(in.beat_split));
+    held_end = (bytes_held < hdr_need) ? bytes_held : hdr_need;
+    hdr_in_held = held_end - bytes_now;
+    held_early = (hdr_in_held != '0) && (hdr_in_held <= BYTES_W'(in.held_split));
     if (RECOVERY) stamp_now = cycle;
-    else stamp_now = hdr_early ? in.beat_stamp_early : in.beat_stamp_late;
+    else if (beat_done) stamp_now = hdr_early ? in.beat_stamp_early : in.beat_stamp_late;
+    else stamp_now = held_early ? in.held_stamp_early : in.held_stamp_late;
   end
 
   assign tail_rel = cur_idx - q_rd;
   assign tail_in_queue = (Q_W + 1)'(tail_rel) < q_count;
 
+  // Leave reset with the header counted as done, so that the held bytes of a frame seen before its
+  // admission complete no header in a decoder that has had no packet yet
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pk_hdr_done <= 1'b0;
+      pk_hdr_done <= 1'b1;
       pk_idx      <= '0;
       pk_bytes    <= '0;
       pk_beat     <= '0;
     end else begin
       if (start) pk_idx <= q_wr;
-      if (start || beat) begin
+      if (start || beat || complete) begin
         pk_hdr_done <= cur_hdr_done || complete;
         pk_bytes    <= beat ? bytes_after : cur_bytes;
         pk_beat     <= (beat && (cur_beat != 4'(BEAT_MAX))) ? cur_beat + 4'd1 : cur_beat;
@@ -175,6 +199,22 @@ module pfh_hdr_decoder
   assign session_bytes = field_bytes(raw_session, cur_session_field.offset, cur_beat, in.beat_data);
   assign seq_bytes = field_bytes(raw_seq, cur_seq_field.offset, cur_beat, in.beat_data);
   assign count_bytes = field_bytes(raw_count, cur_count_field.offset, cur_beat, in.beat_data);
+
+  // Add the held bytes for a header that completes from them
+  logic [63:0] session_held;
+  logic [63:0] seq_held;
+  logic [63:0] count_held;
+
+  always_comb begin
+    session_held = in.beat_valid ? session_bytes : raw_session;
+    seq_held = in.beat_valid ? seq_bytes : raw_seq;
+    count_held = in.beat_valid ? count_bytes : raw_count;
+    if (!RECOVERY && in.held_valid) begin
+      session_held = field_bytes(session_held, cur_session_field.offset, held_beat, in.held_data);
+      seq_held = field_bytes(seq_held, cur_seq_field.offset, held_beat, in.held_data);
+      count_held = field_bytes(count_held, cur_count_field.offset, held_beat, in.held_data);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (start) begin
@@ -197,7 +237,7 @@ module pfh_hdr_decoder
   logic [PROD_W-1:0] needed_now;
 
   always_comb begin
-    count_now  = field_value(count_bytes, cur_count_field);
+    count_now  = field_value(count_held, cur_count_field);
     count_sat  = (count_now[31:LEN_W] != '0) ? SAT_W'(1 << LEN_W) : SAT_W'(count_now[LEN_W-1:0]);
     needed_now = PROD_W'(count_sat) * PROD_W'(cur_min_len);
   end
@@ -231,14 +271,14 @@ module pfh_hdr_decoder
   always_ff @(posedge clk) begin
     if (complete) begin
       y_idx     <= cur_idx;
-      y_short   <= bytes_after < BYTES_W'(cur_hdr_len);
+      y_short   <= bytes_held < BYTES_W'(cur_hdr_len);
       y_feed    <= cur_feed;
       y_side_b  <= start ? in.start.side_b : pk_side_b;
       y_len     <= len_now;
       y_time    <= start ? in.start.ingress_time : pk_time;
       y_stamp   <= stamp_now;
-      y_session <= cur_session_field.present ? field_value(session_bytes, cur_session_field) : '0;
-      y_seq     <= field_value(seq_bytes, cur_seq_field);
+      y_session <= cur_session_field.present ? field_value(session_held, cur_session_field) : '0;
+      y_seq     <= field_value(seq_held, cur_seq_field);
       y_count   <= count_now[COUNT_W-1:0];
       y_needed  <= needed_now;
     end

@@ -221,7 +221,14 @@ module pfh_ingress_filter
       .beat_error      (out.beat_error),
       .beat_stamp_early(out.beat_stamp_early),
       .beat_stamp_late (out.beat_stamp_late),
-      .beat_split      (out.beat_split)
+      .beat_split      (out.beat_split),
+      .held_valid      (out.held_valid),
+      .held_data       (out.held_data),
+      .held_bytes      (out.held_bytes),
+      .held_last       (out.held_last),
+      .held_stamp_early(out.held_stamp_early),
+      .held_stamp_late (out.held_stamp_late),
+      .held_split      (out.held_split)
   );
 
   // Register the packet start and the counts

@@ -34,7 +34,16 @@ module pfh_ingress_realign
     output logic               beat_error,
     output cyc_t               beat_stamp_early,
     output cyc_t               beat_stamp_late,
-    output logic [        3:0] beat_split
+    output logic [        3:0] beat_split,
+
+    // Payload bytes held for a later FIFO beat
+    output logic               held_valid,
+    output logic [LINE_DW-1:0] held_data,
+    output logic [        3:0] held_bytes,
+    output logic               held_last,
+    output cyc_t               held_stamp_early,
+    output cyc_t               held_stamp_late,
+    output logic [        3:0] held_split
 );
 
   logic               pay_active;
@@ -197,6 +206,25 @@ module pfh_ingress_realign
       beat_stamp_early <= fin_stamp_early;
       beat_stamp_late  <= fin_stamp_late;
       beat_split       <= fin_split;
+    end
+  end
+
+  // Show the bytes held for a later FIFO beat
+  always_comb begin
+    held_valid = fin_valid || pay_active;
+    held_last  = fin_valid;
+    if (fin_valid) begin
+      held_data        = fin_data;
+      held_bytes       = fin_bytes;
+      held_stamp_early = fin_stamp_early;
+      held_stamp_late  = fin_stamp_late;
+      held_split       = fin_split;
+    end else begin
+      held_data        = LINE_DW'(carry);
+      held_bytes       = offset6 ? 4'd2 : 4'd6;
+      held_stamp_early = carry_stamp;
+      held_stamp_late  = carry_stamp;
+      held_split       = held_bytes;
     end
   end
 

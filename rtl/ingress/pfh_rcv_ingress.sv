@@ -133,6 +133,13 @@ module pfh_rcv_ingress
     out.beat_stamp_early = '0;
     out.beat_stamp_late = '0;
     out.beat_split = '0;
+    out.held_valid = 1'b0;
+    out.held_data = '0;
+    out.held_bytes = '0;
+    out.held_last = 1'b0;
+    out.held_stamp_early = '0;
+    out.held_stamp_late = '0;
+    out.held_split = '0;
     if (empty_q) begin
       out.beat_valid = 1'b1;
       out.beat_bytes = '0;

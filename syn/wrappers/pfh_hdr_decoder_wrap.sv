@@ -23,6 +23,16 @@ module pfh_hdr_decoder_wrap
     input  logic       [          3:0] in_beat_bytes,
     input  logic                       in_beat_last,
     input  logic                       in_beat_error,
+    input  cyc_t                       in_beat_stamp_early,
+    input  cyc_t                       in_beat_stamp_late,
+    input  logic       [          3:0] in_beat_split,
+    input  logic                       in_held_valid,
+    input  logic       [  LINE_DW-1:0] in_held_data,
+    input  logic       [          3:0] in_held_bytes,
+    input  logic                       in_held_last,
+    input  cyc_t                       in_held_stamp_early,
+    input  cyc_t                       in_held_stamp_late,
+    input  logic       [          3:0] in_held_split,
     output logic                       in_desc_room,
     input  feed_cfg_t  [NUM_FEEDS-1:0] cfg_feed,
     input  logic       [NUM_FEEDS-1:0] pop_valid,
@@ -42,16 +52,26 @@ module pfh_hdr_decoder_wrap
   pfh_head_if head ();
 
   // Connect the snooped stream
-  assign in.start_valid = in_start_valid;
-  assign in.start       = in_start;
-  assign in.beat_valid  = in_beat_valid;
-  assign in.beat_ready  = in_beat_ready;
-  assign in.beat_data   = in_beat_data;
-  assign in.beat_bytes  = in_beat_bytes;
-  assign in.beat_last   = in_beat_last;
-  assign in.beat_error  = in_beat_error;
-  assign in.free_bytes  = '0;
-  assign in_desc_room   = in.desc_room;
+  assign in.start_valid      = in_start_valid;
+  assign in.start            = in_start;
+  assign in.beat_valid       = in_beat_valid;
+  assign in.beat_ready       = in_beat_ready;
+  assign in.beat_data        = in_beat_data;
+  assign in.beat_bytes       = in_beat_bytes;
+  assign in.beat_last        = in_beat_last;
+  assign in.beat_error       = in_beat_error;
+  assign in.beat_stamp_early = in_beat_stamp_early;
+  assign in.beat_stamp_late  = in_beat_stamp_late;
+  assign in.beat_split       = in_beat_split;
+  assign in.held_valid       = in_held_valid;
+  assign in.held_data        = in_held_data;
+  assign in.held_bytes       = in_held_bytes;
+  assign in.held_last        = in_held_last;
+  assign in.held_stamp_early = in_held_stamp_early;
+  assign in.held_stamp_late  = in_held_stamp_late;
+  assign in.held_split       = in_held_split;
+  assign in.free_bytes       = '0;
+  assign in_desc_room        = in.desc_room;
 
   // Drive configuration, only the feed settings are read
   for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_feed

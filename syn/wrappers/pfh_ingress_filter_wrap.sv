@@ -34,6 +34,16 @@ module pfh_ingress_filter_wrap
     output logic          [        3:0] out_beat_bytes,
     output logic                        out_beat_last,
     output logic                        out_beat_error,
+    output cyc_t                        out_beat_stamp_early,
+    output cyc_t                        out_beat_stamp_late,
+    output logic          [        3:0] out_beat_split,
+    output logic                        out_held_valid,
+    output logic          [LINE_DW-1:0] out_held_data,
+    output logic          [        3:0] out_held_bytes,
+    output logic                        out_held_last,
+    output cyc_t                        out_held_stamp_early,
+    output cyc_t                        out_held_stamp_late,
+    output logic          [        3:0] out_held_split,
     output cnt_evt_t                    cnt_src_ingress
 );
 
@@ -56,24 +66,34 @@ module pfh_ingress_filter_wrap
   for (genvar slot = 0; slot < PROTO_SLOTS; slot++) begin : g_slot
     assign cfg.slot[slot] = '0;
   end
-  assign cfg.cycle       = cfg_cycle;
-  assign cfg.step_limit  = '0;
-  assign cfg.mt_wr_valid = 1'b0;
-  assign cfg.mt_wr_index = '0;
-  assign cfg.mt_wr_entry = '0;
+  assign cfg.cycle            = cfg_cycle;
+  assign cfg.step_limit       = '0;
+  assign cfg.mt_wr_valid      = 1'b0;
+  assign cfg.mt_wr_index      = '0;
+  assign cfg.mt_wr_entry      = '0;
 
   // Connect line FIFO side
-  assign out.free_bytes  = out_free_bytes;
-  assign out.desc_room   = out_desc_room;
-  assign out_start_valid = out.start_valid;
-  assign out_start       = out.start;
-  assign out_beat_valid  = out.beat_valid;
-  assign out.beat_ready  = out_beat_ready;
-  assign out_beat_data   = out.beat_data;
-  assign out_beat_bytes  = out.beat_bytes;
-  assign out_beat_last   = out.beat_last;
-  assign out_beat_error  = out.beat_error;
-  assign cnt_src_ingress = cnt.events;
+  assign out.free_bytes       = out_free_bytes;
+  assign out.desc_room        = out_desc_room;
+  assign out_start_valid      = out.start_valid;
+  assign out_start            = out.start;
+  assign out_beat_valid       = out.beat_valid;
+  assign out.beat_ready       = out_beat_ready;
+  assign out_beat_data        = out.beat_data;
+  assign out_beat_bytes       = out.beat_bytes;
+  assign out_beat_last        = out.beat_last;
+  assign out_beat_error       = out.beat_error;
+  assign out_beat_stamp_early = out.beat_stamp_early;
+  assign out_beat_stamp_late  = out.beat_stamp_late;
+  assign out_beat_split       = out.beat_split;
+  assign out_held_valid       = out.held_valid;
+  assign out_held_data        = out.held_data;
+  assign out_held_bytes       = out.held_bytes;
+  assign out_held_last        = out.held_last;
+  assign out_held_stamp_early = out.held_stamp_early;
+  assign out_held_stamp_late  = out.held_stamp_late;
+  assign out_held_split       = out.held_split;
+  assign cnt_src_ingress      = cnt.events;
 
   pfh_ingress_filter u_filter (
       .clk      (clk),

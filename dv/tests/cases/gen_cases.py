@@ -784,6 +784,10 @@ def main():
     # Write the held-mode corner cases
     from gen_held import write_cases as write_held_cases
     write_held_cases(args.out, args.seed + 40)
+
+    # Write the header order and 64-bit sequence cases
+    from gen_order import write_cases as write_order_cases
+    write_order_cases(args.out, args.seed + 60)
     return 0
 
 

@@ -615,3 +615,49 @@ change was reviewed before it was built, with the cases below.
      - ``rep_index`` and the entry count come from the registered summary.
      - The assertion ``a_commit_summary``, and the top-level tests
        ``ooo_framing`` and ``give_back_fill``.
+
+Header completion from held bytes
+---------------------------------
+
+The realigner shows the payload bytes that it holds for a later FIFO beat
+(the carry of the last port beat, or the final beat kept until the frame
+ends), and a line decoder completes the header from them. A line head is
+then shown 4 cycles after the port cycle of the byte that completes its
+header, or 5 cycles when that byte lies in the decision beat, whatever the
+line does after that byte. This change was reviewed before it was built,
+with the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The first frame on a line after reset reaches its decision beat with
+       a payload that ends in that beat, or with decision-beat bytes that
+       cover the header length of the stale feed. Its held bytes are shown
+       before the frame is admitted, and the decoder, whose header flag
+       left reset clear, would complete a header for no packet or
+       complete the first entry twice.
+     - Major
+     - The header flag leaves reset set, so an idle decoder counts as done
+       and held bytes complete only the header of a started packet, which
+       the decoder checker asserts (``a_held_in_packet``).
+     - The assertion in every top-level test, including ``reset_traffic``.
+       No test sends an empty payload as the first frame after a reset
+       yet.
+   * - The unit wrappers of the decoder and the filter left the header
+       stamps and the held bytes unconnected, so unit synthesis did not
+       time the new paths. Taking the held byte index from the taken beat
+       would also put the line FIFO's ready on the decoder's worst path,
+       through the count select into the multiplier.
+     - Minor
+     - Both wrappers carry the stamps, the split and the held bytes as
+       ports, and the held byte index follows ``beat_valid`` alone, since
+       a line beat is never refused.
+     - Unit synthesis and floorplan of ``pfh_hdr_decoder`` (large build)
+       timed by ``paths.tcl``. The worst setup slack at WC is +165 ps, on
+       the path from ``in_start_valid`` into ``y_needed``, and 37
+       endpoints have less than 235 ps.

@@ -844,7 +844,7 @@ void test_quota_publish_request() {
   pfh::Model model(pfh::Build::small());
   Options options;
   options.quota = 4;
-  options.high_water = 1;
+  options.high_water = 2;
   configure(model, PFH_FEED_CTRL_PUBLISH, 1000, 5000, options);
   send(model, 0, 100, 1, 1000);
   send(model, 0, 102, 1, 1100);

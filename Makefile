@@ -85,35 +85,61 @@ clean:
 FLOW_HOME ?= /opt/orfs/flow
 SYN_OUT ?= $(abspath $(OUT))/syn
 SYN_BUILD ?= large
-PNR_UNITS ?= pfh_ingress_filter pfh_hdr_decoder pfh_msg_framer pfh_seq_tracker pfh_fx_engine \
-             pfh_record_seq pfh_reorder_store pfh_csr
 ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-       DESIGN_CONFIG=$(abspath syn/config.mk) BUILD=$(SYN_BUILD) NUM_CORES=$(shell nproc)
+       DESIGN_CONFIG=$(abspath syn/config.mk) NUM_CORES=$(shell nproc)
 PATHS = run RUN_SCRIPT=$(abspath syn/paths.tcl)
 
-.PHONY: synth pnr $(addprefix pnr-,$(PNR_UNITS))
+# Parts of the units past 60,000 cells
+PARTS_pfh_fx_engine := pfh_fx_ucode_store pfh_fx_msg_buffers pfh_fx_fetch pfh_fx_converter \
+                       pfh_fx_results
+PARTS_pfh_seq_tracker := pfh_gap_ctrl pfh_seq_arb pfh_seq_event pfh_seq_queue pfh_seq_order \
+                         pfh_seq_abandoned
+PARTS_pfh_reorder_store := pfh_store_writer pfh_store_reader pfh_store_banks pfh_store_links \
+                           pfh_store_free_list
+
+# Split the units that are past 60,000 cells in the selected build
+PNR_SPLIT_large := pfh_fx_engine pfh_seq_tracker pfh_reorder_store
+PNR_SPLIT_small := pfh_fx_engine
+PNR_SPLIT := $(PNR_SPLIT_$(SYN_BUILD))
+
+# The dispatch has no parts, so it is laid out whole with the small build's sizes
+PNR_BUILD_pfh_engine_dispatch := small
+
+PNR_ALL := pfh_ingress_filter pfh_match_table pfh_line_fifo pfh_hdr_decoder pfh_rcv_ingress \
+           pfh_seq_tracker pfh_feed_sched pfh_msg_framer pfh_feed_flush pfh_reorder_store \
+           pfh_req_out pfh_engine_dispatch pfh_fx_engine pfh_record_seq pfh_csr
+PNR_UNITS ?= $(PNR_ALL)
+PNR_WHOLE := $(filter-out $(PNR_SPLIT),$(PNR_ALL)) \
+             $(foreach unit,$(PNR_SPLIT),$(PARTS_$(unit)))
+
+.PHONY: synth pnr $(addprefix pnr-,$(PNR_ALL) $(PNR_WHOLE))
 
 # Synthesize and time the full-size top
 synth:
 	@echo "synth: pfh_top $(SYN_BUILD) build"
-	$(ORFS) UNIT=pfh_top WORK_HOME=$(SYN_OUT)/pfh_top_$(SYN_BUILD) synth-report
+	$(ORFS) UNIT=pfh_top BUILD=$(SYN_BUILD) WORK_HOME=$(SYN_OUT)/pfh_top_$(SYN_BUILD) synth-report
 	@echo "synth: whole-netlist check"
 	python3 syn/netlist_check.py $(SYN_BUILD) $(SYN_OUT)/pfh_top_$(SYN_BUILD)
 	@echo "synth: first floorplan step"
-	$(ORFS) UNIT=pfh_top WORK_HOME=$(SYN_OUT)/pfh_top_$(SYN_BUILD) do-2_1_floorplan
+	$(ORFS) UNIT=pfh_top BUILD=$(SYN_BUILD) WORK_HOME=$(SYN_OUT)/pfh_top_$(SYN_BUILD) do-2_1_floorplan
 	@echo "synth: worst paths"
-	$(ORFS) UNIT=pfh_top WORK_HOME=$(SYN_OUT)/pfh_top_$(SYN_BUILD) $(PATHS) \
+	$(ORFS) UNIT=pfh_top BUILD=$(SYN_BUILD) WORK_HOME=$(SYN_OUT)/pfh_top_$(SYN_BUILD) $(PATHS) \
 		PATHS_ODB=2_1_floorplan.odb PATHS_SDC=2_1_floorplan.sdc RUN_LOG_NAME_STEM=paths_floorplan
 
 # Lay out units one by one
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	@echo "pnr: $* $(SYN_BUILD) build"
-	$(ORFS) UNIT=$* WORK_HOME=$(SYN_OUT)/$*_$(SYN_BUILD)
+$(foreach unit,$(PNR_SPLIT),$(eval pnr-$(unit): $(addprefix pnr-,$(PARTS_$(unit)))))
+
+pnr-%: PNR_BUILD = $(or $(PNR_BUILD_$*),$(SYN_BUILD))
+pnr-%: PNR_HOME = $(SYN_OUT)/$*_$(PNR_BUILD)
+
+$(addprefix pnr-,$(PNR_WHOLE)): pnr-%:
+	@echo "pnr: $* $(PNR_BUILD) build"
+	$(ORFS) UNIT=$* BUILD=$(PNR_BUILD) WORK_HOME=$(PNR_HOME)
 	@echo "pnr: $* routed timing"
-	$(ORFS) UNIT=$* WORK_HOME=$(SYN_OUT)/$*_$(SYN_BUILD) $(PATHS) \
+	$(ORFS) UNIT=$* BUILD=$(PNR_BUILD) WORK_HOME=$(PNR_HOME) $(PATHS) \
 		PATHS_ODB=6_final.odb PATHS_SDC=6_final.sdc PATHS_SPEF=6_final.spef PATHS_STRICT=1 \
 		RUN_LOG_NAME_STEM=paths_final
 	@echo "pnr: $* router violations"
-	test ! -s $(SYN_OUT)/$*_$(SYN_BUILD)/reports/asap7/$*_$(SYN_BUILD)/base/5_route_drc.rpt
+	test ! -s $(PNR_HOME)/reports/asap7/$*_$(PNR_BUILD)/base/5_route_drc.rpt

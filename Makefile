@@ -85,8 +85,9 @@ clean:
 FLOW_HOME ?= /opt/orfs/flow
 SYN_OUT ?= $(abspath $(OUT))/syn
 SYN_BUILD ?= large
+NUM_CORES ?= $(shell nproc)
 ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-       DESIGN_CONFIG=$(abspath syn/config.mk) NUM_CORES=$(shell nproc)
+       DESIGN_CONFIG=$(abspath syn/config.mk) NUM_CORES=$(NUM_CORES)
 PATHS = run RUN_SCRIPT=$(abspath syn/paths.tcl)
 
 # Parts of the units past 60,000 cells

@@ -6,14 +6,81 @@ set clock_period 2353
 # Create core clock
 create_clock -name core_clk -period $clock_period [get_ports $clock_port]
 
-# Set port budgets
+# Share every port path between driver and receiver
+# A driver and its receiver split one period, so a path between two units laid
+# out alone fits the clock once both sign off. A port launched from a register
+# (configuration, gap table, request queue head, link writes, end reports)
+# leaves a fifth of the period to its driver. Every other port is split evenly,
+# and a path from an input straight to an output gets no time of its own.
 set data_inputs [delete_from_list [all_inputs] [get_ports $clock_port]]
-set input_max [expr {0.30 * $clock_period}]
-set input_min 50
-set output_max [expr {0.30 * $clock_period}]
-set output_min 0
+set even_share [expr {0.5 * $clock_period}]
+set registered_share [expr {0.2 * $clock_period}]
 
-set_input_delay -clock core_clk -max $input_max $data_inputs
+set registered_ports [dict create \
+  pfh_csr_wrap            {cfg_*} \
+  pfh_gap_ctrl_wrap       {cfg_* gap_valid gap_state gap_first gap_stop gap_prev_valid gap_prev
+                           gap_next_valid gap_next gap_hold_due gap_abandon_due gap_count gap_newer
+                           gap_owed gap_boundary_due gap_req_room req_valid req_session req_first
+                           req_count req_queued} \
+  pfh_seq_tracker_wrap    {cfg_* store_link_* end_valid end_report req_valid req_session
+                           req_first req_count req_queued} \
+  pfh_seq_queue_wrap      {enable gap_valid gap_newer gap_next_valid gap_prev_valid gap_next
+                           gap_prev} \
+  pfh_seq_event_wrap      {enable policy gap_state gap_abandon_due gap_hold_due gap_owed
+                           gap_req_room gap_boundary_due} \
+  pfh_seq_order_wrap      {enable now} \
+  pfh_seq_abandoned_wrap  {enable} \
+  pfh_req_out_wrap        {req_valid req_session req_first req_count} \
+  pfh_feed_flush_wrap     {feed_cfg request_valid} \
+  pfh_msg_framer_wrap     {feed_cfg end_valid end_report} \
+  pfh_reorder_store_wrap  {ctl_link_*} \
+  pfh_store_links_wrap    {plink_wr_*} \
+  pfh_fx_fetch_wrap       {step_limit} \
+  pfh_fx_msg_buffers_wrap {cfg_*} \
+  pfh_fx_engine_wrap      {cfg_*} \
+  pfh_hdr_decoder_wrap    {cfg_*} \
+  pfh_ingress_filter_wrap {cfg_*} \
+  pfh_match_table_wrap    {cfg_*} \
+  pfh_feed_sched_wrap     {cfg_*} \
+  pfh_record_seq_wrap     {cfg_*} \
+]
+
+set registered_inputs {}
+set registered_outputs {}
+if { [info exists ::env(DESIGN_NAME)] && [dict exists $registered_ports $::env(DESIGN_NAME)] } {
+  foreach pattern [dict get $registered_ports $::env(DESIGN_NAME)] {
+    foreach port [get_ports -quiet $pattern] {
+      if { [get_property $port direction] == "input" } {
+        lappend registered_inputs $port
+      } else {
+        lappend registered_outputs $port
+      }
+    }
+  }
+}
+set even_inputs [delete_from_list $data_inputs $registered_inputs]
+set even_outputs [delete_from_list [all_outputs] $registered_outputs]
+
+# Ignore paths from the instance index ports
+# pfh_top ties the index of every line, source and feed instance to a
+# constant, so no path starts at these ports inside the top.
+set index_ports [get_ports -quiet {feed_index src_index src feed}]
+if { [llength $index_ports] > 0 } {
+  set_false_path -from $index_ports
+}
+
+# Credit a receiver only with the hold time that a driver's output minimum guarantees
+set output_min 0
+set input_min [expr {-$output_min}]
+
+set_input_delay -clock core_clk -max [expr {$clock_period - $even_share}] $even_inputs
+set_output_delay -clock core_clk -max $even_share $even_outputs
+if { [llength $registered_inputs] > 0 } {
+  set_input_delay -clock core_clk -max $registered_share $registered_inputs
+}
+if { [llength $registered_outputs] > 0 } {
+  set_output_delay -clock core_clk -max [expr {$clock_period - $registered_share}] \
+    $registered_outputs
+}
 set_input_delay -clock core_clk -min $input_min $data_inputs
-set_output_delay -clock core_clk -max $output_max [all_outputs]
 set_output_delay -clock core_clk -min $output_min [all_outputs]

@@ -9,9 +9,10 @@ create_clock -name core_clk -period $clock_period [get_ports $clock_port]
 # Share every port path between driver and receiver
 # A driver and its receiver split one period, so a path between two units laid
 # out alone fits the clock once both sign off. A port launched from a register
-# (configuration, gap table, request queue head, link writes, end reports)
-# leaves a fifth of the period to its driver. Every other port is split evenly,
-# and a path from an input straight to an output gets no time of its own.
+# or a FIFO's state (configuration, gap table, request queue head, verdict
+# room, head flags, first blocks, link writes, end reports) leaves a fifth of
+# the period to its driver. Every other port is split evenly, and a path from
+# an input straight to an output gets no time of its own.
 set data_inputs [delete_from_list [all_inputs] [get_ports $clock_port]]
 set even_share [expr {0.5 * $clock_period}]
 set registered_share [expr {0.2 * $clock_period}]
@@ -22,23 +23,26 @@ set registered_ports [dict create \
                            gap_next_valid gap_next gap_hold_due gap_abandon_due gap_count gap_newer
                            gap_owed gap_boundary_due gap_req_room req_valid req_session req_first
                            req_count req_queued} \
-  pfh_seq_tracker_wrap    {cfg_* store_link_* end_valid end_report req_valid req_session
-                           req_first req_count req_queued} \
+  pfh_seq_tracker_wrap    {cfg_* verdict_room desc_head_valid desc_tail_done desc_frame_error
+                           store_handle_valid store_handle store_link_* end_valid end_report
+                           req_valid req_session req_first req_count req_queued} \
   pfh_seq_queue_wrap      {enable gap_valid gap_newer gap_next_valid gap_prev_valid gap_next
                            gap_prev} \
   pfh_seq_event_wrap      {enable policy gap_state gap_abandon_due gap_hold_due gap_owed
                            gap_req_room gap_boundary_due} \
-  pfh_seq_order_wrap      {enable now} \
+  pfh_seq_order_wrap      {enable now head_valid tail_done room} \
   pfh_seq_abandoned_wrap  {enable} \
   pfh_req_out_wrap        {req_valid req_session req_first req_count} \
   pfh_feed_flush_wrap     {feed_cfg request_valid} \
   pfh_msg_framer_wrap     {feed_cfg end_valid end_report} \
-  pfh_reorder_store_wrap  {ctl_link_*} \
+  pfh_reorder_store_wrap  {ctl_handle_valid ctl_handle ctl_link_*} \
+  pfh_store_free_list_wrap {handle_valid handle} \
   pfh_store_links_wrap    {plink_wr_*} \
   pfh_fx_fetch_wrap       {step_limit} \
   pfh_fx_msg_buffers_wrap {cfg_*} \
   pfh_fx_engine_wrap      {cfg_*} \
-  pfh_hdr_decoder_wrap    {cfg_*} \
+  pfh_hdr_decoder_wrap    {cfg_* head_valid head_tail_done head_frame_error} \
+  pfh_line_fifo_wrap      {verdict_room} \
   pfh_ingress_filter_wrap {cfg_*} \
   pfh_match_table_wrap    {cfg_*} \
   pfh_feed_sched_wrap     {cfg_*} \

@@ -100,7 +100,7 @@ PARTS_pfh_reorder_store := pfh_store_writer pfh_store_reader pfh_store_banks pfh
 
 # Split the units that are past 60,000 cells in the selected build
 PNR_SPLIT_large := pfh_fx_engine pfh_seq_tracker pfh_reorder_store
-PNR_SPLIT_small := pfh_fx_engine
+PNR_SPLIT_small := pfh_fx_engine pfh_seq_tracker
 PNR_SPLIT := $(PNR_SPLIT_$(SYN_BUILD))
 
 # The dispatch has no parts, so it is laid out whole with the small build's sizes

@@ -20,8 +20,8 @@ set registered_share [expr {0.2 * $clock_period}]
 set registered_ports [dict create \
   pfh_csr_wrap            {cfg_*} \
   pfh_gap_ctrl_wrap       {cfg_* gap_valid gap_state gap_first gap_stop gap_prev_valid gap_prev
-                           gap_next_valid gap_next gap_hold_due gap_abandon_due gap_count gap_newer
-                           gap_owed gap_boundary_due gap_req_room req_valid req_session req_first
+                           gap_next_valid gap_next gap_hold_due gap_abandon_due gap_newer gap_owed
+                           gap_boundary_due gap_req_room req_valid req_session req_first
                            req_count req_queued} \
   pfh_seq_tracker_wrap    {cfg_* verdict_room desc_head_valid desc_tail_done desc_frame_error
                            store_handle_valid store_handle store_link_* end_valid end_report
@@ -73,9 +73,10 @@ if { [llength $index_ports] > 0 } {
   set_false_path -from $index_ports
 }
 
-# Credit a receiver only with the hold time that a driver's output minimum guarantees
-set output_min 0
-set input_min [expr {-$output_min}]
+# Hold every driver to the minimum delay that its receivers are credited with
+set hold_guarantee 50
+set output_min [expr {-$hold_guarantee}]
+set input_min $hold_guarantee
 
 set_input_delay -clock core_clk -max [expr {$clock_period - $even_share}] $even_inputs
 set_output_delay -clock core_clk -max $even_share $even_outputs

@@ -15,35 +15,35 @@ module pfh_fx_msg_buffers_wrap
     localparam int unsigned BUFFERS = 3,
     localparam int unsigned PTR_W   = $clog2(BUFFERS)
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  slot_cfg_t [  PROTO_SLOTS-1:0]            cfg_slot,
-    input  logic                                     msg_valid,
-    output logic                                     msg_ready,
-    input  msg_meta_t                                msg_meta,
-    input  logic      [       MSG_DW-1:0]            msg_data,
-    input  logic                                     exec_free,
-    output logic                                     lookup_en,
-    output logic      [      JADDR_W-1:0]            lookup_addr,
-    input  jt_entry_t                                lookup_data,
-    input  logic                                     lookup_stolen,
-    output logic                                     start_ready,
-    output logic                                     start_unknown,
-    output upc_t                                     start_pc,
-    output msg_meta_t                                start_meta,
-    output logic      [              7:0]            start_type,
-    input  logic                                     start_go,
-    input  logic                                     start_run,
-    input  logic                                     start_error,
-    input  logic                                     run_done,
-    output logic      [       MSG_DW-1:0]            run_data,
-    output logic      [    MSG_LEN_W-1:0]            run_len,
-    output logic      [MSG_MAX_BYTES-1:0]            run_stops,
-    output logic      [MSG_MAX_BYTES-1:0][      6:0] run_before,
-    output logic      [    MSG_LEN_W-1:0]            run_total,
-    output logic      [      BUFFERS-1:0]            buf_full,
-    output logic      [        PTR_W-1:0]            load_ptr,
-    output logic      [        PTR_W-1:0]            run_ptr
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  slot_cfg_t [  PROTO_SLOTS-1:0]      cfg_slot,
+    input  logic                               msg_valid,
+    output logic                               msg_ready,
+    input  msg_meta_t                          msg_meta,
+    input  logic      [       MSG_DW-1:0]      msg_data,
+    input  logic                               exec_free,
+    output logic                               lookup_en,
+    output logic      [      JADDR_W-1:0]      lookup_addr,
+    input  jt_entry_t                          lookup_data,
+    input  logic                               lookup_stolen,
+    output logic                               start_ready,
+    output logic                               start_unknown,
+    output upc_t                               start_pc,
+    output msg_meta_t                          start_meta,
+    output logic      [              7:0]      start_type,
+    input  logic                               start_go,
+    input  logic                               start_run,
+    input  logic                               start_error,
+    input  logic                               run_done,
+    output logic      [       MSG_DW-1:0]      run_data,
+    output logic      [    MSG_LEN_W-1:0]      run_len,
+    output logic      [MSG_MAX_BYTES-1:0]      run_stops,
+    output logic      [MSG_MAX_BYTES-1:0][6:0] run_before,
+    output logic      [    MSG_LEN_W-1:0]      run_total,
+    output logic      [      BUFFERS-1:0]      buf_full,
+    output logic      [        PTR_W-1:0]      load_ptr,
+    output logic      [        PTR_W-1:0]      run_ptr
 );
 
   pfh_cfg_if #(.NUM_FEEDS(NUM_FEEDS)) cfg ();
@@ -63,10 +63,10 @@ module pfh_fx_msg_buffers_wrap
   assign cfg.mt_wr_entry = '0;
 
   // Connect the message input
-  assign msg.valid = msg_valid;
-  assign msg_ready = msg.ready;
-  assign msg.meta  = msg_meta;
-  assign msg.data  = msg_data;
+  assign msg.valid       = msg_valid;
+  assign msg_ready       = msg.ready;
+  assign msg.meta        = msg_meta;
+  assign msg.data        = msg_data;
 
   pfh_fx_msg_buffers #(
       .BUFFERS(BUFFERS)

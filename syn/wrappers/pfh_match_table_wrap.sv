@@ -11,16 +11,16 @@ module pfh_match_table_wrap
     parameter int unsigned STORE_BANKS = 4
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     cfg_mt_wr_valid,
-    input  logic          [MATCH_IDX_W-1:0]          cfg_mt_wr_index,
-    input  match_entry_t                             cfg_mt_wr_entry,
-    input  logic          [  NUM_LINES-1:0]          req_valid,
-    input  logic          [  NUM_LINES-1:0][   31:0] req_group,
-    input  logic          [  NUM_LINES-1:0][   15:0] req_port,
-    output logic          [  NUM_LINES-1:0]          resp_valid,
-    output match_result_t [  NUM_LINES-1:0]          resp
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  cfg_mt_wr_valid,
+    input  logic          [MATCH_IDX_W-1:0]       cfg_mt_wr_index,
+    input  match_entry_t                          cfg_mt_wr_entry,
+    input  logic          [  NUM_LINES-1:0]       req_valid,
+    input  logic          [  NUM_LINES-1:0][31:0] req_group,
+    input  logic          [  NUM_LINES-1:0][15:0] req_port,
+    output logic          [  NUM_LINES-1:0]       resp_valid,
+    output match_result_t [  NUM_LINES-1:0]       resp
 );
 
   pfh_cfg_if #(.NUM_FEEDS(NUM_FEEDS)) cfg ();

@@ -13,17 +13,17 @@ module pfh_req_out_wrap
     parameter int unsigned STORE_BANKS = 4
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic     [NUM_FEEDS-1:0]            req_valid,
-    output logic     [NUM_FEEDS-1:0]            req_ready,
-    input  session_t [NUM_FEEDS-1:0]            req_session,
-    input  seq_t     [NUM_FEEDS-1:0]            req_first,
-    input  logic     [NUM_FEEDS-1:0][     63:0] req_count,
-    output logic     [  LINE_DW-1:0]            m_tdata,
-    output logic                                m_tlast,
-    output logic                                m_tvalid,
-    input  logic                                m_tready
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic     [NUM_FEEDS-1:0]       req_valid,
+    output logic     [NUM_FEEDS-1:0]       req_ready,
+    input  session_t [NUM_FEEDS-1:0]       req_session,
+    input  seq_t     [NUM_FEEDS-1:0]       req_first,
+    input  logic     [NUM_FEEDS-1:0][63:0] req_count,
+    output logic     [  LINE_DW-1:0]       m_tdata,
+    output logic                           m_tlast,
+    output logic                           m_tvalid,
+    input  logic                           m_tready
 );
 
   pfh_req_if req[NUM_FEEDS] ();

@@ -30,7 +30,7 @@ module pfh_seq_arb_wrap
     output seq_t                                 sel_ref
 );
 
-  pkt_desc_t                head_array   [NUM_SRC];
+  pkt_desc_t               head_array   [NUM_SRC];
   logic      [NUM_SRC-1:0] older_array  [NUM_SRC];
   logic      [NUM_SRC-1:0] earlier_array[NUM_SRC];
 

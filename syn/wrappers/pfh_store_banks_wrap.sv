@@ -15,21 +15,21 @@ module pfh_store_banks_wrap
     localparam int unsigned STORE_BLOCKS = STORE_KIB * 1024 / BLOCK_BYTES,
     localparam int unsigned BLOCK_DW     = BLOCK_BYTES * 8
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic [  NUM_SRC-1:0]                write_req,
-    input  blk_t [  NUM_SRC-1:0]                write_blk,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic [  NUM_SRC-1:0]               write_req,
+    input  blk_t [  NUM_SRC-1:0]               write_blk,
     input  logic [  NUM_SRC-1:0][BLOCK_DW-1:0] write_data,
-    output logic [  NUM_SRC-1:0]                write_grant,
-    input  logic [NUM_FEEDS-1:0]                read_req,
-    input  blk_t [NUM_FEEDS-1:0]                read_blk,
-    output logic [NUM_FEEDS-1:0]                read_grant,
-    output logic [NUM_FEEDS-1:0]                read_resp,
+    output logic [  NUM_SRC-1:0]               write_grant,
+    input  logic [NUM_FEEDS-1:0]               read_req,
+    input  blk_t [NUM_FEEDS-1:0]               read_blk,
+    output logic [NUM_FEEDS-1:0]               read_grant,
+    output logic [NUM_FEEDS-1:0]               read_resp,
     output logic [NUM_FEEDS-1:0][BLOCK_DW-1:0] read_data
 );
 
-  blk_t                write_blk_array [ NUM_SRC];
-  logic [BLOCK_DW-1:0] write_data_array[ NUM_SRC];
+  blk_t                write_blk_array [  NUM_SRC];
+  logic [BLOCK_DW-1:0] write_data_array[  NUM_SRC];
   blk_t                read_blk_array  [NUM_FEEDS];
   logic [BLOCK_DW-1:0] read_data_array [NUM_FEEDS];
 

@@ -14,22 +14,22 @@ module pfh_store_free_list_wrap
     localparam int unsigned NUM_SRC      = NUM_LINES + 1,
     localparam int unsigned STORE_BLOCKS = STORE_KIB * 1024 / BLOCK_BYTES
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic [  NUM_SRC-1:0]               alloc_req,
-    output logic [  NUM_SRC-1:0]               alloc_grant,
-    output blk_t                               alloc_blk,
-    output logic [NUM_FEEDS-1:0]               handle_valid,
-    output blk_t [NUM_FEEDS-1:0]               handle,
-    input  logic [NUM_FEEDS-1:0]               handle_take,
-    input  logic [NUM_FEEDS-1:0]               free_req,
-    input  blk_t [NUM_FEEDS-1:0]               free_blk,
-    output logic [NUM_FEEDS-1:0]               free_grant,
-    output logic                               release_valid,
-    output blk_t                               release_blk,
-    input  logic [NUM_FEEDS-1:0]               handback_valid,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic [  NUM_SRC-1:0]              alloc_req,
+    output logic [  NUM_SRC-1:0]              alloc_grant,
+    output blk_t                              alloc_blk,
+    output logic [NUM_FEEDS-1:0]              handle_valid,
+    output blk_t [NUM_FEEDS-1:0]              handle,
+    input  logic [NUM_FEEDS-1:0]              handle_take,
+    input  logic [NUM_FEEDS-1:0]              free_req,
+    input  blk_t [NUM_FEEDS-1:0]              free_blk,
+    output logic [NUM_FEEDS-1:0]              free_grant,
+    output logic                              release_valid,
+    output blk_t                              release_blk,
+    input  logic [NUM_FEEDS-1:0]              handback_valid,
     input  logic [NUM_FEEDS-1:0][QUOTA_W-1:0] handback_blocks,
-    output logic [  QUOTA_W-1:0]               free_blocks
+    output logic [  QUOTA_W-1:0]              free_blocks
 );
 
   blk_t               handle_array         [NUM_FEEDS];

@@ -35,8 +35,8 @@ module pfh_store_links_wrap
     output blk_t [NUM_FEEDS-1:0] plink_rd_data
 );
 
-  blk_t blink_wr_from_array[ NUM_SRC];
-  blk_t blink_wr_to_array  [ NUM_SRC];
+  blk_t blink_wr_from_array[  NUM_SRC];
+  blk_t blink_wr_to_array  [  NUM_SRC];
   blk_t blink_rd_blk_array [NUM_FEEDS];
   blk_t plink_wr_from_array[NUM_FEEDS];
   blk_t plink_wr_to_array  [NUM_FEEDS];

@@ -13,47 +13,47 @@ module pfh_store_reader_wrap
 
     localparam int unsigned BLOCK_DW = BLOCK_BYTES * 8
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 drain_start_valid,
-    output logic                 drain_start_ready,
-    input  blk_t                 drain_head,
-    input  blk_t                 drain_tail,
-    output logic                 out_valid,
-    input  logic                 out_ready,
-    output logic [  PATH_DW-1:0] out_data,
-    output logic [PATH_NB_W-1:0] out_nbytes,
-    output logic                 out_first,
-    output logic                 out_last,
-    output logic                 out_error,
-    output path_meta_t           out_meta,
-    output logic                 lookup_req,
-    output blk_t                 lookup_blk,
-    input  logic                 lookup_grant,
-    input  logic                 lookup_hit,
-    input  logic                 set_valid,
-    input  blk_t                 set_blk,
-    output logic                 read_req,
-    output blk_t                 read_blk,
-    input  logic                 read_grant,
-    input  logic                 read_resp,
-    input  logic [ BLOCK_DW-1:0] read_data,
-    output logic                 blink_req,
-    output blk_t                 blink_blk,
-    input  logic                 blink_grant,
-    input  logic                 blink_resp,
-    input  blk_t                 blink_data,
-    output logic                 plink_req,
-    output blk_t                 plink_blk,
-    input  logic                 plink_grant,
-    input  logic                 plink_resp,
-    input  blk_t                 plink_data,
-    output logic                 free_req,
-    output blk_t                 free_blk,
-    input  logic                 free_grant,
-    output logic                 handback_valid,
-    output blk_t                 handback_handle,
-    output logic [  QUOTA_W-1:0] handback_blocks
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       drain_start_valid,
+    output logic                       drain_start_ready,
+    input  blk_t                       drain_head,
+    input  blk_t                       drain_tail,
+    output logic                       out_valid,
+    input  logic                       out_ready,
+    output logic       [  PATH_DW-1:0] out_data,
+    output logic       [PATH_NB_W-1:0] out_nbytes,
+    output logic                       out_first,
+    output logic                       out_last,
+    output logic                       out_error,
+    output path_meta_t                 out_meta,
+    output logic                       lookup_req,
+    output blk_t                       lookup_blk,
+    input  logic                       lookup_grant,
+    input  logic                       lookup_hit,
+    input  logic                       set_valid,
+    input  blk_t                       set_blk,
+    output logic                       read_req,
+    output blk_t                       read_blk,
+    input  logic                       read_grant,
+    input  logic                       read_resp,
+    input  logic       [ BLOCK_DW-1:0] read_data,
+    output logic                       blink_req,
+    output blk_t                       blink_blk,
+    input  logic                       blink_grant,
+    input  logic                       blink_resp,
+    input  blk_t                       blink_data,
+    output logic                       plink_req,
+    output blk_t                       plink_blk,
+    input  logic                       plink_grant,
+    input  logic                       plink_resp,
+    input  blk_t                       plink_data,
+    output logic                       free_req,
+    output blk_t                       free_blk,
+    input  logic                       free_grant,
+    output logic                       handback_valid,
+    output blk_t                       handback_handle,
+    output logic       [  QUOTA_W-1:0] handback_blocks
 );
 
   pfh_drain_if drain ();
@@ -66,14 +66,14 @@ module pfh_store_reader_wrap
   assign drain.tail        = drain_tail;
 
   // Connect the packet beats
-  assign out_valid  = out.valid;
-  assign out.ready  = out_ready;
-  assign out_data   = out.data;
-  assign out_nbytes = out.nbytes;
-  assign out_first  = out.first;
-  assign out_last   = out.last;
-  assign out_error  = out.error;
-  assign out_meta   = out.meta;
+  assign out_valid         = out.valid;
+  assign out.ready         = out_ready;
+  assign out_data          = out.data;
+  assign out_nbytes        = out.nbytes;
+  assign out_first         = out.first;
+  assign out_last          = out.last;
+  assign out_error         = out.error;
+  assign out_meta          = out.meta;
 
   pfh_store_reader u_reader (
       .clk            (clk),

@@ -94,9 +94,19 @@ module pfh_fx_engine_chk
   res_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight <= (PTR_W + 1)'(6));
 
-  // A message runs at most the step limit, counted here independently
-  logic [STEP_LIMIT_W:0] steps;
-  logic                  limit_moved;
+  // A message runs at most the step limit, counted here independently. The engine compares each
+  // step with the limit of the cycle before, so a message that has begun when the limit changes
+  // is not checked from that cycle to its end.
+  logic [  STEP_LIMIT_W:0] steps;
+  logic [STEP_LIMIT_W-1:0] limit_before;
+  logic                    limit_changed;
+  logic                    limit_moved;
+
+  assign limit_changed = step_limit != limit_before;
+
+  always_ff @(posedge clk) begin
+    limit_before <= step_limit;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -107,13 +117,13 @@ module pfh_fx_engine_chk
       limit_moved <= 1'b0;
     end else begin
       if (e1_live) steps <= steps + 1'b1;
-      if (step_limit != $past(step_limit)) limit_moved <= 1'b1;
+      if (limit_changed && (e1_live || steps != '0)) limit_moved <= 1'b1;
     end
   end
 
   step_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    e1_live && !limit_moved |-> steps == '0 || steps < {1'b0, step_limit});
+    e1_live && !limit_moved && !limit_changed |-> steps == '0 || steps < {1'b0, step_limit});
 
   // Buffer ownership
   load_into_empty :

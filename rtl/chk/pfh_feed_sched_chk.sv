@@ -36,15 +36,24 @@ module pfh_feed_sched_chk
   blk_t tail_before;
 
   always_ff @(posedge clk) begin
-    cmd_held      <= cmd.valid && !cmd.ready;
+    if (!rst_n) begin
+      cmd_held   <= 1'b0;
+      out_held   <= 1'b0;
+      start_held <= 1'b0;
+    end else begin
+      cmd_held   <= cmd.valid && !cmd.ready;
+      out_held   <= out.valid && !out.ready;
+      start_held <= drain.start_valid && !drain.start_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     cmd_before    <= cmd.cmd;
-    out_held      <= out.valid && !out.ready;
     data_before   <= out.data;
     nbytes_before <= out.nbytes;
     first_before  <= out.first;
     last_before   <= out.last;
     meta_before   <= out.meta;
-    start_held    <= drain.start_valid && !drain.start_ready;
     head_before   <= drain.head;
     tail_before   <= drain.tail;
   end

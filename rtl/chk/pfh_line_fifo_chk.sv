@@ -69,7 +69,11 @@ module pfh_line_fifo_chk
   path_meta_t                 meta_before;
 
   always_ff @(posedge clk) begin
-    held          <= out_valid && !out_ready;
+    if (!rst_n) held <= 1'b0;
+    else held <= out_valid && !out_ready;
+  end
+
+  always_ff @(posedge clk) begin
     data_before   <= out_data;
     nbytes_before <= out_nbytes;
     first_before  <= out_first;

@@ -11,12 +11,11 @@ module fakeram7_256x32 (
 
   reg [31:0] mem[0:255];
 
-  // Write or read one word. The output holds between reads, as the RAM wrapper expects.
+  // Write or read one word. The output is unknown in every cycle without a read, writes included.
   always @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) mem[addr_in] <= wd_in;
-      else rd_out <= mem[addr_in];
-    end
+    if (ce_in && we_in) mem[addr_in] <= wd_in;
+    if (ce_in && !we_in) rd_out <= mem[addr_in];
+    else rd_out <= 'x;
   end
 
 endmodule

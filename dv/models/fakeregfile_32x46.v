@@ -19,9 +19,11 @@ module fakeregfile_32x46 (
     if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
   end
 
-  // Read one word, old data on a same-address collision. The output holds between reads.
+  // Read one word, old data on a same-address collision. The output is unknown in every cycle
+  // without a read.
   always @(posedge rclk) begin
     if (ren_in) rdata_out <= mem[raddr_in];
+    else rdata_out <= 'x;
   end
 
 endmodule

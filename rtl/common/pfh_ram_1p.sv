@@ -103,7 +103,7 @@ module pfh_ram_1p
       assign read_row = '0;
     end
 
-    // Select the read row. The macros hold rd_out between reads, so no output register is needed.
+    // Select the read row. Read data is valid only in the cycle after a read.
     assign rdata = row_rdata[read_row][WIDTH-1:0];
 
     // Tile the macros

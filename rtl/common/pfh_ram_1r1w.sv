@@ -148,7 +148,7 @@ module pfh_ram_1r1w
       assign read_row = '0;
     end
 
-    // Select the read word and lane. The macros hold rdata_out between reads.
+    // Select the read word and lane. Read data is valid only in the cycle after a read.
     assign word_rdata = row_rdata[read_row];
     assign rd_data = word_rdata[read_lane*WIDTH+:WIDTH];
 

@@ -343,7 +343,22 @@ module pfh_line_fifo
       .rd_data(odd_q)
   );
 
-  assign out_data = out_odd ? {even_q, odd_q} : {odd_q, even_q};
+  // Keep the beat while it waits. The macros drive unknown data after the cycle of a read, so
+  // only the first cycle of a beat takes it from the banks. The held copy reloads itself in
+  // every cycle, so it needs no enable.
+  logic               read_fresh;
+  logic [PATH_DW-1:0] held_beat;
+
+  assign out_data = read_fresh ? (out_odd ? {even_q, odd_q} : {odd_q, even_q}) : held_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_fresh <= 1'b0;
+    else read_fresh <= issue;
+  end
+
+  always_ff @(posedge clk) begin
+    held_beat <= out_data;
+  end
 
   // Store writer port
   always_comb begin

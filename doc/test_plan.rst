@@ -847,6 +847,15 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        from the recovery input with the recovered and out-of-order flags. No
        abandoned-gap record may follow, and the feed's recovered counter must
        read 1
+   * - ``step_limit``
+     - The le32 format with programs that never reach end, 48 packets of six
+       messages on line A, 600 cycles apart. While they run, ``STEP_LIMIT``
+       is written over and over with 1 to 20, 64, 20 down to 1 and 64. A
+       message that runs while the limit changes may end under the old or the
+       new value, and both give the same record, so every message must leave
+       exactly one error record of cause step limit and no other record may
+       leave. ``STEP_LIMIT`` must then read 64, and the feed's errors counter
+       must count every message
 
 Random formats
 --------------

@@ -209,12 +209,84 @@ void run_quota_request(Bench &bench, bool answer) {
 void test_quota_request(Bench &bench) { run_quota_request(bench, false); }
 void test_quota_request_recovered(Bench &bench) { run_quota_request(bench, true); }
 
+// STEP_LIMIT written again and again while programs that never end run
+void test_step_limit(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("step_limit")) return;
+  MicroProgram spin;
+  std::string error;
+  if (!assemble_microcode(bench.source_root + "/dv/tests/cases/le32_spin.uc", spin, error)) {
+    bench.fail(error);
+    return;
+  }
+  bench.programs["le32"] = spin;
+  bench.note("configuring with le32_spin");
+  if (!bench.standard_setup()) return;
+  std::map<unsigned, MacSettings> settings;
+  for (auto &line : bench.case_lines) settings[line.first].gbps = line_gbps(bench);
+  bench.note("sending frames and writing STEP_LIMIT up from 1 to 20, down from 20 to 1, and 64 after each");
+  bench.start_lines(settings);
+
+  // Write the limit in rounds until the last frame is in
+  std::vector<uint32_t> round;
+  for (uint32_t value = 1; value <= 20; ++value) round.push_back(value);
+  round.push_back(PFH_STEP_LIMIT_RESET);
+  for (uint32_t value = 20; value >= 1; --value) round.push_back(value);
+  round.push_back(PFH_STEP_LIMIT_RESET);
+  unsigned writes = 0, refused = 0;
+  auto lines_idle = [&] {
+    for (auto &mac : bench.macs)
+      if (!mac->idle()) return false;
+    return true;
+  };
+  while (!lines_idle()) {
+    for (uint32_t value : round) {
+      refused += bench.write(PFH_REG_STEP_LIMIT, value) != PFH_RESP_OKAY;
+      ++writes;
+    }
+  }
+  expect_equal(bench, "STEP_LIMIT after the last write", bench.read(PFH_REG_STEP_LIMIT), PFH_STEP_LIMIT_RESET);
+  bench.drain(2000, 200000);
+  printf("  %u STEP_LIMIT writes, %u refused\n", writes, refused);
+  if (refused) bench.fail("STEP_LIMIT writes refused");
+
+  // Every message must end with its own step-limit error record and nothing else
+  const FeedFormat &format = *bench.feeds.at(0).format;
+  std::set<uint64_t> units;
+  for (auto &frame : bench.log.frames) {
+    PayloadView view = view_of(format, frame);
+    if (!view.framing_ok) bench.fail("line frame " + std::to_string(frame.number) + " does not frame");
+    for (uint64_t i = 0; i < view.count; ++i) units.insert(view.sequence + i);
+  }
+  std::map<uint64_t, unsigned> errors;
+  unsigned other = 0;
+  for (auto &record : bench.records) {
+    if (record.kind() == PFH_KIND_ERROR && record.index() == PFH_CAUSE_STEP_LIMIT) {
+      errors[record.sequence()]++;
+    } else if (other++ < 5) {
+      bench.fail("record other than a step-limit error: " + record.describe());
+    }
+  }
+  unsigned missing = 0, repeated = 0;
+  for (uint64_t unit : units) {
+    missing += errors.count(unit) == 0;
+    repeated += errors.count(unit) && errors[unit] > 1;
+  }
+  printf("  %zu messages, %zu with a step-limit error record, %u missing, %u repeated, %u other records\n",
+         units.size(), errors.size(), missing, repeated, other);
+  if (missing || repeated || errors.size() != units.size()) bench.fail("messages without exactly one step-limit error");
+  if (units.size() != 6 * bench.case_lines.begin()->second.size()) bench.fail("not every frame reached the block");
+  expect_equal(bench, "feed 0 errors counter", bench.read64(PFH_REG_FEED_CNT_LO(0, PFH_CNT_ERRORS)), units.size());
+  final_checks(bench);
+}
+
 }  // namespace
 
 const std::vector<TestEntry> &limit_tests() {
   static const std::vector<TestEntry> tests = {
       {"quota_request", test_quota_request},
       {"quota_request_recovered", test_quota_request_recovered},
+      {"step_limit", test_step_limit},
   };
   return tests;
 }

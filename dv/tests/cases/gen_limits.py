@@ -27,7 +27,27 @@ def quota_request_case(out, build, seed):
     case.write()
 
 
+def step_limit_case(out, build, seed, packets=48):
+    rng = random.Random(seed)
+    case = Case(out, build, "step_limit")
+    case.params["first_seq"] = 1
+    case.feed(0, "le32")
+
+    # Six messages a packet, spaced so that one engine keeps up at a limit of 64
+    payloads = []
+    unit = 1
+    for _ in range(packets):
+        payloads.append(le32_packet(7, unit, [le32_message(rng.choice("ade"), rng) for _ in range(6)]))
+        unit += 6
+    line_a, _ = lines_of(build, 0)
+    case.nano = True
+    timed_line(case, line_a, [frame(0, "A", p) for p in payloads], [600 * n for n in range(packets)])
+    case.copies[0] = [frame(0, "A", p) for p in payloads]
+    case.write()
+
+
 def write_cases(out, seed):
     for build in ("large", "small"):
         base = seed + (0 if build == "large" else 1000)
         quota_request_case(out, build, base + 1)
+        step_limit_case(out, build, base + 2)

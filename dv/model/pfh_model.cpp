@@ -170,7 +170,6 @@ struct FeedRegs {
   uint32_t first_hi = 0;
   uint32_t next_hi_latch = 0;
   uint32_t session_hi_latch = 0;
-  bool loaded_since_reset = true;
 
   bool enabled() const { return ctrl & PFH_FEED_CTRL_ENABLE; }
   bool publish() const { return ctrl & PFH_FEED_CTRL_PUBLISH; }
@@ -327,7 +326,6 @@ struct Model::Impl {
         feed_counts(b.feeds) {
     reset();
     reset_cycle = 0;
-    for (FeedRegs& r : regs) r.loaded_since_reset = true;
   }
 
   uint64_t now() const { return model.now_; }
@@ -346,13 +344,8 @@ struct Model::Impl {
     for (auto& stage : uc_stage_slot) stage.fill(0);
     for (auto& slot : bank_settle) slot.fill(0);
     for (FeedRegs& r : regs) {
-      r.ctrl = 0;
+      r = FeedRegs{};
       r.quota = build.store_blocks / build.feeds - 1;
-      r.drain_threshold = PFH_DRAIN_THRESHOLD_RESET;
-      r.high_water = PFH_HIGH_WATER_RESET;
-      r.next_hi_latch = 0;
-      r.session_hi_latch = 0;
-      r.loaded_since_reset = false;
     }
     // Released records and requests stay queued for the testbench, the rest is lost
     for (unsigned f = 0; f < build.feeds; ++f) {
@@ -2119,7 +2112,6 @@ struct Model::Impl {
       case kFirstSeqHi: r.first_hi = data; break;
       default: return PFH_RESP_SLVERR;
     }
-    r.loaded_since_reset = true;
     return PFH_RESP_OKAY;
   }
 
@@ -2286,10 +2278,7 @@ struct Model::Impl {
         return !in_flight() && now() >= counters_settled;
       case Reg::feed:
         if (a.sub >= kNextSeqLo) return !feed_status_in_flight(a.index) && !flushing(a.index);
-        if (a.sub == kFeedCtrl || a.sub == kQuota || a.sub == kDrainThreshold ||
-            a.sub == kHighWater)
-          return true;
-        return regs[a.index].loaded_since_reset;
+        return true;
       default:
         return true;
     }

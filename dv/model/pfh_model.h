@@ -235,8 +235,7 @@ class Model {
 
   // False where the block's value depends on timing the model does not
   // follow: STORE_FREE, BANK_BUSY, the feed status registers and the
-  // counters while traffic is in flight, and feed registers without a reset
-  // value until they are written after a reset
+  // counters while traffic is in flight
   bool reg_predictable(uint32_t addr) const;
 
   // Line frame without preamble and FCS

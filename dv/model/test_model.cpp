@@ -1039,7 +1039,7 @@ void test_reset() {
   check_value(model.feed_counters(0)[PFH_CNT_PACKETS], 0, "frame cut by reset is never decided");
   check_value(model.read_reg(PFH_REG_FEED_CTRL(0)), 0, "feed disabled by reset");
   check_value(model.read_reg(PFH_REG_BANK_ACTIVE), 0, "bank 0 active after reset");
-  check(!model.reg_predictable(PFH_REG_HOLD(0)), "HOLD not predictable until written");
+  check(model.reg_predictable(PFH_REG_HOLD(0)) && model.read_reg(PFH_REG_HOLD(0)) == 0, "HOLD reads zero after reset");
   check(model.engine().jump(0, 1, 0x41) == PFH_JT_ENTRY(0), "jump table kept through reset");
 
   // Hand over a recovered packet continued across a second reset

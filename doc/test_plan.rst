@@ -856,6 +856,19 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        exactly one error record of cause step limit and no other record may
        leave. ``STEP_LIMIT`` must then read 64, and the feed's errors counter
        must count every message
+   * - ``reset_pulse``
+     - The bin64 pair case on feeds 0 and 1 (feed 0 in the small build).
+       Once 40 records have left, ``m_rec_tready`` stays low until packets
+       wait in the line FIFOs (more admitted on the lines than counted on the
+       feeds) and a record waits at the output. ``rst_n`` then goes low for
+       exactly one clock edge, first falling and rising right after clock
+       edges, and in a second round in the low half of the cycle. A read of
+       ``STEP_LIMIT`` and a write of ``HOLD`` must be accepted in the first
+       cycle after each reset. For 200 cycles no record or request may be
+       valid, every register must read its reset value, and every counter
+       must read zero apart from one dropped or malformed count on each line
+       whose frame the reset cut. The whole case then runs and must match the
+       model record for record. No checker assertion may fire
 
 Random formats
 --------------

@@ -280,6 +280,204 @@ void test_step_limit(Bench &bench) {
   final_checks(bench);
 }
 
+// Pull rst_n low for the next clock edge only. With edge_aligned it falls and rises right after
+// an edge, as a flop on the same clock drives it, and otherwise in the low half of the cycle.
+void reset_pulse(Bench &bench, bool edge_aligned) {
+  if (!edge_aligned) {
+    bench.reset(1);
+    return;
+  }
+  bench.hold_reset(true);
+  bench.top->rst_n = 0;
+  bench.top->eval();
+  bench.tick();
+  bench.hold_reset(false);
+  bench.top->rst_n = 1;
+  bench.top->eval();
+}
+
+// Configure the case's feeds and start its lines well after the enable, because a packet whose
+// header completes within the decision slack of the enable may be taken or not
+void start_case(Bench &bench, std::map<unsigned, uint64_t> &enables) {
+  bench.note("configuring");
+  for (auto &mac : bench.macs) mac->pause_until(UINT64_MAX);
+  if (!bench.standard_setup()) bench.abort_test("configuration refused");
+  uint64_t enabled = bench.cycle();
+  enables[unsigned(bench.log.reset_low_cycles.size())] = enabled;
+  std::map<unsigned, MacSettings> settings;
+  for (auto &line : bench.case_lines) {
+    settings[line.first].gbps = line_gbps(bench);
+    if (line.first % 2) settings[line.first].skew_cycles = 200;
+  }
+  for (auto &mac : bench.macs) mac->pause_until(enabled + 128);
+  bench.start_lines(settings);
+}
+
+// Stall the output until packets wait in the line FIFOs, then give one reset pulse
+void pulse_under_stall(Bench &bench, bool edge_aligned, std::map<unsigned, uint64_t> &enables) {
+  start_case(bench, enables);
+  size_t before = bench.records.size();
+  bench.run_until([&] { return bench.records.size() >= before + 40; }, 200000, "40 records");
+
+  // Stall the output and check that packets wait in front of the trackers
+  bench.note("stalling m_rec_tready");
+  bench.sink_ready = 0.0;
+  bench.run(3000);
+  uint64_t admitted = 0, decided = 0;
+  for (unsigned line = 0; line < bench.shape.lines; ++line)
+    admitted += bench.read(PFH_REG_SRC_CNT_LO(line, PFH_CNT_PACKETS));
+  for (unsigned feed = 0; feed < bench.shape.feeds; ++feed) decided += bench.read(PFH_REG_FEED_CNT_LO(feed, PFH_CNT_PACKETS));
+  printf("  stalled: %" PRIu64 " packets admitted to the line FIFOs, %" PRIu64 " reached the trackers, m_rec_tvalid %u\n",
+         admitted, decided, unsigned(bench.top->m_rec_tvalid));
+  if (!bench.top->m_rec_tvalid || admitted <= decided)
+    bench.fail("no packet waits in a line FIFO behind the stalled output, so the case misses its scenario");
+
+  // Reset for one edge, then a read and a write in the first cycle after it. The lines start no
+  // new frame, so only the frames that the reset cuts go on.
+  for (auto &mac : bench.macs) mac->pause_until(UINT64_MAX);
+  bench.axil.settings = AxilSettings{0, 0, 0};
+  reset_pulse(bench, edge_aligned);
+  const uint64_t release = bench.cycle();
+  printf("  rst_n low for the edge ending cycle %" PRIu64 ", %s\n", bench.log.reset_low_cycles.back(),
+         edge_aligned ? "falling and rising with clock edges" : "falling and rising between edges");
+  if (bench.log.reset_high_cycles.back() != release || release != bench.log.reset_low_cycles.back() + 1)
+    bench.fail("the reset was not exactly one cycle long");
+  bench.sink_ready = 1.0;
+  bench.axil.post_read(PFH_REG_STEP_LIMIT);
+  bench.axil.post_write(PFH_REG_HOLD(0), 4250);
+  bench.run_until([&] { return bench.axil.idle(); }, 200, "the first-cycle accesses");
+  bench.axil.settings = AxilSettings();
+  for (size_t i = bench.log.accesses.size() - 2; i < bench.log.accesses.size(); ++i) {
+    const RegisterAccess &access = bench.log.accesses[i];
+    const char *kind = access.write ? "write" : "read";
+    printf("  first-cycle %s of 0x%05x accepted at cycle %" PRIu64 ", answered %u with 0x%x\n", kind, access.address,
+           access.address_cycle, access.response, access.data);
+    if (access.address_cycle != release || (access.write && access.data_cycle != release))
+      bench.fail(std::string(kind) + " not accepted in the first cycle after the reset");
+    expect_equal(bench, std::string("first-cycle ") + kind + " response", access.response, PFH_RESP_OKAY);
+    if (!access.write) expect_equal(bench, "STEP_LIMIT in the first cycle", access.data, PFH_STEP_LIMIT_RESET);
+  }
+
+  // Let the frames cut by the reset end and drop the rest
+  bench.run_until(
+      [&] {
+        for (auto &mac : bench.macs)
+          if (!mac->between_frames()) return false;
+        return true;
+      },
+      5000, "the frames under way to end");
+  for (auto &mac : bench.macs) mac->abort();
+}
+
+// Every output stays low and every register and counter reads its reset value
+void check_reset_state(Bench &bench) {
+  const uint64_t reset_low = bench.log.reset_low_cycles.back();
+  unsigned valid_cycles = 0;
+  const uint64_t quiet_end = bench.cycle() + 200;
+  bench.run_until(
+      [&] {
+        valid_cycles += bench.top->m_rec_tvalid || bench.top->m_req_tvalid;
+        return bench.cycle() >= quiet_end;
+      },
+      1000, "200 quiet cycles");
+  if (valid_cycles) bench.fail("a record or request was valid after the reset with no feed enabled");
+
+  // Block registers
+  const BuildShape &shape = bench.shape;
+  expect_equal(bench, "ID", bench.read(PFH_REG_ID), PFH_ID_VALUE);
+  expect_equal(bench, "STEP_LIMIT", bench.read(PFH_REG_STEP_LIMIT), PFH_STEP_LIMIT_RESET);
+  expect_equal(bench, "STORE_FREE", bench.read(PFH_REG_STORE_FREE) & 0x1FFF, shape.store_blocks());
+  expect_equal(bench, "BANK_ACTIVE", bench.read(PFH_REG_BANK_ACTIVE), 0);
+  expect_equal(bench, "BANK_BUSY", bench.read(PFH_REG_BANK_BUSY), 0);
+  for (unsigned slot = 0; slot < PFH_PROTO_SLOTS; ++slot)
+    expect_equal(bench, "SLOT_CFG " + std::to_string(slot), bench.read(PFH_REG_SLOT_CFG(slot)), 0);
+  unsigned match_nonzero = 0;
+  for (unsigned entry = 0; entry < PFH_MATCH_ENTRIES; ++entry)
+    for (uint32_t address : {PFH_REG_MATCH_GROUP(entry), PFH_REG_MATCH_PORT(entry), PFH_REG_MATCH_CTRL(entry)})
+      if (bench.read(address) && match_nonzero++ < 5) bench.fail("match register " + std::to_string(address) + " not zero");
+
+  // Feed registers, HOLD of feed 0 as written in the first cycle
+  for (unsigned feed = 0; feed < shape.feeds; ++feed) {
+    std::string name = "feed " + std::to_string(feed) + " ";
+    expect_equal(bench, name + "FEED_CTRL", bench.read(PFH_REG_FEED_CTRL(feed)), 0);
+    for (uint32_t offset : {0x04u, 0x08u, 0x0Cu, 0x10u, 0x14u, 0x1Cu, 0x30u, 0x34u}) {
+      char text[48];
+      snprintf(text, sizeof text, "register +0x%02x", offset);
+      expect_equal(bench, name + text, bench.read(PFH_FEED_BASE(feed) + offset), 0);
+    }
+    expect_equal(bench, name + "HOLD", bench.read(PFH_REG_HOLD(feed)), feed == 0 ? 4250 : 0);
+    expect_equal(bench, name + "QUOTA", bench.read(PFH_REG_QUOTA(feed)), shape.store_blocks() / shape.feeds - 1);
+    expect_equal(bench, name + "DRAIN_THRESHOLD", bench.read(PFH_REG_DRAIN_THRESHOLD(feed)), PFH_DRAIN_THRESHOLD_RESET);
+    expect_equal(bench, name + "HIGH_WATER", bench.read(PFH_REG_HIGH_WATER(feed)), PFH_HIGH_WATER_RESET);
+    expect_equal(bench, name + "NEXT_SEQ", bench.read64(PFH_REG_NEXT_SEQ_LO(feed)), 0);
+    expect_equal(bench, name + "SESSION", bench.read64(PFH_REG_SESSION_LO(feed)), 0);
+    uint32_t state = bench.read(PFH_REG_STATE(feed));
+    expect_equal(bench, name + "open gaps", PFH_STATE_OPEN_GAPS(state), 0);
+    expect_equal(bench, name + "FLUSHING", state & PFH_STATE_FLUSHING, 0);
+    expect_equal(bench, name + "HELD", bench.read(PFH_REG_HELD(feed)) & 0x1FFF, 0);
+    for (unsigned k = 0; k < PFH_CNT_KINDS; ++k)
+      expect_equal(bench, name + "counter " + std::to_string(k), bench.read64(PFH_REG_FEED_CNT_LO(feed, k)), 0);
+  }
+
+  // Source counters. With the match table cleared, every frame that goes on after the reset fails
+  // the filter once, and the rest of a frame cut by the reset counts as a new frame.
+  std::map<unsigned, unsigned> cut;
+  for (auto &frame : bench.log.frames)
+    if (!frame.beat_cycles.empty() && frame.beat_cycles.back() >= reset_low) cut[frame.line]++;
+  for (unsigned source = 0; source <= PFH_SRC_RECOVERY; ++source) {
+    if (source >= shape.lines && source != PFH_SRC_RECOVERY) continue;
+    std::string name = "source " + std::to_string(source) + " counter ";
+    uint64_t filtered = 0;
+    for (unsigned k = 0; k < PFH_CNT_KINDS; ++k) {
+      uint64_t value = bench.read64(PFH_REG_SRC_CNT_LO(source, k));
+      if (k == PFH_CNT_DROPPED || k == PFH_CNT_MALFORMED) filtered += value;
+      else expect_equal(bench, name + std::to_string(k), value, 0);
+    }
+    expect_equal(bench, name + "dropped plus malformed", filtered, source < shape.lines ? cut[source] : 0);
+  }
+  unsigned cut_frames = 0;
+  for (auto &entry : cut) cut_frames += entry.second;
+  printf("  reset state read, %u frames went on after the reset\n", cut_frames);
+}
+
+// One-cycle resets under a stalled output, with the edge and between edges, then ordinary traffic
+void test_reset_pulse(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("reset_pulse")) return;
+  bench.server.settings.enabled = false;
+
+  std::map<unsigned, uint64_t> enables;
+
+  bench.note("phase 1: reset pulse falling with a clock edge");
+  pulse_under_stall(bench, true, enables);
+  check_reset_state(bench);
+
+  bench.note("phase 2: reset pulse falling between edges");
+  pulse_under_stall(bench, false, enables);
+  check_reset_state(bench);
+
+  bench.note("phase 3: the whole case after the last reset");
+  start_case(bench, enables);
+  bench.run_until([&] { return bench.idle_inputs(); }, 400000, "the lines to finish");
+  bench.drain(2000, 200000);
+
+  // Check that nothing of the traffic before a reset leaves after it
+  const unsigned last = unsigned(bench.log.reset_low_cycles.size());
+  unsigned early = 0, after = 0;
+  for (auto &record : bench.records) {
+    if (record.epoch == 0) continue;
+    after += record.epoch == last;
+    uint64_t reset_end = bench.log.reset_high_cycles.at(record.epoch - 1);
+    bool stamped = record.kind() == PFH_KIND_MESSAGE || record.kind() == PFH_KIND_ERROR;
+    bool before_enable = !enables.count(record.epoch) || record.accept_cycle < enables[record.epoch];
+    if ((before_enable || (stamped && record.time() < bench.tod_base + reset_end)) && early++ < 5)
+      bench.fail("record from before a reset or before the enable: " + record.describe());
+  }
+  printf("  %u records after the last reset\n", after);
+  if (!after) bench.fail("no record after the last reset");
+  final_checks(bench);
+}
+
 }  // namespace
 
 const std::vector<TestEntry> &limit_tests() {
@@ -287,6 +485,7 @@ const std::vector<TestEntry> &limit_tests() {
       {"quota_request", test_quota_request},
       {"quota_request_recovered", test_quota_request_recovered},
       {"step_limit", test_step_limit},
+      {"reset_pulse", test_reset_pulse},
   };
   return tests;
 }

@@ -2,7 +2,7 @@
 
 import random
 
-from gen_cases import Case, frame, le32_message, le32_packet, lines_of, timed_line
+from gen_cases import Case, frame, le32_message, le32_packet, lines_of, pair_case, timed_line
 
 
 def quota_request_case(out, build, seed):
@@ -51,3 +51,5 @@ def write_cases(out, seed):
         base = seed + (0 if build == "large" else 1000)
         quota_request_case(out, build, base + 1)
         step_limit_case(out, build, base + 2)
+        pair_case(out, build, "reset_pulse", "bin64", base + 3, packets=150,
+                  feeds=(0, 1) if build == "large" else (0,))

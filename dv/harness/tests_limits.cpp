@@ -250,7 +250,7 @@ void test_step_limit(Bench &bench) {
   printf("  %u STEP_LIMIT writes, %u refused\n", writes, refused);
   if (refused) bench.fail("STEP_LIMIT writes refused");
 
-  // Every message must end with its own step-limit error record and nothing else
+  // Check that every message ends with its own step-limit error record and nothing else
   const FeedFormat &format = *bench.feeds.at(0).format;
   std::set<uint64_t> units;
   for (auto &frame : bench.log.frames) {
@@ -276,6 +276,16 @@ void test_step_limit(Bench &bench) {
          units.size(), errors.size(), missing, repeated, other);
   if (missing || repeated || errors.size() != units.size()) bench.fail("messages without exactly one step-limit error");
   if (units.size() != 6 * bench.case_lines.begin()->second.size()) bench.fail("not every frame reached the block");
+
+  // Check that the writes fell while messages ran
+  uint64_t first_beat = bench.log.frames.empty() ? 0 : bench.log.frames.front().beat_cycles.front();
+  uint64_t last_record = bench.records.empty() ? 0 : bench.records.back().valid_cycle;
+  unsigned during = 0;
+  for (auto &access : bench.log.accesses)
+    during += access.write && access.address == PFH_REG_STEP_LIMIT && access.data_cycle > first_beat &&
+              access.data_cycle < last_record;
+  printf("  %u writes between the first line beat and the last record\n", during);
+  if (during < round.size()) bench.fail("fewer than one round of writes fell while messages ran");
   expect_equal(bench, "feed 0 errors counter", bench.read64(PFH_REG_FEED_CNT_LO(0, PFH_CNT_ERRORS)), units.size());
   final_checks(bench);
 }
@@ -382,7 +392,7 @@ void check_reset_state(Bench &bench) {
       1000, "200 quiet cycles");
   if (valid_cycles) bench.fail("a record or request was valid after the reset with no feed enabled");
 
-  // Block registers
+  // Read the block registers
   const BuildShape &shape = bench.shape;
   expect_equal(bench, "ID", bench.read(PFH_REG_ID), PFH_ID_VALUE);
   expect_equal(bench, "STEP_LIMIT", bench.read(PFH_REG_STEP_LIMIT), PFH_STEP_LIMIT_RESET);
@@ -396,7 +406,7 @@ void check_reset_state(Bench &bench) {
     for (uint32_t address : {PFH_REG_MATCH_GROUP(entry), PFH_REG_MATCH_PORT(entry), PFH_REG_MATCH_CTRL(entry)})
       if (bench.read(address) && match_nonzero++ < 5) bench.fail("match register " + std::to_string(address) + " not zero");
 
-  // Feed registers, HOLD of feed 0 as written in the first cycle
+  // Read the feed registers, with HOLD of feed 0 as written in the first cycle
   for (unsigned feed = 0; feed < shape.feeds; ++feed) {
     std::string name = "feed " + std::to_string(feed) + " ";
     expect_equal(bench, name + "FEED_CTRL", bench.read(PFH_REG_FEED_CTRL(feed)), 0);
@@ -419,7 +429,7 @@ void check_reset_state(Bench &bench) {
       expect_equal(bench, name + "counter " + std::to_string(k), bench.read64(PFH_REG_FEED_CNT_LO(feed, k)), 0);
   }
 
-  // Source counters. With the match table cleared, every frame that goes on after the reset fails
+  // Read the source counters. With the match table cleared, every frame that goes on after the reset fails
   // the filter once, and the rest of a frame cut by the reset counts as a new frame.
   std::map<unsigned, unsigned> cut;
   for (auto &frame : bench.log.frames)

@@ -11,7 +11,7 @@ def quota_request_case(out, build, seed):
     case.params["first_seq"] = 100
     case.feed(0, "le32")
 
-    # Units 100 and 101, the lost 102 and 103, then twelve packets of six adds
+    # Send units 100 and 101, lose 102 and 103, then send twelve packets of six adds
     counts = [2, 2] + [6] * 12
     firsts = [100 + sum(counts[:n]) for n in range(len(counts))]
     good = [le32_packet(7, firsts[n], [le32_message("a", rng) for _ in range(counts[n])])
@@ -33,7 +33,7 @@ def step_limit_case(out, build, seed, packets=48):
     case.params["first_seq"] = 1
     case.feed(0, "le32")
 
-    # Six messages a packet, spaced so that one engine keeps up at a limit of 64
+    # Space the packets of six messages so that one engine keeps up at a limit of 64
     payloads = []
     unit = 1
     for _ in range(packets):

@@ -863,11 +863,13 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        feeds) and a record waits at the output. ``rst_n`` then goes low for
        exactly one clock edge, first falling and rising right after clock
        edges, and in a second round in the low half of the cycle. A read of
-       ``STEP_LIMIT`` and a write of ``HOLD`` must be accepted in the first
-       cycle after each reset. For 200 cycles no record or request may be
-       valid, every register must read its reset value, and every counter
-       must read zero apart from one dropped or malformed count on each line
-       whose frame the reset cut. The whole case then runs and must match the
+       ``STEP_LIMIT``, a write of ``HOLD`` and the prefix beat of a recovered
+       packet for feed 0 must be accepted in the first cycle after each
+       reset. For 200 cycles no record or request may be valid, and every
+       register must read its reset value. Every counter must read zero,
+       apart from one dropped or malformed count on each line whose frame
+       the reset cut and one packet on the recovery input, which the
+       disabled feed drops. The whole case then runs and must match the
        model record for record. No checker assertion may fire
 
 Random formats

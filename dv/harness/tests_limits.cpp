@@ -342,8 +342,8 @@ void pulse_under_stall(Bench &bench, bool edge_aligned, std::map<unsigned, uint6
   if (!bench.top->m_rec_tvalid || admitted <= decided)
     bench.fail("no packet waits in a line FIFO behind the stalled output, so the case misses its scenario");
 
-  // Reset for one edge, then a read and a write in the first cycle after it. The lines start no
-  // new frame, so only the frames that the reset cuts go on.
+  // Reset for one edge, then a read, a write and a recovered packet in the first cycle after it.
+  // The lines start no new frame, so only the frames that the reset cuts go on.
   for (auto &mac : bench.macs) mac->pause_until(UINT64_MAX);
   bench.axil.settings = AxilSettings{0, 0, 0};
   reset_pulse(bench, edge_aligned);
@@ -355,7 +355,13 @@ void pulse_under_stall(Bench &bench, bool edge_aligned, std::map<unsigned, uint6
   bench.sink_ready = 1.0;
   bench.axil.post_read(PFH_REG_STEP_LIMIT);
   bench.axil.post_write(PFH_REG_HOLD(0), 4250);
-  bench.run_until([&] { return bench.axil.idle(); }, 200, "the first-cycle accesses");
+  const PcapFrame &copy = bench.case_feeds.at(0).front();
+  ParsedFrame parsed = parse_frame(copy.bytes);
+  bench.server.queue_packet(0, std::vector<uint8_t>(copy.bytes.begin() + parsed.payload_offset,
+                                                    copy.bytes.begin() + parsed.payload_offset + parsed.payload_length),
+                            release, false);
+  size_t recovered_before = bench.log.recovered.size();
+  bench.run_until([&] { return bench.axil.idle() && bench.server.idle(); }, 2000, "the first-cycle accesses");
   bench.axil.settings = AxilSettings();
   for (size_t i = bench.log.accesses.size() - 2; i < bench.log.accesses.size(); ++i) {
     const RegisterAccess &access = bench.log.accesses[i];
@@ -366,6 +372,13 @@ void pulse_under_stall(Bench &bench, bool edge_aligned, std::map<unsigned, uint6
       bench.fail(std::string(kind) + " not accepted in the first cycle after the reset");
     expect_equal(bench, std::string("first-cycle ") + kind + " response", access.response, PFH_RESP_OKAY);
     if (!access.write) expect_equal(bench, "STEP_LIMIT in the first cycle", access.data, PFH_STEP_LIMIT_RESET);
+  }
+  if (bench.log.recovered.size() != recovered_before + 1) {
+    bench.fail("s_rcv did not take the recovered packet");
+  } else {
+    uint64_t prefix = bench.log.recovered.back().prefix_cycle;
+    printf("  first-cycle recovered packet: prefix beat accepted at cycle %" PRIu64 "\n", prefix);
+    if (prefix != release) bench.fail("s_rcv did not take the prefix beat in the first cycle after the reset");
   }
 
   // Let the frames cut by the reset end and drop the rest
@@ -430,7 +443,8 @@ void check_reset_state(Bench &bench) {
   }
 
   // Read the source counters. With the match table cleared, every frame that goes on after the reset fails
-  // the filter once, and the rest of a frame cut by the reset counts as a new frame.
+  // the filter once, and the rest of a frame cut by the reset counts as a new frame. The recovered packet
+  // of the first cycle counts only as a packet of the recovery input, because its feed is disabled.
   std::map<unsigned, unsigned> cut;
   for (auto &frame : bench.log.frames)
     if (!frame.beat_cycles.empty() && frame.beat_cycles.back() >= reset_low) cut[frame.line]++;
@@ -440,8 +454,9 @@ void check_reset_state(Bench &bench) {
     uint64_t filtered = 0;
     for (unsigned k = 0; k < PFH_CNT_KINDS; ++k) {
       uint64_t value = bench.read64(PFH_REG_SRC_CNT_LO(source, k));
+      bool first_cycle_packet = source == PFH_SRC_RECOVERY && k == PFH_CNT_PACKETS;
       if (k == PFH_CNT_DROPPED || k == PFH_CNT_MALFORMED) filtered += value;
-      else expect_equal(bench, name + std::to_string(k), value, 0);
+      else expect_equal(bench, name + std::to_string(k), value, first_cycle_packet ? 1 : 0);
     }
     expect_equal(bench, name + "dropped plus malformed", filtered, source < shape.lines ? cut[source] : 0);
   }

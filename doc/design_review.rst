@@ -615,3 +615,43 @@ change was reviewed before it was built, with the cases below.
      - ``rep_index`` and the entry count come from the registered summary.
      - The assertion ``a_commit_summary``, and the top-level tests
        ``ooo_framing`` and ``give_back_fill``.
+
+Line FIFO read hold
+-------------------
+
+The line FIFO keeps the payload beat that it has read for as long as the beat
+waits, because the macros give valid read data only in the cycle after a
+read. The change was reviewed before it was built, with these findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The recovery FIFO (``u_rcv_fifo``) is the same module, so a recovered
+       packet that is stored or fed while ``m_rec_tready`` is low waits on
+       the same read port. The change reaches 9 FIFOs in the large build and
+       3 in the small build, not 8.
+     - Minor
+     - None in the RTL, since the recovery FIFO takes the same change. Its
+       stalled beats are among the runs.
+     - The top-level tests ``recovery_stall`` and ``recovery_publish``
+       against the macro models.
+   * - ASAP7 has no enable flop, so a held copy loaded only in the cycle
+       after a read puts a second 128-bit mux in front of its flops, and the
+       read flag drives 256 select pins.
+     - Minor
+     - The held copy reloads from the FIFO's own output in every cycle, so
+       the one output mux also holds it.
+     - The line FIFO checker's ``a_read_stable`` in the top-level tests with
+       output stalls, and ``line_fifo/order``.
+   * - The line FIFO proofs build the banks from the wrapper's flops, which
+       hold their read data, so they pass without the held copy as well.
+     - Minor
+     - The proofs use a RAM model whose read data is free in every cycle
+       that does not follow a read.
+     - ``line_fifo/order``, which fails ``a_word_data`` without the held
+       copy, and ``line_fifo/space``.

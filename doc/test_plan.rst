@@ -15,7 +15,12 @@ The testbench is one C++ program per build, compiled from ``dv/harness`` and
 the reference model in ``dv/model``. Verilator builds the design with
 ``--assert --x-assign unique --x-initial unique``, and every run uses
 ``+verilator+rand+reset+2`` with the test's seed, so the design starts from
-random state with its assertions on.
+random state with its assertions on. The memory macros are simulated by the
+models in ``dv/models``, which drive unknown read data in every cycle without
+a read, write cycles of the one-port macros included. The platform's own
+models do the same in every cycle in which the macro is not enabled.
+Verilator turns that data into a random value, which stays the same through
+a run.
 
 .. list-table:: Testbench components
    :header-rows: 1
@@ -1663,7 +1668,9 @@ feeds together (``a_conserved``), because it does not see the feed of an
 arriving record.
 
 The line FIFO wrapper stands for the filter, the recovery input, the
-trackers and the feed schedulers. A packet starts only while no packet is
+trackers and the feed schedulers. A RAM model stands for the payload macros,
+and its read data is free in every cycle that does not follow a read, as the
+macros give it. A packet starts only while no packet is
 being written, and only with room for its length and a free packet slot, as
 the filter admits it. A packet of length zero takes words as they come, as
 the recovery input does, up to the bytes that were free at its start, and
@@ -1798,6 +1805,10 @@ once outside the product.
      - ``line_fifo/order`` and ``line_fifo/space``
      - ``a_beat_ready`` at cycle 3, and the induction step of the space task
        fails at ``a_beat_ready``
+   * - The line FIFO drives the payload banks' output for as long as a beat
+       waits, with no held copy
+     - ``line_fifo/order``
+     - ``a_word_data`` at cycle 5
    * - A store writer links each new block from itself instead of from the
        block before it
      - ``store_links``

@@ -344,8 +344,8 @@ module pfh_line_fifo
   );
 
   // Keep the beat while it waits. The macros drive unknown data after the cycle of a read, so
-  // only the first cycle of a beat takes it from the banks. The held copy reloads itself in
-  // every cycle, so it needs no enable.
+  // only the first cycle of a beat takes it from the banks. The held copy reloads from the
+  // output in every cycle and needs no enable.
   logic               read_fresh;
   logic [PATH_DW-1:0] held_beat;
 

@@ -151,6 +151,35 @@ while read -r test builds seed _; do
 done < "$list"
 wait
 
+# Name the kinds of failure in a test's log, with the feed where a line gives one.
+# A listed test is excused only when its row names every kind its run shows.
+failure_kinds() {
+  local log=$1 test=$2
+  awk -v test="$test" '
+    function add(kind) { if (!(kind in seen)) { seen[kind] = 1; list = list (list == "" ? "" : ",") kind } }
+    /Assertion failed|^%Error/ { add("assert"); next }
+    /further failures are counted but not printed/ { add("unprinted"); next }
+    $0 ~ "^(PASS|FAIL) " test " seed " { closed = 1; next }
+    !/^  FAIL: / { next }
+    {
+      text = substr($0, 9)
+      feed = ""
+      if (match(text, /^feed [0-9]+/)) feed = ":" substr(text, 6, RLENGTH - 5)
+      if (text ~ /^feed [0-9]+ record |^feed [0-9]+: block emitted /) add("records" feed)
+      else if (text ~ /^feed [0-9]+ request |^feed [0-9]+: block sent /) add("requests" feed)
+      else if (text ~ /^read of /) add("reads")
+      else if (text ~ /^write of /) add("writes")
+      else if (text ~ /^test stopped: /) add("stopped")
+      else if (text ~ /timed out after|did not go quiet/) add("timeout")
+      else if (text ~ /unit twice|do not increase|does not follow its emitted|more than one gap record|below NEXT_SEQ|usable distance|held plus free/) add("invariant" feed)
+      else add("other")
+    }
+    END {
+      if (!closed) add("abort")
+      print (list == "" ? "abort" : list)
+    }' "$log"
+}
+
 # Report every test in list order
 for entry in "${names[@]}"; do
   read -r build_name test seed <<< "$entry"
@@ -160,7 +189,9 @@ for entry in "${names[@]}"; do
   grep -q "^PASS $test " "$log" || status=1
   echo "run_tests: $name seed $seed"
   sed 's/^/    /' "$log" | tail -n 40
-  known_result "$name" "$status" "$(known_reason "$name" "$known")" || true
+  kinds=""
+  [ "$status" -eq 0 ] || kinds=$(failure_kinds "$log" "$test")
+  known_result "$name" "$status" "$(known_reason "$name" "$kinds" "$known")" "$kinds" || true
 done
 
 # Sum the record-level cover points over every test

@@ -708,8 +708,8 @@ uint64_t Bench::read64(uint32_t low_address) {
 
 void Bench::fail(const std::string &message) {
   ++failures_;
-  if (failures_ <= 40) printf("  FAIL: %s\n", message.c_str());
-  else if (failures_ == 41) printf("  further failures are counted but not printed\n");
+  if (failures_ <= 400) printf("  FAIL: %s\n", message.c_str());
+  else if (failures_ == 401) printf("  further failures are counted but not printed\n");
 }
 
 void Bench::abort_test(const std::string &message) { throw TestAbort{message}; }
@@ -979,7 +979,7 @@ void Bench::write_cover() {
 
 int Bench::finish() {
   write_cover();
-  if (failures_ > 40) printf("  %u failures in all\n", failures_);
+  if (failures_ > 400) printf("  %u failures in all\n", failures_);
   printf("%s %s seed %" PRIu64 ": %s (%zu records, %" PRIu64 " cycles)\n", failures_ ? "FAIL" : "PASS",
          test_name.c_str(), seed, failures_ ? "failed" : "passed", records.size(), cycle_);
   fflush(stdout);

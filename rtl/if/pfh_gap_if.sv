@@ -31,6 +31,7 @@ interface pfh_gap_if;
   blk_t                         wr_prev;
   logic                         wr_next_valid;
   blk_t                         wr_next;
+  logic                         wr_owed;
   logic                         nprev_valid;
   logic     [              3:0] nprev_index;
   blk_t                         nprev;
@@ -86,6 +87,7 @@ interface pfh_gap_if;
       output wr_prev,
       output wr_next_valid,
       output wr_next,
+      output wr_owed,
       output nprev_valid,
       output nprev_index,
       output nprev,
@@ -140,6 +142,7 @@ interface pfh_gap_if;
       input wr_prev,
       input wr_next_valid,
       input wr_next,
+      input wr_owed,
       input nprev_valid,
       input nprev_index,
       input nprev,

@@ -71,6 +71,7 @@ module pfh_gap_ctrl
         written[i].next_valid = gap.wr_next_valid;
         written[i].next       = gap.wr_next;
         if (gap.req_push) written[i].owed = 1'b0;
+        else if (gap.wr_owed) written[i].owed = 1'b1;
       end
       if (gap.pnext_valid && (gap.pnext_index == 4'(i))) begin
         written[i].next_valid = 1'b1;

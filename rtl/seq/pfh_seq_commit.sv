@@ -258,6 +258,7 @@ module pfh_seq_commit
   always_comb begin
     logic   declare;
     logic   publish;
+    logic   owe;
     cause_e cause;
 
     next_seq_d = packet_next_seq;
@@ -292,6 +293,7 @@ module pfh_seq_commit
     gap.wr_prev = packet_gap.wr_prev;
     gap.wr_next_valid = packet_gap.wr_next_valid;
     gap.wr_next = packet_gap.wr_next;
+    gap.wr_owed = 1'b0;
     gap.ins_valid = packet_gap.ins_valid;
     gap.ins_index = packet_gap.ins_index;
     gap.ins_state = packet_gap.ins_state;
@@ -308,6 +310,7 @@ module pfh_seq_commit
 
     declare = 1'b0;
     publish = 1'b0;
+    owe = 1'b0;
     cause = CAUSE_NONE;
 
     // End report
@@ -444,13 +447,10 @@ module pfh_seq_commit
           quota_pending_d = 1'b0;
           if (head_valid && (gap.state[cur_index] != GAP_FILLING)) begin
             declare = 1'b1;
-            cause   = CAUSE_QUOTA;
+            cause = CAUSE_QUOTA;
             publish = (fcfg.policy == POLICY_PUBLISH);
-            if (publish && (gap.state[cur_index] == GAP_OPEN) && gap.req_room) begin
-              gap.req_push  = 1'b1;
-              gap.req_first = gap.first[cur_index];
-              gap.req_count = act_count;
-            end
+            // Leave the request of a gap published ahead of its hold deadline to that deadline
+            owe = (gap.state[cur_index] == GAP_OPEN);
           end else if (pending && !head_valid) begin
             session_ending_d = 1'b1;
           end
@@ -504,6 +504,7 @@ module pfh_seq_commit
         gap.wr_prev = gap.prev[head_index];
         gap.wr_next_valid = gap.next_valid[head_index];
         gap.wr_next = gap.next[head_index];
+        gap.wr_owed = owe;
       end else begin
         gap.rm_valid = 1'b1;
         gap.rm_index = head_index;

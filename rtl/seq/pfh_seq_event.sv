@@ -102,7 +102,10 @@ module pfh_seq_event
     req_found = 1'b0;
     req_index = '0;
     for (int i = GAPS - 1; i >= 0; i--) begin
-      if (is_current[i] && (gap_state[i] == GAP_PUBLISHED) && gap_abandon_due[i]) begin
+      // A published gap that still owes its request sends it before it is abandoned, because the
+      // abandon deadline can fall due with the hold deadline or while the request queue is full
+      if (is_current[i] && (gap_state[i] == GAP_PUBLISHED) && gap_abandon_due[i] && !gap_owed[i])
+      begin
         pub_found = 1'b1;
         pub_index = 4'(i);
       end

@@ -126,6 +126,7 @@ module pfh_seq_packet
     gap.wr_prev = '0;
     gap.wr_next_valid = 1'b0;
     gap.wr_next = '0;
+    gap.wr_owed = 1'b0;
     gap.nprev_valid = 1'b0;
     gap.pnext_valid = 1'b0;
     gap.pnext_index = '0;

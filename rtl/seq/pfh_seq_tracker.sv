@@ -426,21 +426,71 @@ module pfh_seq_tracker
   logic over_high_water;
   logic rep_in_order;
   logic rep_closes_fill;
-  logic [GAPS-1:0] rep_before_gap;
   logic flight_at_next;
   seq_t act_count;
   logic [QUOTA_W:0] after_store;
 
-  // Serial compare of the low words: a precedes b
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic serial32(logic [31:0] a, logic [31:0] b);
+  // High-word difference of a gap bound and the base unit, with the cases that a borrow from the
+  // low words can carry across the sign
+  typedef struct packed {
+    logic sign;
+    logic odd;
+    logic near_zero;
+    logic near_half;
+  } high_diff_t;
+
+  function automatic high_diff_t high_diff(logic [31:0] bound, logic [31:0] base);
     logic [31:0] diff;
-    diff = a - b;
-    return diff[31];
+    high_diff_t result;
+    diff = bound - base;
+    result.sign = diff[31];
+    result.odd = diff[0];
+    result.near_zero = (diff[31:1] == '0);
+    result.near_half = (diff[31:1] == {1'b1, 30'd0});
+    return result;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Bound precedes a unit whose high word is the base plus step, borrow set when the bound's low
+  // word is below the unit's
+  function automatic logic bound_first(high_diff_t high, logic step, logic borrow);
+    unique case ({1'b0, step} + {1'b0, borrow})
+      2'd0: return high.sign;
+      2'd1: return (high.near_zero && !high.odd) || (high.sign && !(high.near_half && !high.odd));
+      default: return high.near_zero || (high.sign && !high.near_half);
+    endcase
+  endfunction
+
+  // Unit precedes the bound, borrow set when the unit's low word is below the bound's
+  function automatic logic unit_first(high_diff_t high, logic step, logic borrow);
+    unique case ({1'b0, step} - {1'b0, borrow})
+      2'd0: return (!high.sign && !(high.near_zero && !high.odd)) || (high.near_half && !high.odd);
+      2'd1: return (!high.sign && !high.near_zero) || high.near_half;
+      default: return !high.sign;
+    endcase
+  endfunction
 
   assign after_store = (QUOTA_W + 1)'(held_blocks) + (QUOTA_W + 1)'(cur_blocks);
+
+  // Compare every gap bound with the packet on all 64 bits. The high words of the bounds are taken
+  // once against a shared base, the packet's first unit or the end of a report. The packet's stop
+  // lies less than 2^32 units past its first unit, so its high word is the base or the base plus
+  // one.
+  logic       [31:0] base_high;
+  logic              stop_step;
+  logic       [31:0] base_low;
+  high_diff_t        first_high[GAPS];
+  high_diff_t        stop_high [GAPS];
+
+  assign base_high = (job == JOB_END) ? rep_end[63:32] : cur_a[63:32];
+  assign base_low  = (job == JOB_END) ? rep_end[31:0] : cur_a[31:0];
+  assign stop_step = (cur_b[63:32] != cur_a[63:32]);
+
+  always_comb begin
+    for (int i = 0; i < GAPS; i++) begin
+      first_high[i] = high_diff(gap.first[i][63:32], base_high);
+      stop_high[i]  = high_diff(gap.stop[i][63:32], base_high);
+    end
+  end
 
   // Gaps that the packet's range meets, and the lowest of them
   logic [GAPS-1:0] hit_d;
@@ -453,13 +503,16 @@ module pfh_seq_tracker
 
   always_comb begin
     logic same_session_d;
+    logic first_before_b;
+    logic a_before_stop;
     same_session_d = (cur.session == session);
     hit_any_d = 1'b0;
     hit_index_d = '0;
     for (int i = GAPS - 1; i >= 0; i--) begin
+      first_before_b = bound_first(first_high[i], stop_step, gap.first[i][31:0] < cur_b[31:0]);
+      a_before_stop = unit_first(stop_high[i], 1'b0, cur_a[31:0] < gap.stop[i][31:0]);
       hit_d[i] = !gap.clear && gap.valid[i] && (gap.newer[i] != same_session_d) &&
-          serial32(gap.first[i][31:0], cur_b[31:0]) && serial32(cur_a[31:0], gap.stop[i][31:0]) &&
-          (gap.state[i] != GAP_FILLING);
+          first_before_b && a_before_stop && (gap.state[i] != GAP_FILLING);
       if (hit_d[i]) begin
         hit_any_d   = 1'b1;
         hit_index_d = 4'(i);
@@ -473,9 +526,10 @@ module pfh_seq_tracker
 
   always_ff @(posedge clk) begin
     if (stage == STAGE_COMPARE) begin
+      // An end report takes the first-bound compare against its end
       for (int i = 0; i < GAPS; i++) begin
-        g0_lt_a[i] <= serial32(gap.first[i][31:0], cur_a[31:0]);
-        b_lt_g1[i] <= serial32(cur_b[31:0], gap.stop[i][31:0]);
+        g0_lt_a[i] <= bound_first(first_high[i], 1'b0, gap.first[i][31:0] < base_low);
+        b_lt_g1[i] <= unit_first(stop_high[i], stop_step, cur_b[31:0] < gap.stop[i][31:0]);
       end
       hit_any <= hit_any_d;
       hit_index <= hit_index_d;
@@ -498,9 +552,6 @@ module pfh_seq_tracker
       fits <= (after_store <= (QUOTA_W + 1)'(quota));
       over_high_water <= ((after_store + (QUOTA_W + 1)'(fcfg.high_water)) > (QUOTA_W + 1)'(quota));
       rep_in_order <= !seq_before(rep.seq, flight_lo) && seq_before(rep.seq, next_seq);
-      for (int i = 0; i < GAPS; i++) begin
-        rep_before_gap[i] <= serial32(rep_end[31:0], gap.first[i][31:0]);
-      end
       rep_closes_fill <= head_valid && (gap.state[head_index] == GAP_FILLING) &&
           (rep_end == gap.stop[head_index]);
       flight_at_next <= (flight_lo == next_seq);
@@ -508,13 +559,14 @@ module pfh_seq_tracker
     end
   end
 
-  // Table place of the range an out-of-order emit gives back
+  // Table place of the range an out-of-order emit gives back. The range shares no unit with any
+  // entry, so the first entry whose start does not precede its end lies beyond it.
   logic [3:0] rep_index;
 
   always_comb begin
     rep_index = commit_summary.old_count[3:0];
     for (int i = GAPS - 1; i >= 0; i--) begin
-      if (commit_summary.is_current[i] && rep_before_gap[i]) rep_index = 4'(i);
+      if (commit_summary.is_current[i] && !g0_lt_a[i]) rep_index = 4'(i);
     end
   end
 

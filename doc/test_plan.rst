@@ -828,6 +828,25 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        33 gap and abandoned-gap records must leave. The test relies on A's
        copy taking longer to frame its 43 messages than B's copy takes to
        be decided, and says so when B's copy is emitted instead
+   * - ``quota_request``
+     - Publish-through with the le32 format, ``FIRST_SEEN`` set, a hold of
+       4,000 and an abandon time of 9,000 cycles, ``QUOTA`` 60,
+       ``HIGH_WATER`` 20 and no recovery answers. Line A alone sends units
+       100 and 101, loses 102 and 103, and then sends twelve packets of six
+       units from 104 on, one every 100 cycles. The store decision that
+       brings the held blocks within ``HIGH_WATER`` of the quota must be
+       followed by one gap record of cause quota for 102 and 103, and every
+       held unit must leave before the hold deadline. The one recovery
+       request for 102 and 103 must be valid on ``m_req`` no earlier than
+       ``HOLD`` cycles after the last beat of the packet that opened the gap,
+       and no later than 128 cycles after that. The abandoned-gap record must
+       follow the abandon deadline within the same slack and 40 cycles
+   * - ``quota_request_recovered``
+     - ``quota_request`` with the server answering the request after 300
+       cycles. Units 102 and 103 must leave in order after the drained run,
+       from the recovery input with the recovered and out-of-order flags. No
+       abandoned-gap record may follow, and the feed's recovered counter must
+       read 1
 
 Random formats
 --------------

@@ -23,3 +23,4 @@ void expect_model_reaches(Bench &bench, const std::function<bool(const Record &)
 const std::vector<TestEntry> &timer_tests();
 const std::vector<TestEntry> &feed_tests();
 const std::vector<TestEntry> &held_tests();
+const std::vector<TestEntry> &limit_tests();

@@ -787,6 +787,50 @@ void test_quota() {
   check_value(small_quota.feed_counters(0)[PFH_CNT_GAPS], 0, "dropped packet opened no gap");
 }
 
+// A gap that a quota declaration publishes is requested at its own hold deadline
+void test_quota_publish_request() {
+  std::printf("store quota under publish-through\n");
+  pfh::Model model(pfh::Build::small());
+  Options options;
+  options.quota = 4;
+  options.high_water = 1;
+  configure(model, PFH_FEED_CTRL_PUBLISH, 1000, 5000, options);
+  send(model, 0, 100, 1, 1000);
+  send(model, 0, 102, 1, 1100);
+  send(model, 0, 103, 1, 1200);
+  send(model, 0, 104, 1, 1300);
+  const uint64_t opened = 1100 + 7;  // last beat of the frame beyond the gap
+  model.advance_to(1500);
+  expect_records(model,
+                 {expected_message(0, 100, 0, 1000),
+                  expected_inserted(PFH_KIND_GAP, PFH_CAUSE_QUOTA, 101, 1),
+                  expected_message(0, 102, 0, 1100), expected_message(0, 103, 0, 1200),
+                  expected_message(0, 104, 0, 1300)},
+                 "quota publishes the gap and drains");
+  check(model.requests(0).empty(), "no request at the quota declaration");
+
+  // Step to the hold deadline one cycle at a time
+  uint64_t requested = 0;
+  for (uint64_t cycle = 1501; cycle <= opened + 1000 + pfh::kRaceGuard && !requested; ++cycle) {
+    model.advance_to(cycle);
+    if (!model.requests(0).empty()) requested = cycle;
+  }
+  check_value(static_cast<long long>(requested), static_cast<long long>(opened + 1000),
+              "request of the quota gap at its hold deadline");
+  check(model.requests(0).size() == 1 && model.requests(0).front() == pfh::Request{0, 0, 101, 1},
+        "request for 101");
+  expect_records(model, {}, "no second gap record at the hold deadline");
+
+  // The recovered copy leaves out of order and the abandon deadline finds nothing
+  recover(model, 101, 1, 2500);
+  model.advance_to(opened + 5000 + pfh::kRaceGuard);
+  expect_records(model,
+                 {expected_message(PFH_SOURCE_RECOVERY, 101, 0, 2500,
+                                   PFH_FLAG_RECOVERED | PFH_FLAG_OUT_OF_ORDER)},
+                 "recovered copy out of order, no abandoned-gap record");
+  check(model.warnings().empty(), "quota request: no timing warning");
+}
+
 // Session change
 
 void test_session() {
@@ -2057,6 +2101,7 @@ int main() {
   test_wrap();
   test_gap_table();
   test_quota();
+  test_quota_publish_request();
   test_session();
   test_bank_swap();
   test_skew();

@@ -784,6 +784,10 @@ def main():
     # Write the held-mode corner cases
     from gen_held import write_cases as write_held_cases
     write_held_cases(args.out, args.seed + 40)
+
+    # Write the deadline, step limit and reset pulse cases
+    from gen_limits import write_cases as write_limit_cases
+    write_limit_cases(args.out, args.seed + 60)
     return 0
 
 

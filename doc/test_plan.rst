@@ -847,6 +847,69 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        from the recovery input with the recovered and out-of-order flags. No
        abandoned-gap record may follow, and the feed's recovered counter must
        read 1
+   * - ``pause_first``
+     - Feed 0 with a 20-byte header (session at 0, a 64-bit big-endian
+       sequence at 4 and a 32-bit count at 12), per-message numbering, the
+       stall policy and ``FIRST_SEEN``, one ``bin64`` add a packet. Line 0's
+       frames have an 802.1Q tag and a 48-byte IPv4 header, so payload byte
+       19 is in beat 11, and line 1's have an 802.1ad tag and no options, so
+       it is in beat 8. As the first packets after the enable, line 0 sends
+       unit 7000 with ``tvalid`` low for three cycles after beat 11, and
+       line 1 sends 7001 from four cycles after line 0's first beat, so its
+       header completes one cycle after line 0's. Each unit follows on the
+       other line 60 cycles later. The records must be 7000 from line 0 and
+       7001 from line 1, each with the ingress time of that copy. The feed
+       is then disabled and enabled again, and both lines send unit 7002 in
+       the same timing, and then 7003 with the feed running. Each record must
+       come from line 0. The test checks every header cycle at the ports.
+       Every trial of the ``pause_`` tests starts once the ports have been
+       quiet for 300 cycles and puts at most two packets on any source, to
+       keep each source's verdict queue below four entries. With
+       ``+assertions_off`` the ``pause_`` tests run with the checker
+       assertions off and fail for that reason alone, so that you can see
+       the records behind a failing checker
+   * - ``pause_sweep``
+     - The ``pause_first`` feed. One unit a trial on both lines, the leading
+       line pausing 1 to 20 cycles right after its header beat and the
+       other line's header completing 0 to 3 cycles after the leading one,
+       with line 0 and then line 1 leading (160 trials). Every unit must
+       leave once, from the copy whose header completed first, or from line
+       0 when both completed in the same cycle, with that copy's ingress
+       time
+   * - ``pause_recovered``
+     - As ``pause_sweep``, with the other copy returned on the recovery
+       input so that its last beat is taken 0 to 3 cycles after the line's
+       header beat (160 trials). Every record must come from the line,
+       without the recovered flag, and the recovered copy must count as a
+       duplicate
+   * - ``pause_trailer``
+     - The ``pause_first`` feed. The leading line sends a kept frame whose
+       UDP datagram ends 100, 250 or 400 bytes before its IPv4 payload,
+       with a payload of 12 bytes, no payload, or a bare header with a count
+       of zero, so that the datagram's last byte is in the beat that
+       completes the header. The other line's copy of the next unit
+       completes its header 0 to 3 cycles later, and the leading line sends
+       its own copy after the kept frame (72 trials). Each unit must leave
+       once from the other line, and the malformed and packets counters must
+       agree with the model
+   * - ``seq64_gap``
+     - Feed 0 with the ``stopbit`` format (64-bit sequences, per-message
+       numbering), the stall policy, a hold of 3,000 and an abandon time of
+       6,000 cycles, ``FIRST_SEEN`` clear and no recovery answers. Line A
+       sends units P0 to P0+9, loses P0+10 to P0+19, sends P0+20 to P0+29
+       300 cycles later and five units from P0 + 2^32 + 12 another 400
+       cycles later. Line B then sends P0+10 to P0+29. The records must be
+       P0 to P0+29 once each (P0+10 to P0+19 from B), a gap record of cause
+       abandon for the 2^32 - 18 units from P0+30, and the five far units.
+       Exactly one request must name that gap, and one gap record must be
+       counted
+   * - ``seq64_far``
+     - ``seq64_gap`` three times, each after a reset, with the far packet
+       2^31 units past the first gap's end, 2^32 units before a unit of
+       that gap, and 2^31 units before its start. The first gives the same
+       outcome as ``seq64_gap`` for its own second gap. In the other two the
+       far packet must count as a duplicate of line A, and no request and no
+       gap record may follow
 
 Random formats
 --------------

@@ -133,8 +133,10 @@ void LineMac::load(const std::vector<PcapFrame> &frames, const MacSettings &sett
   appended_ = unsigned(frames.size());
 }
 
-void LineMac::append(const std::vector<uint8_t> &bytes, uint64_t earliest_cycle, bool error) {
+void LineMac::append(const std::vector<uint8_t> &bytes, uint64_t earliest_cycle, bool error,
+                     const std::map<size_t, uint64_t> &pauses) {
   LineFrame frame;
+  frame.pauses = pauses;
   frame.line = line_;
   frame.number = appended_++;
   frame.bytes = bytes;
@@ -166,6 +168,7 @@ void LineMac::drive(uint64_t cycle, bool in_reset, bool &valid, uint64_t &data, 
   if (!presenting_) {
     if (beat_ == 0 && (in_reset || cycle < frame.earliest_cycle || cycle < idle_until_ || cycle < paused_until_))
       return;
+    if (beat_ > 0 && cycle < resume_at_) return;
     if (credit_ < double(count)) return;
     presenting_ = true;
   }
@@ -190,6 +193,8 @@ void LineMac::observe(uint64_t cycle, bool accepted, uint64_t tod, std::vector<L
   credit_ -= double(count);
   ++beat_;
   presenting_ = false;
+  auto pause = frame.pauses.find(beat_);
+  if (pause != frame.pauses.end()) resume_at_ = cycle + 1 + pause->second;
 
   // Charge padding, FCS, preamble and inter-frame gap after the last beat
   if (first + count == frame.bytes.size()) {

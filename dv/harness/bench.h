@@ -65,6 +65,7 @@ struct LineFrame {
   bool no_fifo_room = false;  // dropped at the filter, as the line's counter showed
   std::vector<uint64_t> beat_cycles;  // acceptance cycle of every beat
   uint64_t tod = 0;                   // ptp_tod at the first beat
+  std::map<size_t, uint64_t> pauses;  // idle cycles before a beat, by beat index
 };
 
 struct RcvPacket {
@@ -124,7 +125,8 @@ class LineMac {
   // Queue frames [first, end) of a pcap, keeping their pcap numbers
   void load(const std::vector<PcapFrame> &frames, const MacSettings &settings, uint64_t start_cycle,
             unsigned first = 0, unsigned end = ~0u);
-  void append(const std::vector<uint8_t> &bytes, uint64_t earliest_cycle, bool error);
+  void append(const std::vector<uint8_t> &bytes, uint64_t earliest_cycle, bool error,
+              const std::map<size_t, uint64_t> &pauses = {});
   bool idle() const { return queue_.empty(); }
   bool between_frames() const { return beat_ == 0 && !presenting_; }
   void abort();
@@ -147,6 +149,7 @@ class LineMac {
   bool presenting_ = false;
   uint64_t idle_until_ = 0;
   uint64_t paused_until_ = 0;
+  uint64_t resume_at_ = 0;
   unsigned appended_ = 0;
 };
 

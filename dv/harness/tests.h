@@ -24,3 +24,4 @@ const std::vector<TestEntry> &timer_tests();
 const std::vector<TestEntry> &feed_tests();
 const std::vector<TestEntry> &held_tests();
 const std::vector<TestEntry> &limit_tests();
+const std::vector<TestEntry> &header_tests();

@@ -788,6 +788,9 @@ def main():
     # Write the deadline, step limit and reset pulse cases
     from gen_limits import write_cases as write_limit_cases
     write_limit_cases(args.out, args.seed + 60)
+    # Write the header order and 64-bit sequence cases
+    from gen_order import write_cases as write_order_cases
+    write_order_cases(args.out, args.seed + 60)
     return 0
 
 

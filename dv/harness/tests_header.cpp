@@ -1,0 +1,520 @@
+// Header order and 64-bit sequence tests
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "frame_parse.h"
+#include "tests.h"
+#include "verilated.h"
+
+extern "C" {
+#include "pfh_regs.h"
+}
+
+namespace {
+
+constexpr unsigned kFeed = 0;
+constexpr uint64_t kQuietCycles = 300;
+constexpr uint64_t kTrialLimit = 20000;
+constexpr unsigned kMostPause = 20;
+constexpr unsigned kMostLag = 3;
+
+uint64_t case_param(Bench &bench, const std::string &name) {
+  auto found = bench.case_params.find(name);
+  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
+  return strtoull(found->second.c_str(), nullptr, 0);
+}
+
+// Session at offset 0, a 64-bit big-endian sequence at 4 and a 32-bit count at 12, in a 20-byte header
+const FeedFormat &hdr20_format() {
+  static const FeedFormat format = [] {
+    FeedFormat f = *find_format("bin64");
+    f.name = "hdr20";
+    f.per_packet = false;
+    f.sequence = {4, true, true, true};
+    f.count = {12, false, true, true};
+    f.hdr_len = 20;
+    return f;
+  }();
+  return format;
+}
+
+std::vector<uint8_t> payload_of(const std::vector<uint8_t> &bytes) {
+  ParsedFrame parsed = parse_frame(bytes);
+  return std::vector<uint8_t>(bytes.begin() + parsed.payload_offset,
+                              bytes.begin() + parsed.payload_offset + parsed.payload_length);
+}
+
+// Beat that completes the header: payload byte HDR_LEN - 1, or the last datagram byte when the payload is shorter
+size_t header_beat(const std::vector<uint8_t> &bytes, uint32_t hdr_len) {
+  ParsedFrame parsed = parse_frame(bytes);
+  size_t used = std::min<size_t>(hdr_len, parsed.payload_length);
+  return (parsed.payload_offset + used - 1) / 8;
+}
+
+// Let a designer see the records behind a failing checker with +assertions_off. The list never uses it.
+void assertion_switch(Bench &bench) {
+  if (!*bench.context->commandArgsPlusMatch("assertions_off")) return;
+  bench.context->assertOn(false);
+  bench.fail("checker assertions are off for this run");
+}
+
+// Load bin64 microcode, set the 20-byte header and enable feed 0 with FIRST_SEEN under the stall policy
+bool pause_setup(Bench &bench, const std::string &case_name) {
+  bench.reset();
+  if (!bench.load_case(case_name)) return false;
+  bench.note("configuring feed 0: HDR_LEN 20, per-message numbering, stall policy, FIRST_SEEN set");
+  MicroProgram program;
+  std::string error;
+  if (!assemble_microcode(bench.source_root + "/dv/tests/cases/bin64.uc", program, error)) {
+    bench.fail(error);
+    return false;
+  }
+  assertion_switch(bench);
+  bool good = bench.load_microcode(kFeed, program);
+  good &= bench.configure_feed(kFeed, hdr20_format(), PFH_FEED_CTRL_FIRST_SEEN, 0, 4250, 42500);
+  good &= bench.program_match(bench.case_match);
+  good &= bench.enable_feed(kFeed, true);
+  bench.server.settings.enabled = false;
+
+  // Pace well above line rate, so that every beat follows the one before unless a pause is asked for
+  MacSettings pacing;
+  pacing.gbps = 200.0;
+  for (auto &mac : bench.macs) mac->load({}, pacing, bench.cycle());
+  return good;
+}
+
+// Find a frame that a trial sent, searching the log from the trial's start
+const LineFrame *sent_frame(Bench &bench, size_t from, unsigned line, const std::vector<uint8_t> &bytes) {
+  for (size_t i = from; i < bench.log.frames.size(); ++i)
+    if (bench.log.frames[i].line == line && bench.log.frames[i].bytes == bytes) return &bench.log.frames[i];
+  return nullptr;
+}
+
+// What a trial must show: the one record of its unit, with the winning copy's source and ingress time
+struct Winner {
+  std::string trial;
+  uint64_t unit = 0;
+  unsigned source = 0;
+  uint64_t time = 0;
+};
+
+void check_winners(Bench &bench, const std::vector<Winner> &winners) {
+  std::map<uint64_t, std::vector<const Record *>> by_unit;
+  for (auto &record : bench.records)
+    if (record.feed() == kFeed && record.kind() == PFH_KIND_MESSAGE) by_unit[record.sequence()].push_back(&record);
+  unsigned wrong = 0;
+  for (auto &winner : winners) {
+    auto &found = by_unit[winner.unit];
+    std::string problem;
+    if (found.size() != 1) {
+      problem = std::to_string(found.size()) + " records of unit " + std::to_string(winner.unit);
+    } else if (found[0]->source() != winner.source || found[0]->time() != winner.time || found[0]->flags() != 0) {
+      char text[160];
+      snprintf(text, sizeof text, "unit %" PRIu64 " from source %u time 0x%" PRIx64 " flags 0x%x, expected source %u "
+               "time 0x%" PRIx64 " flags 0", winner.unit, found[0]->source(), found[0]->time(), found[0]->flags(),
+               winner.source, winner.time);
+      problem = text;
+    }
+    if (problem.empty()) continue;
+
+    // Print every wrong trial, since a designer needs the whole pattern
+    ++wrong;
+    printf("  wrong: %s: %s\n", winner.trial.c_str(), problem.c_str());
+  }
+  printf("  %zu trials, %u decided out of header order or lost\n", winners.size(), wrong);
+  if (wrong) bench.fail(std::to_string(wrong) + " of " + std::to_string(winners.size()) + " trials out of header order");
+}
+
+// Send two line copies, the leading one pausing right after its header beat, and report the premise
+struct PairTrial {
+  unsigned lead = 0;
+  unsigned pause = 0;
+  unsigned lag = 0;
+};
+
+bool send_pair(Bench &bench, const PairTrial &trial, const std::vector<uint8_t> &lead_bytes,
+               const std::vector<uint8_t> &other_bytes, Winner &winner) {
+  unsigned other = 1 - trial.lead;
+  uint32_t hdr_len = hdr20_format().hdr_len;
+  size_t lead_beat = header_beat(lead_bytes, hdr_len);
+  size_t other_beat = header_beat(other_bytes, hdr_len);
+  uint64_t start = bench.cycle() + 16;
+  uint64_t lead_header = start + lead_beat;
+  size_t from = bench.log.frames.size();
+  bench.macs[trial.lead]->append(lead_bytes, start, false, {{lead_beat + 1, trial.pause}});
+  bench.macs[other]->append(other_bytes, lead_header + trial.lag - other_beat, false);
+  if (!bench.drain(kQuietCycles, kTrialLimit)) return false;
+
+  // Check the premise at the ports
+  const LineFrame *lead_frame = sent_frame(bench, from, trial.lead, lead_bytes);
+  const LineFrame *other_frame = sent_frame(bench, from, other, other_bytes);
+  if (!lead_frame || !other_frame) {
+    bench.fail(winner.trial + ": a copy was not sent");
+    return false;
+  }
+  uint64_t header = lead_frame->beat_cycles.at(lead_beat);
+  bool reached = lead_frame->beat_cycles.at(lead_beat + 1) == header + trial.pause + 1 &&
+                 other_frame->beat_cycles.at(other_beat) == header + trial.lag;
+  if (!reached) {
+    bench.fail(winner.trial + ": the copies missed their header cycles");
+    return false;
+  }
+
+  printf("  %s: headers at cycles %" PRIu64 " and %" PRIu64 ", line %u resumes at %" PRIu64 "\n", winner.trial.c_str(),
+         header, header + trial.lag, trial.lead, header + trial.pause + 1);
+
+  // Take the earlier header, and the lower line when both complete in one cycle
+  bool lead_wins = trial.lag > 0 || trial.lead < other;
+  winner.source = lead_wins ? trial.lead : other;
+  winner.time = lead_wins ? lead_frame->tod : other_frame->tod;
+  return true;
+}
+
+std::string trial_name(const char *kind, unsigned lead, unsigned pause, unsigned lag) {
+  return std::string(kind) + " line " + std::to_string(lead) + " pause " + std::to_string(pause) + " lag " +
+         std::to_string(lag);
+}
+
+}  // namespace
+
+// Two copies race for header order while the leading line pauses after its header beat, as the first
+// packets after an enable
+void test_pause_first(Bench &bench) {
+  if (!pause_setup(bench, "pause_order")) return;
+  const auto &line0 = bench.case_lines.at(0);
+  const auto &line1 = bench.case_lines.at(1);
+  uint64_t first = case_param(bench, "first_unit");
+  std::vector<Winner> winners;
+
+  // Send 7000 on line 0 with tvalid low for three cycles after beat 11, and 7001 on line 1 from four cycles later
+  bench.note("sending units " + std::to_string(first) + " and " + std::to_string(first + 1) +
+             " as the first packets, then each on the other line");
+  uint64_t start = bench.cycle() + 16;
+  size_t from = bench.log.frames.size();
+  bench.macs[0]->append(line0[0].bytes, start, false, {{12, 3}});
+  bench.macs[1]->append(line1[1].bytes, start + 4, false);
+  bench.macs[0]->append(line0[1].bytes, start + 60, false);
+  bench.macs[1]->append(line1[0].bytes, start + 60, false);
+  if (!bench.drain(kQuietCycles, kTrialLimit)) return;
+  const LineFrame *lead = sent_frame(bench, from, 0, line0[0].bytes);
+  const LineFrame *other = sent_frame(bench, from, 1, line1[1].bytes);
+  if (!lead || !other || lead->beat_cycles.at(11) != start + 11 || lead->beat_cycles.at(12) != start + 15 ||
+      other->beat_cycles.at(8) != start + 12) {
+    bench.fail("the first packets missed their header cycles");
+    return;
+  }
+  printf("  line 0 header beat at cycle %" PRIu64 ", line 1 header beat at %" PRIu64 "\n", lead->beat_cycles.at(11),
+         other->beat_cycles.at(8));
+  winners.push_back({"first packets", first, 0, lead->tod});
+  winners.push_back({"first packets", first + 1, 1, other->tod});
+
+  // Both lines carry the next unit in the same timing, after the feed is enabled again
+  bench.note("disabling and enabling feed 0, then sending unit " + std::to_string(first + 2) + " on both lines");
+  if (!bench.enable_feed(kFeed, false) || !bench.enable_feed(kFeed, true)) return;
+  Winner same{"one unit after the enable", first + 2};
+  if (!send_pair(bench, {0, 3, 1}, line0[2].bytes, line1[2].bytes, same)) return;
+  winners.push_back(same);
+
+  // Repeat the one-unit case with the feed already running
+  bench.note("sending unit " + std::to_string(first + 3) + " on both lines in the same timing");
+  Winner steady{"one unit while running", first + 3};
+  if (!send_pair(bench, {0, 3, 1}, line0[3].bytes, line1[3].bytes, steady)) return;
+  winners.push_back(steady);
+
+  check_winners(bench, winners);
+  final_checks(bench);
+}
+
+// The leading line pauses 1 to 20 cycles after its header beat, and the other copy's header follows 0 to 3
+// cycles later
+void test_pause_sweep(Bench &bench) {
+  if (!pause_setup(bench, "pause_order")) return;
+  const auto &line0 = bench.case_lines.at(0);
+  const auto &line1 = bench.case_lines.at(1);
+  uint64_t first = case_param(bench, "first_unit");
+  std::vector<Winner> winners;
+  size_t index = 0;
+  for (unsigned lead = 0; lead < 2; ++lead) {
+    bench.note("line " + std::to_string(lead) + " leading");
+    for (unsigned pause = 1; pause <= kMostPause; ++pause)
+      for (unsigned lag = 0; lag <= kMostLag; ++lag, ++index) {
+        Winner winner{trial_name("pair", lead, pause, lag), first + index};
+        const auto &lead_line = lead == 0 ? line0 : line1;
+        const auto &other_line = lead == 0 ? line1 : line0;
+        if (!send_pair(bench, {lead, pause, lag}, lead_line.at(index).bytes, other_line.at(index).bytes, winner))
+          return;
+        winners.push_back(winner);
+      }
+  }
+  check_winners(bench, winners);
+  final_checks(bench);
+}
+
+// A recovered copy of the unit ends one cycle or a few after the leading line's header beat, and the line
+// pauses 1 to 20 cycles after that beat
+void test_pause_recovered(Bench &bench) {
+  if (!pause_setup(bench, "pause_order")) return;
+  const auto &copies = bench.case_feeds.at(kFeed);
+  uint64_t first = case_param(bench, "first_unit");
+  uint32_t hdr_len = hdr20_format().hdr_len;
+  std::vector<Winner> winners;
+  size_t index = 0;
+  for (unsigned lead = 0; lead < 2; ++lead) {
+    bench.note("line " + std::to_string(lead) + " against the recovery input");
+    for (unsigned pause = 1; pause <= kMostPause; ++pause)
+      for (unsigned lag = 0; lag <= kMostLag; ++lag, ++index) {
+        Winner winner{trial_name("recovered", lead, pause, lag), first + index};
+        const std::vector<uint8_t> &bytes = bench.case_lines.at(lead).at(index).bytes;
+        std::vector<uint8_t> payload = payload_of(copies.at(index).bytes);
+        size_t beat = header_beat(bytes, hdr_len);
+        uint64_t start = bench.cycle() + 16;
+        uint64_t recovered_last = start + beat + lag;
+        size_t frames_from = bench.log.frames.size();
+        size_t recovered_from = bench.log.recovered.size();
+        bench.macs[lead]->append(bytes, start, false, {{beat + 1, pause}});
+        bench.server.queue_packet(kFeed, payload, recovered_last - (payload.size() + 7) / 8, false);
+        if (!bench.drain(kQuietCycles, kTrialLimit)) return;
+
+        // Check the premise, then expect the line copy, whose header completed first
+        const LineFrame *line = sent_frame(bench, frames_from, lead, bytes);
+        if (!line || bench.log.recovered.size() != recovered_from + 1) {
+          bench.fail(winner.trial + ": a copy was not sent");
+          return;
+        }
+        uint64_t header = line->beat_cycles.at(beat);
+        if (line->beat_cycles.at(beat + 1) != header + pause + 1 ||
+            bench.log.recovered.back().beat_cycles.back() != header + lag) {
+          bench.fail(winner.trial + ": the copies missed their header cycles");
+          return;
+        }
+        printf("  %s: line header at cycle %" PRIu64 ", recovered last beat at %" PRIu64 "\n", winner.trial.c_str(),
+               header, header + lag);
+        winner.source = lead;
+        winner.time = line->tod;
+        winners.push_back(winner);
+      }
+  }
+  check_winners(bench, winners);
+  final_checks(bench);
+}
+
+// A kept frame whose UDP datagram ends before its IPv4 payload, in the beat that completes the header, races
+// a copy of the next unit on the other line
+void test_pause_trailer(Bench &bench) {
+  if (!pause_setup(bench, "pause_trailer")) return;
+  uint64_t first = case_param(bench, "first_unit");
+  size_t kept = size_t(case_param(bench, "kept"));
+  uint32_t hdr_len = hdr20_format().hdr_len;
+  std::vector<Winner> winners;
+  size_t index = 0;
+  for (unsigned lead = 0; lead < 2; ++lead) {
+    unsigned other = 1 - lead;
+    const auto &lead_line = bench.case_lines.at(lead);
+    const auto &other_line = bench.case_lines.at(other);
+    for (size_t head = 0; head < kept; ++head) {
+      ParsedFrame parsed = parse_frame(lead_line.at(head).bytes);
+      printf("  line %u: datagram with %u payload bytes and %zu bytes after it\n", lead, parsed.payload_length,
+             lead_line.at(head).bytes.size() - parsed.payload_offset - parsed.payload_length);
+      for (unsigned lag = 0; lag <= kMostLag; ++lag, ++index) {
+        Winner winner{"trailer line " + std::to_string(lead) + " frame " + std::to_string(head) + " lag " +
+                          std::to_string(lag),
+                      first + index};
+        const std::vector<uint8_t> &head_bytes = lead_line.at(head).bytes;
+        const std::vector<uint8_t> &copy_bytes = lead_line.at(kept + index).bytes;
+        const std::vector<uint8_t> &other_bytes = other_line.at(kept + index).bytes;
+        size_t head_beat = header_beat(head_bytes, hdr_len);
+        size_t other_beat = header_beat(other_bytes, hdr_len);
+        uint64_t start = bench.cycle() + 16;
+        size_t from = bench.log.frames.size();
+
+        // Follow the kept frame with the leading line's own copy of the unit
+        bench.macs[lead]->append(head_bytes, start, false);
+        bench.macs[lead]->append(copy_bytes, start, false);
+        bench.macs[other]->append(other_bytes, start + head_beat + lag - other_beat, false);
+        if (!bench.drain(kQuietCycles, kTrialLimit)) return;
+        const LineFrame *head_frame = sent_frame(bench, from, lead, head_bytes);
+        const LineFrame *other_frame = sent_frame(bench, from, other, other_bytes);
+        if (!head_frame || !other_frame || !sent_frame(bench, from, lead, copy_bytes)) {
+          bench.fail(winner.trial + ": a frame was not sent");
+          return;
+        }
+        if (other_frame->beat_cycles.at(other_beat) != head_frame->beat_cycles.at(head_beat) + lag) {
+          bench.fail(winner.trial + ": the frames missed their header cycles");
+          return;
+        }
+        printf("  %s: kept frame header at cycle %" PRIu64 ", other header at %" PRIu64 ", kept frame ends at %" PRIu64
+               "\n", winner.trial.c_str(), head_frame->beat_cycles.at(head_beat),
+               other_frame->beat_cycles.at(other_beat), head_frame->beat_cycles.back());
+        winner.source = other;
+        winner.time = other_frame->tod;
+        winners.push_back(winner);
+      }
+    }
+  }
+  check_winners(bench, winners);
+  final_checks(bench);
+}
+
+namespace {
+
+struct ExpectedRecord {
+  unsigned kind = PFH_KIND_MESSAGE;
+  uint64_t sequence = 0;
+  unsigned source = 0;
+  uint64_t time = 0;
+  uint64_t count = 0;  // gap records only
+};
+
+// Compare one reset epoch's records of the feed with a list worked from the specification
+void expect_epoch_records(Bench &bench, unsigned epoch, const std::vector<ExpectedRecord> &expected,
+                          const std::string &what) {
+  std::vector<const Record *> got;
+  for (auto &record : bench.records)
+    if (record.epoch == epoch && record.feed() == kFeed) got.push_back(&record);
+  size_t mismatches = 0;
+  for (size_t i = 0; i < std::max(got.size(), expected.size()); ++i) {
+    std::string problem;
+    if (i >= got.size()) {
+      problem = "missing";
+    } else if (i >= expected.size()) {
+      problem = "unexpected " + got[i]->describe();
+    } else {
+      const Record &record = *got[i];
+      const ExpectedRecord &want = expected[i];
+      bool same = record.kind() == want.kind && record.sequence() == want.sequence;
+      if (want.kind == PFH_KIND_MESSAGE)
+        same = same && record.source() == want.source && record.time() == want.time && record.flags() == 0;
+      else
+        same = same && record.index() == PFH_CAUSE_ABANDON && record.source() == PFH_SOURCE_NONE &&
+               record.field64(24) == want.sequence && record.field64(32) == want.count;
+      if (!same) problem = "got " + record.describe();
+    }
+    if (problem.empty()) continue;
+    if (++mismatches <= 8) {
+      char text[96];
+      if (i < expected.size())
+        snprintf(text, sizeof text, "kind %u unit %" PRIu64 ": ", expected[i].kind, expected[i].sequence);
+      else
+        snprintf(text, sizeof text, "beyond the %zu expected: ", expected.size());
+      bench.fail(what + ", record " + std::to_string(i) + ", expected " + text + problem);
+    }
+  }
+  printf("  %s: %zu records, %zu expected, %zu differ\n", what.c_str(), got.size(), expected.size(), mismatches);
+}
+
+void add_messages(std::vector<ExpectedRecord> &list, uint64_t first, uint64_t count, const LineFrame &frame) {
+  for (uint64_t unit = first; unit < first + count; ++unit) list.push_back({PFH_KIND_MESSAGE, unit, frame.line, frame.tod});
+}
+
+// Run one gap case: a run, a lost run, the run behind it, a far packet, then the other line's fill
+void run_far_case(Bench &bench, const std::string &name, bool first_case) {
+  if (first_case) {
+    bench.reset();
+    if (!bench.load_case("seq64")) return;
+  } else {
+    bench.reset();
+  }
+  unsigned epoch = unsigned(bench.log.reset_low_cycles.size());
+  bench.note(name + ": configuring feed 0 with 64-bit sequences, HOLD 3,000, ABANDON 6,000, stall policy");
+  if (first_case) assertion_switch(bench);
+  if (!bench.standard_setup(0, 3000, 6000)) return;
+  bench.server.settings.enabled = false;
+  MacSettings pacing;
+  pacing.gbps = bench.shape.lines == 8 ? 25.0 : 10.0;
+  for (auto &mac : bench.macs) mac->load({}, pacing, bench.cycle());
+
+  // Find the far packet of this case
+  std::string value = bench.case_params.count(name) ? bench.case_params[name] : "";
+  size_t colon = value.find(':');
+  if (colon == std::string::npos) bench.abort_test("case parameter " + name + " is missing");
+  unsigned far_index = unsigned(strtoul(value.c_str(), nullptr, 0));
+  uint64_t far_unit = strtoull(value.c_str() + colon + 1, nullptr, 0);
+  uint64_t p0 = case_param(bench, "first_seq");
+  const auto &line_a = bench.case_lines.at(0);
+  const auto &line_b = bench.case_lines.at(1);
+  bool beyond = int64_t(far_unit - p0) > 0;
+  printf("  P0 0x%" PRIx64 ", far packet at 0x%" PRIx64 " (P0 %s 0x%" PRIx64 ")\n", p0, far_unit, beyond ? "+" : "-",
+         beyond ? far_unit - p0 : p0 - far_unit);
+
+  // Lose P0+10 to P0+19 on line 0, and let line 1 fill them after the far packet
+  uint64_t start = bench.cycle() + 20;
+  size_t from = bench.log.frames.size();
+  bench.macs[0]->append(line_a.at(0).bytes, start, false);
+  bench.macs[0]->append(line_a.at(1).bytes, start + 300, false);
+  bench.macs[0]->append(line_a.at(far_index).bytes, start + 700, false);
+  bench.macs[1]->append(line_b.at(0).bytes, start + 1100, false);
+  bench.run_until([&] { return bench.idle_inputs(); }, 10000, "the lines to finish");
+  bench.run(6000 + 2000);
+  bench.drain(2000, 100000);
+  std::vector<const LineFrame *> sent;
+  for (auto *bytes : {&line_a.at(0).bytes, &line_a.at(1).bytes, &line_a.at(far_index).bytes})
+    sent.push_back(sent_frame(bench, from, 0, *bytes));
+  sent.push_back(sent_frame(bench, from, 1, line_b.at(0).bytes));
+  for (auto *frame : sent)
+    if (!frame) {
+      bench.fail(name + ": a frame was not sent");
+      return;
+    }
+
+  // Work out the records from the specification: the fill, the held run, and for a far packet ahead its gap
+  std::vector<ExpectedRecord> expected;
+  add_messages(expected, p0, 10, *sent[0]);
+  add_messages(expected, p0 + 10, 10, *sent[3]);
+  add_messages(expected, p0 + 20, 10, *sent[1]);
+  if (beyond) {
+    expected.push_back({PFH_KIND_GAP, p0 + 30, PFH_SOURCE_NONE, 0, far_unit - (p0 + 30)});
+    add_messages(expected, far_unit, 5, *sent[2]);
+  }
+  expect_epoch_records(bench, epoch, expected, name);
+
+  // Expect one request for the second gap when the far packet lies ahead, and none behind
+  std::vector<const RecoveryRequest *> requests;
+  for (auto &request : bench.log.requests)
+    if (request.epoch == epoch) requests.push_back(&request);
+  bool request_right = beyond ? requests.size() == 1 && requests[0]->feed == kFeed && requests[0]->session == 7 &&
+                                    requests[0]->first == p0 + 30 && requests[0]->count == far_unit - (p0 + 30)
+                              : requests.empty();
+  if (!request_right) bench.fail(name + ": " + std::to_string(requests.size()) + " recovery requests, expected " +
+                                 (beyond ? "one for the second gap" : "none"));
+
+  // A far packet behind P holds no useful unit, so it is a duplicate of line 0
+  uint64_t duplicates = bench.read64(PFH_REG_SRC_CNT_LO(0, PFH_CNT_DUPLICATES));
+  uint64_t gaps = bench.read64(PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_GAPS));
+  printf("  line 0 duplicates %" PRIu64 ", feed gap records %" PRIu64 "\n", duplicates, gaps);
+  if (duplicates != (beyond ? 0 : 1)) bench.fail(name + ": line 0 counted " + std::to_string(duplicates) + " duplicates");
+  if (gaps != (beyond ? 1 : 0)) bench.fail(name + ": feed 0 counted " + std::to_string(gaps) + " gap records");
+}
+
+}  // namespace
+
+// A packet 2^32 + 12 units ahead shares its low word with a unit of the open gap
+void test_seq64_gap(Bench &bench) {
+  run_far_case(bench, "far_beyond", true);
+  final_checks(bench);
+}
+
+// Packets 2^31 units or more beyond a gap's end and before its start, each after a reset
+void test_seq64_far(Bench &bench) {
+  run_far_case(bench, "far_beyond_half", true);
+  run_far_case(bench, "far_before", false);
+  run_far_case(bench, "far_before_half", false);
+  final_checks(bench);
+}
+
+const std::vector<TestEntry> &header_tests() {
+  static const std::vector<TestEntry> tests = {
+      {"pause_first", test_pause_first},
+      {"pause_sweep", test_pause_sweep},
+      {"pause_recovered", test_pause_recovered},
+      {"pause_trailer", test_pause_trailer},
+      {"seq64_gap", test_seq64_gap},
+      {"seq64_far", test_seq64_far},
+  };
+  return tests;
+}

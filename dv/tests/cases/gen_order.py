@@ -1,0 +1,114 @@
+"""Header order and 64-bit sequence cases."""
+
+import random
+import struct
+
+from scapy.all import IP, UDP, Dot1AD, Dot1Q, Ether, IPOption_NOP, Raw
+
+from gen_cases import Case, bin64_message, frame, group, port, stopbit_message, stopbit_packet
+
+SESSION = 7
+PAUSE_FIRST_UNIT = 7000
+PAUSE_UNITS = 400
+TRAILER_FIRST_UNIT = 8000
+TRAILER_UNITS = 100
+TRAILER_LENGTHS = (100, 250, 400)
+
+
+def hdr20_packet(session, sequence, messages, count=None):
+    """Session, 64-bit sequence and count, big-endian, padded to a 20-byte header."""
+    body = b"".join(messages)
+    return struct.pack(">IQII", session, sequence, len(messages) if count is None else count, 0) + body
+
+
+def line_frame(line, payload, udp_payload=None, trailer=b""):
+    """Line 0 has an 802.1Q tag and a 48-byte IPv4 header, line 1 an 802.1ad tag and no options."""
+    side = "A" if line == 0 else "B"
+    last = int(group(0, side).split(".")[3])
+    packet = Ether(src="02:00:00:00:00:01", dst=f"01:00:5e:00:00:{last:02x}")
+    if line == 0:
+        packet = packet / Dot1Q(vlan=10)
+        ip = IP(src="10.0.0.1", dst=group(0, side), ttl=8, options=[IPOption_NOP()] * 28)
+    else:
+        packet = packet / Dot1AD(vlan=20)
+        ip = IP(src="10.0.0.1", dst=group(0, side), ttl=8)
+
+    # Give a datagram shorter than the IPv4 payload its own lengths
+    if trailer:
+        ip.len = (60 if line == 0 else 20) + 8 + len(payload) + len(trailer)
+        udp = UDP(sport=40000, dport=port(0), len=8 + len(payload))
+        return packet / ip / udp / Raw(payload + trailer)
+    return packet / ip / UDP(sport=40000, dport=port(0)) / Raw(payload)
+
+
+def pause_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "pause_order")
+    case.feed(0, "bin64")
+    payloads = [hdr20_packet(SESSION, PAUSE_FIRST_UNIT + n, [bin64_message("A", rng)]) for n in range(PAUSE_UNITS)]
+    case.line(0, [line_frame(0, p) for p in payloads])
+    case.line(1, [line_frame(1, p) for p in payloads])
+    case.copies[0] = [frame(0, "A", p) for p in payloads]
+    case.params["first_unit"] = PAUSE_FIRST_UNIT
+    case.params["units"] = PAUSE_UNITS
+    case.write()
+
+
+def trailer_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "pause_trailer")
+    case.feed(0, "bin64")
+
+    # Kept frames first: short, empty and header-only payloads, each with every trailer length
+    heads = []
+    for kind in ("short", "empty", "header"):
+        for length in TRAILER_LENGTHS:
+            trailer = bytes(rng.randrange(256) for _ in range(length))
+            if kind == "short":
+                payload = hdr20_packet(SESSION, TRAILER_FIRST_UNIT, [])[:12]
+            elif kind == "empty":
+                payload = b""
+            else:
+                payload = hdr20_packet(SESSION, TRAILER_FIRST_UNIT, [], count=0)
+            heads.append((payload, trailer))
+    payloads = [hdr20_packet(SESSION, TRAILER_FIRST_UNIT + n, [bin64_message("A", rng)])
+                for n in range(TRAILER_UNITS)]
+    for line in (0, 1):
+        kept = [line_frame(line, p, trailer=t) for p, t in heads]
+        case.line(line, kept + [line_frame(line, p) for p in payloads])
+    case.params["first_unit"] = TRAILER_FIRST_UNIT
+    case.params["kept"] = len(heads)
+    case.write()
+
+
+def seq64_case(out, build, seed, first):
+    rng = random.Random(seed)
+    case = Case(out, build, "seq64")
+    case.feed(0, "stopbit")
+    case.params["first_seq"] = first
+
+    def packet(unit, count):
+        return stopbit_packet(SESSION, unit, [stopbit_message(rng.choice("NNC"), rng) for _ in range(count)])
+
+    # Line A: the run before the gap, the run after it, then one far packet per scenario
+    far = {
+        "far_beyond": first + (1 << 32) + 12,
+        "far_beyond_half": first + 20 + (1 << 31),
+        "far_before": first + 12 - (1 << 32),
+        "far_before_half": first + 10 - (1 << 31),
+    }
+    a_side = [packet(first, 10), packet(first + 20, 10)] + [packet(unit, 5) for unit in far.values()]
+    b_side = [packet(first + 10, 20)]
+    case.line(0, [frame(0, "A", p) for p in a_side])
+    case.line(1, [frame(0, "B", p) for p in b_side])
+    for index, (name, unit) in enumerate(far.items()):
+        case.params[name] = f"{index + 2}:{unit}"
+    case.write()
+
+
+def write_cases(out, seed):
+    for build in ("large", "small"):
+        offset = 0 if build == "large" else 1000
+        pause_case(out, build, seed + offset + 1)
+        trailer_case(out, build, seed + offset + 2)
+        seq64_case(out, build, seed + offset + 3, 0x700001000 if build == "large" else 0x5FFFFFF00)

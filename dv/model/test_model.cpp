@@ -720,6 +720,55 @@ void test_wrap() {
   check(model.next_sequence(0) == 0x100000002ull, "P past the wrap");
 }
 
+// Far 64-bit units around a gap
+
+void test_far_units() {
+  const uint64_t p0 = 0x700001000ull;
+  const std::vector<std::pair<std::string, uint64_t>> cases = {
+      {"2^32 + 12 past P0", p0 + (1ull << 32) + 12},
+      {"2^31 past the gap end", p0 + 20 + (1ull << 31)},
+      {"2^32 before the gap", p0 + 12 - (1ull << 32)},
+      {"2^31 before the gap start", p0 + 10 - (1ull << 31)},
+  };
+  for (const auto& far : cases) {
+    std::string name = "far unit " + far.first;
+    std::printf("%s\n", name.c_str());
+    pfh::Model model(pfh::Build::small());
+    configure(model, 0, 3000, 6000);
+
+    // Lose P0+10 to P0+19 on line 0, send the far packet, then fill from line 1
+    send(model, 0, p0, 10, 1000);
+    send(model, 0, p0 + 20, 10, 1300);
+    send(model, 0, far.second, 5, 1700);
+    send(model, 1, p0 + 10, 20, 2100);
+    uint64_t decided = beats(frame(payload(far.second, messages(far.second, 5))).size(), 1700).back();
+    bool ahead = int64_t(far.second - p0) > 0;
+    uint64_t missing = far.second - (p0 + 30);
+    model.advance_to(decided + 3000 - pfh::kRaceGuard);
+    check(model.requests(0).empty(), name + ": no request before HOLD");
+    model.advance_to(decided + 3000 + pfh::kRaceGuard);
+    if (ahead)
+      check(model.requests(0).size() == 1 && model.requests(0).front() == pfh::Request{0, 0, p0 + 30, missing},
+            name + ": request for the second gap");
+    else
+      check(model.requests(0).empty(), name + ": no request");
+    model.advance_to(decided + 8000);
+
+    std::vector<pfh::Record> expected;
+    for (unsigned i = 0; i < 10; ++i) expected.push_back(expected_message(0, p0 + i, i, 1000));
+    for (unsigned i = 0; i < 10; ++i) expected.push_back(expected_message(1, p0 + 10 + i, i, 2100));
+    for (unsigned i = 0; i < 10; ++i) expected.push_back(expected_message(0, p0 + 20 + i, i, 1300));
+    if (ahead) {
+      expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_ABANDON, p0 + 30, missing));
+      for (unsigned i = 0; i < 5; ++i) expected.push_back(expected_message(0, far.second + i, i, 1700));
+    }
+    expect_records(model, expected, name + ": records");
+    check_value(model.source_counters(0)[PFH_CNT_DUPLICATES], ahead ? 0 : 1, name + ": duplicates of line 0");
+    check_value(model.feed_counters(0)[PFH_CNT_GAPS], ahead ? 1 : 0, name + ": gap records counted");
+    check(model.warnings().empty(), name + ": no timing warning");
+  }
+}
+
 // Seventeenth gap
 
 void test_gap_table() {
@@ -2099,6 +2148,7 @@ int main() {
   test_feed_packets();
   test_per_packet();
   test_wrap();
+  test_far_units();
   test_gap_table();
   test_quota();
   test_quota_publish_request();

@@ -1278,11 +1278,15 @@ Requirements and review findings
    * - Reset alone, in mid-traffic, and an access in the first cycle after it
      - ``reset_traffic``, ``reset_first_beat``, ``reset_axil``, ``first_cycle``
    * - First copy wins on either line, duplicates dropped
-     - ``in_order``, ``duplicates``, ``same_cycle``
+     - ``in_order``, ``duplicates``, ``same_cycle``, and ``pause_first``,
+       ``pause_sweep``, ``pause_recovered`` and ``pause_trailer`` for lines
+       that pause after the header beat
    * - Trimming at message granularity
      - ``trim``
    * - 32-bit sequence wrap
      - ``wrap``
+   * - 64-bit sequences compared serially with the gap table
+     - ``seq64_gap``, ``seq64_far``
    * - Match table against tshark's decode, VLAN tags
      - Every traffic test except ``overload``, and ``match``
    * - IPv4 checksum and bad message counts

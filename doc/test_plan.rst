@@ -871,15 +871,16 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
    * - ``pause_sweep``
      - The ``pause_first`` feed. One unit a trial on both lines, the leading
        line pausing 1 to 20 cycles right after its header beat and the
-       other line's header completing 0 to 3 cycles after the leading one,
-       with line 0 and then line 1 leading (160 trials). Every unit must
-       leave once, from the copy whose header completed first, or from line
-       0 when both completed in the same cycle, with that copy's ingress
-       time
+       other line's header completing 0 to 3 cycles after the leading one.
+       Each line leads with each frame shape in turn, so that payload byte 19
+       falls at byte 5 of beat 11 and at byte 1 of beat 8 (320 trials). Every
+       unit must leave once, from the copy whose header completed first, or
+       from line 0 when both completed in the same cycle, with that copy's
+       ingress time
    * - ``pause_recovered``
      - As ``pause_sweep``, with the other copy returned on the recovery
        input so that its last beat is taken 0 to 3 cycles after the line's
-       header beat (160 trials). Every record must come from the line,
+       header beat (320 trials). Every record must come from the line,
        without the recovered flag, and the recovered copy must count as a
        duplicate
    * - ``pause_trailer``

@@ -128,7 +128,8 @@ void check_winners(Bench &bench, const std::vector<Winner> &winners) {
     printf("  wrong: %s: %s\n", winner.trial.c_str(), problem.c_str());
   }
   printf("  %zu trials, %u decided out of header order or lost\n", winners.size(), wrong);
-  if (wrong) bench.fail(std::to_string(wrong) + " of " + std::to_string(winners.size()) + " trials out of header order");
+  if (wrong)
+    bench.fail(std::to_string(wrong) + " of " + std::to_string(winners.size()) + " trials out of header order");
 }
 
 // Send two line copies, the leading one pausing right after its header beat, and report the premise
@@ -176,9 +177,12 @@ bool send_pair(Bench &bench, const PairTrial &trial, const std::vector<uint8_t> 
   return true;
 }
 
-std::string trial_name(const char *kind, unsigned lead, unsigned pause, unsigned lag) {
-  return std::string(kind) + " line " + std::to_string(lead) + " pause " + std::to_string(pause) + " lag " +
-         std::to_string(lag);
+// Frames of the case's line 0 pcap carry a tag and IPv4 options, those of line 1 neither
+const char *shape_name(unsigned shape) { return shape == 0 ? "tagged" : "plain"; }
+
+std::string trial_name(const char *kind, unsigned lead, unsigned shape, unsigned pause, unsigned lag) {
+  return std::string(kind) + " line " + std::to_string(lead) + " " + shape_name(shape) + " pause " +
+         std::to_string(pause) + " lag " + std::to_string(lag);
 }
 
 }  // namespace
@@ -232,26 +236,25 @@ void test_pause_first(Bench &bench) {
 }
 
 // The leading line pauses 1 to 20 cycles after its header beat, and the other copy's header follows 0 to 3
-// cycles later
+// cycles later. Each line leads with both frame shapes, so the header byte lands at both offsets in its beat.
 void test_pause_sweep(Bench &bench) {
   if (!pause_setup(bench, "pause_order")) return;
-  const auto &line0 = bench.case_lines.at(0);
-  const auto &line1 = bench.case_lines.at(1);
   uint64_t first = case_param(bench, "first_unit");
   std::vector<Winner> winners;
   size_t index = 0;
-  for (unsigned lead = 0; lead < 2; ++lead) {
-    bench.note("line " + std::to_string(lead) + " leading");
-    for (unsigned pause = 1; pause <= kMostPause; ++pause)
-      for (unsigned lag = 0; lag <= kMostLag; ++lag, ++index) {
-        Winner winner{trial_name("pair", lead, pause, lag), first + index};
-        const auto &lead_line = lead == 0 ? line0 : line1;
-        const auto &other_line = lead == 0 ? line1 : line0;
-        if (!send_pair(bench, {lead, pause, lag}, lead_line.at(index).bytes, other_line.at(index).bytes, winner))
-          return;
-        winners.push_back(winner);
-      }
-  }
+  for (unsigned swapped = 0; swapped < 2; ++swapped)
+    for (unsigned lead = 0; lead < 2; ++lead) {
+      unsigned shape = lead ^ swapped;
+      bench.note("line " + std::to_string(lead) + " leading with " + shape_name(shape) + " frames");
+      for (unsigned pause = 1; pause <= kMostPause; ++pause)
+        for (unsigned lag = 0; lag <= kMostLag; ++lag, ++index) {
+          Winner winner{trial_name("pair", lead, shape, pause, lag), first + index};
+          const std::vector<uint8_t> &lead_bytes = bench.case_lines.at(shape).at(index).bytes;
+          const std::vector<uint8_t> &other_bytes = bench.case_lines.at(1 - shape).at(index).bytes;
+          if (!send_pair(bench, {lead, pause, lag}, lead_bytes, other_bytes, winner)) return;
+          winners.push_back(winner);
+        }
+    }
   check_winners(bench, winners);
   final_checks(bench);
 }
@@ -265,41 +268,43 @@ void test_pause_recovered(Bench &bench) {
   uint32_t hdr_len = hdr20_format().hdr_len;
   std::vector<Winner> winners;
   size_t index = 0;
-  for (unsigned lead = 0; lead < 2; ++lead) {
-    bench.note("line " + std::to_string(lead) + " against the recovery input");
-    for (unsigned pause = 1; pause <= kMostPause; ++pause)
-      for (unsigned lag = 0; lag <= kMostLag; ++lag, ++index) {
-        Winner winner{trial_name("recovered", lead, pause, lag), first + index};
-        const std::vector<uint8_t> &bytes = bench.case_lines.at(lead).at(index).bytes;
-        std::vector<uint8_t> payload = payload_of(copies.at(index).bytes);
-        size_t beat = header_beat(bytes, hdr_len);
-        uint64_t start = bench.cycle() + 16;
-        uint64_t recovered_last = start + beat + lag;
-        size_t frames_from = bench.log.frames.size();
-        size_t recovered_from = bench.log.recovered.size();
-        bench.macs[lead]->append(bytes, start, false, {{beat + 1, pause}});
-        bench.server.queue_packet(kFeed, payload, recovered_last - (payload.size() + 7) / 8, false);
-        if (!bench.drain(kQuietCycles, kTrialLimit)) return;
+  for (unsigned swapped = 0; swapped < 2; ++swapped)
+    for (unsigned lead = 0; lead < 2; ++lead) {
+      unsigned shape = lead ^ swapped;
+      bench.note("line " + std::to_string(lead) + " with " + shape_name(shape) + " frames against the recovery input");
+      for (unsigned pause = 1; pause <= kMostPause; ++pause)
+        for (unsigned lag = 0; lag <= kMostLag; ++lag, ++index) {
+          Winner winner{trial_name("recovered", lead, shape, pause, lag), first + index};
+          const std::vector<uint8_t> &bytes = bench.case_lines.at(shape).at(index).bytes;
+          std::vector<uint8_t> payload = payload_of(copies.at(index).bytes);
+          size_t beat = header_beat(bytes, hdr_len);
+          uint64_t start = bench.cycle() + 16;
+          uint64_t recovered_last = start + beat + lag;
+          size_t frames_from = bench.log.frames.size();
+          size_t recovered_from = bench.log.recovered.size();
+          bench.macs[lead]->append(bytes, start, false, {{beat + 1, pause}});
+          bench.server.queue_packet(kFeed, payload, recovered_last - (payload.size() + 7) / 8, false);
+          if (!bench.drain(kQuietCycles, kTrialLimit)) return;
 
-        // Check the premise, then expect the line copy, whose header completed first
-        const LineFrame *line = sent_frame(bench, frames_from, lead, bytes);
-        if (!line || bench.log.recovered.size() != recovered_from + 1) {
-          bench.fail(winner.trial + ": a copy was not sent");
-          return;
+          // Check the premise, then expect the line copy, whose header completed first
+          const LineFrame *line = sent_frame(bench, frames_from, lead, bytes);
+          if (!line || bench.log.recovered.size() != recovered_from + 1) {
+            bench.fail(winner.trial + ": a copy was not sent");
+            return;
+          }
+          uint64_t header = line->beat_cycles.at(beat);
+          if (line->beat_cycles.at(beat + 1) != header + pause + 1 ||
+              bench.log.recovered.back().beat_cycles.back() != header + lag) {
+            bench.fail(winner.trial + ": the copies missed their header cycles");
+            return;
+          }
+          printf("  %s: line header at cycle %" PRIu64 ", recovered last beat at %" PRIu64 "\n", winner.trial.c_str(),
+                 header, header + lag);
+          winner.source = lead;
+          winner.time = line->tod;
+          winners.push_back(winner);
         }
-        uint64_t header = line->beat_cycles.at(beat);
-        if (line->beat_cycles.at(beat + 1) != header + pause + 1 ||
-            bench.log.recovered.back().beat_cycles.back() != header + lag) {
-          bench.fail(winner.trial + ": the copies missed their header cycles");
-          return;
-        }
-        printf("  %s: line header at cycle %" PRIu64 ", recovered last beat at %" PRIu64 "\n", winner.trial.c_str(),
-               header, header + lag);
-        winner.source = lead;
-        winner.time = line->tod;
-        winners.push_back(winner);
-      }
-  }
+    }
   check_winners(bench, winners);
   final_checks(bench);
 }
@@ -409,7 +414,8 @@ void expect_epoch_records(Bench &bench, unsigned epoch, const std::vector<Expect
 }
 
 void add_messages(std::vector<ExpectedRecord> &list, uint64_t first, uint64_t count, const LineFrame &frame) {
-  for (uint64_t unit = first; unit < first + count; ++unit) list.push_back({PFH_KIND_MESSAGE, unit, frame.line, frame.tod});
+  for (uint64_t unit = first; unit < first + count; ++unit)
+    list.push_back({PFH_KIND_MESSAGE, unit, frame.line, frame.tod});
 }
 
 // Run one gap case: a run, a lost run, the run behind it, a far packet, then the other line's fill
@@ -487,7 +493,8 @@ void run_far_case(Bench &bench, const std::string &name, bool first_case) {
   uint64_t duplicates = bench.read64(PFH_REG_SRC_CNT_LO(0, PFH_CNT_DUPLICATES));
   uint64_t gaps = bench.read64(PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_GAPS));
   printf("  line 0 duplicates %" PRIu64 ", feed gap records %" PRIu64 "\n", duplicates, gaps);
-  if (duplicates != (beyond ? 0 : 1)) bench.fail(name + ": line 0 counted " + std::to_string(duplicates) + " duplicates");
+  if (duplicates != (beyond ? 0 : 1))
+    bench.fail(name + ": line 0 counted " + std::to_string(duplicates) + " duplicates");
   if (gaps != (beyond ? 1 : 0)) bench.fail(name + ": feed 0 counted " + std::to_string(gaps) + " gap records");
 }
 

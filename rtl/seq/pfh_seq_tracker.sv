@@ -477,12 +477,20 @@ module pfh_seq_tracker
   // one.
   logic       [31:0] base_high;
   logic              stop_step;
+  logic              base_end;
   logic       [31:0] base_low;
   high_diff_t        first_high[GAPS];
   high_diff_t        stop_high [GAPS];
 
-  assign base_high = (job == JOB_END) ? rep_end[63:32] : cur_a[63:32];
-  assign base_low  = (job == JOB_END) ? rep_end[31:0] : cur_a[31:0];
+  // Select the base with a flop of its own, set only when a report or a packet starts, so that
+  // synthesis keeps it apart from the job register and its fanout off the job's paths
+  always_ff @(posedge clk) begin
+    if (!rst_n) base_end <= 1'b0;
+    else if (start_end || start_packet) base_end <= start_end;
+  end
+
+  assign base_high = base_end ? rep_end[63:32] : cur_a[63:32];
+  assign base_low  = base_end ? rep_end[31:0] : cur_a[31:0];
   assign stop_step = (cur_b[63:32] != cur_a[63:32]);
 
   always_comb begin

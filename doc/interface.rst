@@ -41,7 +41,8 @@ All streams follow AXI4-Stream rules. A transfer happens in a cycle where
 ``tvalid`` and ``tready`` are both high, and a source holds its data stable
 from the cycle it raises ``tvalid`` until the transfer. Byte ``k`` of a beat
 is ``tdata[8k+7:8k]``, and the first byte of a frame or packet is byte 0 of
-its first beat.
+its first beat. A source may hold ``tvalid`` low between any two beats of a
+frame or packet.
 
 .. list-table:: Top-level ports
    :header-rows: 1
@@ -509,7 +510,9 @@ unless it is deferred or waits for the last byte of a packet to be stored
 header completion of its packet by at most 64 cycles, so a test must keep
 every packet at least 128 cycles away from a deadline it wants to race.
 Under publish-through a hold deadline also sends its recovery request, so it
-falls due only once the request queue of four entries has room.
+falls due only once the request queue of four entries has room. A gap
+published early by a quota declaration still sends its request at its own
+hold deadline, and always before its abandoned-gap record.
 
 On the hold deadline a recovery request for the gap's units is queued.
 What follows depends on the feed's policy.

@@ -160,11 +160,20 @@ list order with the summed cover points, and ends with a line such as
 ``21 passed, 3 failed``. Logs go to ``build/dv/logs`` unless you give the
 runner another folder as its argument.
 
-A test that fails and is listed in ``dv/tests/known_issues.txt`` (build and test
-name, then the reason) is still run and reported, and is counted as failed,
-but it does not make the run fail. Any other failure does. A missing tool, a
-testbench that does not build, a time-out or a test that prints no ``PASS``
-line counts as a failure.
+A test that fails and is listed in ``dv/tests/known_issues.txt`` is still run
+and reported, and is counted as failed, but it does not make the run fail
+when its row names every kind of failure that its log shows. A row holds the
+build and test name, the kinds it excuses, and the reason. The runner takes
+the kinds from the ``FAIL:`` lines of the log: ``records:N`` and
+``requests:N`` for a record or request of feed ``N`` that differs from the
+model, ``reads`` and ``writes`` for register accesses, ``invariant:N`` for
+the invariant checks, ``timeout``, ``stopped`` and ``other``, plus
+``assert`` for a checker assertion, ``unprinted`` for failures past the
+400 that a test prints, and ``abort`` for a test that ends without its
+closing line. Any other failure, or a listed test that fails in a way its
+row does not name, makes the run fail. A missing tool, a testbench that does
+not build, a time-out or a test that prints no ``PASS`` line counts as a
+failure.
 
 Both testbenches are built at the same time, each with ``make -j`` over
 every core (``BUILD_JOBS`` overrides the count). Verilator splits the
@@ -729,9 +738,8 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        per-packet numbering the rest of a packet with a frame error may be
        lost, as the specification gives. A disabled feed, and every feed of a
        seed with a reset, is judged by the model and the invariants alone.
-       Seeds 1 to 8 run in both builds, and every seed that failed in the
-       random loss sweep under Measured targets runs in the builds where it
-       failed
+       Seeds 1 to 40 of the random loss sweep under Measured targets run in
+       both builds
    * - ``ooo_header_order``
      - The ``le32_pair`` case under publish-through with a hold of 1,000
        cycles. The longest of packets 1 to 20 is lost on both lines and the
@@ -1160,8 +1168,9 @@ the last byte of its message.
 
 The random loss sweep below ran ``loss_random`` on seeds 1 to 40 in both
 builds with ``dv/run_tests.sh``, two tests at a time, from a list with one
-line ``loss_random.N both N`` per seed. The seeds in ``tests.list`` (1 to 8
-in both builds, and every failing seed of the sweep) are part of it. Every
+line ``loss_random.N both N`` per seed. Every seed of the sweep is now in
+``tests.list`` in both builds (seed 6 on two lines), so a seed that passed
+must keep passing. Every
 run is compared record for record, request for request and counter for
 counter with the model, as described under Test cases.
 

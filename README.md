@@ -42,7 +42,7 @@ Both builds are the same RTL (`pfh_top`) with different parameters.
 | `dv/model/` | Transaction-level reference model in C++ |
 | `dv/harness/`, `dv/tests/` | Verilator top-level harness, tests and the pcap case generator |
 | `dv/unit/` | Unit testbenches of the engine and the reorder store |
-| `dv/models/` | Simulation models of the ASAP7 memory macros |
+| `dv/models/` | Simulation models of the ASAP7 memory macros, with no read data outside the cycle after a read |
 | `dv/mutants/` | Mutant table and its scripts |
 | `dv/formal/` | SymbiYosys proof files and the wrappers that set each unit's small size and environment |
 | `model/` | Murphi models of the ordering protocol |
@@ -68,7 +68,7 @@ make lint test elab formal mutants coverage
 | `make formal` | SymbiYosys proofs of the store free list and links, the line FIFO, the record sequencer and the round-robin arbiter at small sizes (see the test plan) |
 | `make mutants` | Every row of the mutant table, each fault on its own copy of the tree against its named tests, or proved equivalent with eqy (see the test plan) |
 | `make model` | The Murphi protocol models (Debian package `rumur`), outside CI |
-| `make synth`, `make pnr` | ASAP7 synthesis of the top and layout unit by unit (see `syn/README.rst`), outside CI |
+| `make synth`, `make pnr` | ASAP7 synthesis of the top and layout of every unit, whole or as its parts (see `syn/README.rst`), outside CI |
 
 `make test` runs every suite side by side and ends with one line that adds
 up their results. A test on a suite's known-issue list still runs and is
@@ -142,8 +142,10 @@ printed by the tests themselves in `make test`.
 | Engine latency, isolated message and at full load | 10 and 12 cycles | | 12 | `make test-unit-fx` (`performance`) |
 | Store writer and reader | 16 bytes a cycle each | 16 bytes a cycle each | 16 | `make test-unit-store` (`throughput`) |
 | Microwords a message (formats 1, 2, 3) | 1.35, 1.27, 2.00 | | 3 | `make test` (`microcode`) |
-| Cells of the whole top after synthesis, before this round of cuts (netlist whole) | 2,280,625 | 577,602 (earlier revision) | 1,000,000 (large), 300,000 (small) | `make synth` |
+| Cells of the whole top after synthesis, netlist whole, on the revision before the held-byte header completion, the 64-bit gap compares and the line FIFO's held beat | 1,957,467 | 509,432 | 1,000,000 (large), 300,000 (small) | `make synth` (synthesis step), `make synth SYN_BUILD=small` |
+| Small top after the floorplan step, WC setup slack with the former port budgets | | +174 ps | ≥ 0 | `make synth SYN_BUILD=small` |
 | Ingress filter after routing, WC setup / BC hold slack, before its split | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
+| Request output after routing, WC setup / BC hold slack | +235 ps / +22 ps | | ≥ 0 | `make pnr-pfh_req_out` |
 | Protocol model states (messages, pipeline) | 20,643, 921,400 | | no error | `make model` |
 | Formal proofs, thirteen tasks, eleven unbounded or by k-induction, the line FIFO order at depth 9 and the store links at depth 13 | 13 passed | | no failure or undecided result | `make formal` |
 | Mutant rows killed, proved equivalent and waived (top-level rows on the small build) | | 27, 1 and 2 of 30 | every row, at most two waived | `make mutants` |
@@ -170,34 +172,41 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-The failing seeds of `loss_random` are on the known-issue list of the
-top-level suite, each with its cause among those below. No other test is on
-the known-issue list of the top-level suite or of either unit testbench.
+The failing seeds of `loss_random` and `seq64_gap` are on the known-issue
+list of the top-level suite. Each row names the kinds of failure it excuses
+(records or requests of a named feed, register reads, an assertion, an
+abort), and a listed test that fails in any other way fails the run. The
+known-issue lists of both unit testbenches are empty.
 
 Faults and gaps that the `loss_random` seeds show:
 
-- Under publish-through the block sends a recovery request as soon as a
-  quota declaration publishes a gap, where the specification sends it at
-  the gap's hold deadline. The early answers also reorder recovered runs
-  against line packets.
-- Two copies of one unit whose headers complete one cycle apart on the two
-  lines of a pair can be decided in the other order than the model's, so
-  the other line's copy is emitted and the lines' duplicate counters differ
-  by one. The specification leaves the order free while the earlier head's
-  source has four verdicts waiting, and the ports do not show that queue,
-  so these seeds show no block fault that could be placed.
-- One or two copies of old-session units decided around an early session
-  end count as duplicates in one of the block and the model and as late in
-  the other. The specification lets the end act up to 64 cycles late, and
-  the model, which now waits for the feed's emitted packets to end as the
-  block may, cannot place the block's cycle within that tolerance from the
-  ports. No block fault is shown by these seeds.
+- A copy of a unit can be decided after a younger copy of the same unit on
+  the other line, so the other line's copy is emitted and the lines'
+  duplicate counters differ by one. A probe of the order stage on every
+  such large seed showed the older copy deferred behind its own line's
+  packet in flight, or its source holding four verdicts not yet carried
+  out. The specification leaves the order free in both cases, and the
+  reference model, which decides every packet in header order, sees
+  neither. Small seed 39 shows the same symptom with copies 1,739 cycles
+  apart and no such condition, and its cause is not placed.
+- Under the stall policy at full line rate, the lagging line of a feed
+  whose held run drains can overflow its line FIFO (large seeds 20, 21 and
+  32), even with the record output always ready. A dropped frame that held
+  the only copy of some units turns them into a gap. The specification
+  bounds the wait of a deferred copy by the records of the drain plus 64
+  cycles, which is longer than a line FIFO can cover at line rate, so this
+  is a possible block fault that the ports do not yet prove.
 - After a reset with `FIRST_SEEN` set, a recovered packet of an earlier
   session starts a session change whose new session begins at `FIRST_SEQ`
   instead of the packet's sequence.
-- With the record output stalled in bursts at full line rate on all four
-  feeds, a line FIFO can overflow (large seed 20). The test does not tell the
-  model which frames found no room, so the comparison fails there.
+- A few seeds (large 4, 15, 16 and 21) send a recovery request for a gap of
+  a new session that the model does not send. The block opens such a gap at
+  its decision while the session change is pending and requests it after
+  the change, and the specification does not say when the timers of a
+  pending session's gaps run. The cause is not placed further.
+- A few copies of old-session units decided around an early session end
+  (large 17, 18 and 23) still count differently from the model outside the
+  window in which the test accepts either count, and are not placed.
 
 Faults found by reasoning or by a test that still passes:
 
@@ -249,6 +258,23 @@ Faults found by reasoning or by a test that still passes:
   at once. `recovery_full` drives bursts of 2,048-byte recovered packets
   into a stalled block and passes, but the ports do not show how much of
   the recovery FIFO is free, so the exact case rests on reading the RTL.
+- When the gap table is full, units given back by an in-order packet that
+  ends short join the oldest gap that is not published and keep its state
+  and deadlines. If that gap was already requested, the given-back units
+  are never requested. The specification gives them a gap of their own,
+  which would be a 17th gap. This was found by reading the RTL and is not
+  tested.
+- A published gap that still owes its recovery request keeps its
+  abandoned-gap record until the request queue has room, so a host that
+  holds `m_req_tready` low also holds back that record.
+- The decoder tests a first frame after reset with an empty payload, or a
+  short header on a feed left unwritten, only through the decoder
+  checker's `a_held_in_packet` and `reset_traffic`. No directed test sends
+  those frames.
+- The simulation models of the memory macros drive unknown read data in
+  every cycle without a read. Verilator turns each such value into one
+  random value for the whole run, so a unit that relied on held read data
+  would see a constant wrong value rather than a new one each cycle.
 - The reference model does not see when a source's verdict queue is full,
   so it decides every packet in header order and cannot check the
   exception that the specification makes there.
@@ -282,78 +308,66 @@ Open design work:
   from 39 to 35 cycles. What remains at the worst record is the end report
   and the deferred copy's second decision, three cycles each, ahead of the
   next packet.
-- The hold-back that keeps younger heads behind a recovered head in its
-  lag was made after the last synthesis of the top and has not been timed.
 - A verdict reaches the line FIFO 6 cycles after its header completes,
   against 4 in the latency budget, although the end-to-end latency meets
   its target. The tracker takes 5 of them.
-- The small build's whole top missed 425 MHz after synthesis by up to 36 ps
-  on paths from the gap table through the tracker's event select and
-  decision back into the gap table, and met it by 1 ps after the
-  floorplan step's resizing (`make synth SYN_BUILD=small`, see
-  `syn/README.rst`). That is the best of three runs (−65 ps and −1,819 ps
-  after synthesis before). Those paths were 54 cells deep, and about 3,600
-  endpoints had less than the 10% margin. Since then the gap controller
-  registers its due flags a cycle ahead, and the tracker's commit stage
-  reads the gap table summary and the packet's gap hits as registered in
-  the compare cycle. The tracker synthesized alone with its hierarchy kept
-  now has +441 ps on its worst register-to-register path, but −38 ps from
-  the `cfg_feed` ports under their 706 ps input budget, and 3,954 endpoints
-  under 235 ps (see `syn/README.rst`). The small top has not been
-  synthesized again, so whether every endpoint keeps 235 ps there is not
-  known.
-- The large build's whole top now synthesizes to a netlist that the
-  netlist check finds whole (`make synth`, 2,280,625 cells, 235,204 flops
-  and 362 macros, on the revision before this round of area cuts), because
-  the flow merges identical instance modules before ABC. The flow's
-  metrics step ran 30 minutes on it in 11.5 GiB and was stopped, so the
-  large top has no slack figure, and its floorplan step was not run. Its
-  units were synthesized alone at full size instead, each against the port
-  budgets of `constraint.sdc`: the tracker with its gap controller, the
-  store (+489 ps after the cuts), the record sequencer (+832 ps), the line
-  FIFO (+400 ps), the header decoder (+337 ps), the framer (+620 ps), the
-  filter (+657 ps) and the engine (+210 ps).
-- The block misses its cell budget. The large top was 2,280,625 cells
-  before the cuts, and the sum of its units after them is about 1,960,000,
-  against 1,000,000. The small top was last 577,602 cells, against 300,000,
-  and was not synthesized again. Ten units stay above their budgets in
-  `syn/README.rst`, and the engine, the tracker with its gap controller,
-  the store and the dispatch stay above the 60,000 cells of a unit laid out
-  whole.
+- The small build's whole top, synthesized on the revision before the
+  header completion from held bytes, the 64-bit gap compares and the line
+  FIFO's held beat, has 509,432 cells, 61,064 flops and 97 macros, and met
+  425 MHz after the floorplan step by 174 ps at the WC corner
+  (`make synth SYN_BUILD=small`, with the port budgets of 706 ps that the
+  SDC held then). 396 endpoints have less than the 10% margin, the worst
+  being the engine's microcode macro address pins, which one gate drives
+  without a buffer. The top was not synthesized again after those changes.
+- The unit port budgets now split the period between a driver and its
+  receiver (see `syn/README.rst`). Against them, the tracker with its gap
+  controller misses by up to 339 ps (the decoder's head into its arbiter),
+  several parts of the split units miss on ports that pass straight to an
+  output, and the recovery ingress drives `s_rcv_tready` from
+  `s_rcv_tkeep` (−694 ps in the small top). These misses are listed with
+  their figures in `syn/README.rst`. The large build's whole-top timing at
+  425 MHz is not measured.
+- The large build's whole top synthesizes to a netlist that the netlist
+  check finds whole: 1,957,467 cells, 205,433 flops and 410 macros on the
+  revision before the changes above (the synthesis step of `make synth`,
+  then `syn/netlist_check.py`). The flow's metrics step was stopped both
+  times it ran, so the large top has no slack figure, and its floorplan
+  step was not run.
+- The block misses its cell budget: 1,957,467 cells for the large top
+  against 1,000,000, and 509,432 for the small top against 300,000. Ten
+  units stay above their budgets in `syn/README.rst`, and the engine, the
+  tracker with its gap controller, the store and the dispatch stay above
+  the 60,000 cells of a unit laid out whole, so `make pnr` lays them out
+  as their parts.
 - The engine dispatch is 63,888 cells in the large build (synthesized alone,
   see `syn/README.rst`), above the 60,000-cell limit of a unit that
-  `make pnr` lays out whole, and has no submodules. Its skid entries and
+  `make pnr` lays out whole, and has no submodules, so `make pnr` lays it
+  out with the small build's sizes only. Its skid entries and
   engine registers hold 9,616 flops, and no cut has been made.
 - The control block was last synthesized before the framers' counter input
   was removed, at 59,857 cells with submodules kept, and its timing after
   that change has not been run.
 
-- The tracker with its gap controller has 151,531 cells in the large build
+- The tracker with its gap controller has 159,661 cells in the large build
   (unit synthesis with the hierarchy kept, see `syn/README.rst`), against
-  the budget of 60,000 for a unit that `make pnr` lays out. The gap table
-  (39,945 cells) keeps 16 entries of 64-bit first and stop sequences and
-  32-bit deadlines in flops, because the tracker reads every entry in
-  parallel. The earlier figure of 40,337 cells was taken while every gap
-  table write and the request push had a second, conflicting driver in
-  the netlist. The same revision synthesized with the hierarchy kept has
-  146,645 cells, so most of the difference is that measurement and not
-  growth of the RTL.
-- The tracker compares a packet's range with the gap table entries on the
-  low 32 bits of the sequences only, although the specification compares
-  sequences serially on 64 bits. A 64-bit wire sequence that lies 2^31 or
-  more units from a gap's ends can therefore be placed wrongly against that
-  gap. This was found by reading the RTL and is not tested.
+  the budget of 60,000 for a unit that `make pnr` lays out whole. The 64-bit
+  gap compares added about 8,400 cells. The gap table keeps 16 entries of
+  64-bit first and stop sequences and 32-bit deadlines in flops, because
+  the tracker reads every entry in parallel.
 - The field-extraction engine is 117,703 cells in the large build, above
-  the 60,000 cells of a unit laid out whole. It must be laid out as the
-  converter, the message buffers and the rest of the engine (see
-  `syn/README.rst`), and `make pnr` does not yet split it. After synthesis
+  the 60,000 cells of a unit laid out whole. `make pnr` lays it out as its
+  parts (see `syn/README.rst`), and about 39,000 cells of its gathers,
+  finders and own logic are laid out by no target. After synthesis
   and after the floorplan step its microcode macro address pins keep
   +210 ps, under the 10% margin, because one gate drives 44 macro pins
   without a buffer.
 
 Not built or not run yet: the gate-level test of a synthesized netlist,
-the reset check from X, layout of any unit but the ingress filter, and a
-proof of the second invariant on the tracker and gap controller.
+the reset check from X, layout of any unit but the ingress filter and the
+request output, a layout target for the combinational submodules and own
+logic of the split units (about 39,000 cells of the engine, 65,605 of the
+tracker and 26,417 of the store in the large build), and a proof of the
+second invariant on the tracker and gap controller.
 
 The formal proofs of the line FIFO's word order and of the store's block
 and packet links are bounded (depth 9 and 13). The store proof leaves out

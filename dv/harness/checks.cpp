@@ -1,5 +1,6 @@
 // Invariant, latency and decode checks
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 #include <map>
@@ -155,15 +156,29 @@ bool Bench::check_next_seq_coverage() {
       }
     }
     uint64_t span = next - start;
-    if (precedes(next, start) || span > 2000000) {
+    if (precedes(next, start)) {
       fail("feed " + std::to_string(feed) + " NEXT_SEQ " + std::to_string(next) + " is not a usable distance from " +
            std::to_string(start));
       continue;
     }
 
+    // Mark where each count changes, as offsets from the session start
+    struct Step {
+      int emitted = 0, gaps = 0, abandons = 0, empty = 0;
+    };
+    std::map<uint64_t, Step> steps;
+    steps[0];
+    steps[span];
+    auto mark = [&](uint64_t first, uint64_t count, int Step::*field) {
+      if (first >= span || count == 0) return;
+      uint64_t end = first + std::min(count, span - first);
+      steps[first].*field += 1;
+      steps[end].*field -= 1;
+    };
+
     // Units of empty per-packet packets carry no record
-    std::set<uint64_t> empty_units;
     if (setup.format && setup.format->per_packet) {
+      std::set<uint64_t> empty_units;
       for (auto &frame : log.frames) {
         ParsedFrame parsed = parse_frame(frame.bytes);
         if (!parsed.udp) continue;
@@ -172,35 +187,42 @@ bool Bench::check_next_seq_coverage() {
         PayloadView view = view_payload(*setup.format, payload);
         if (view.header_ok && view.count == 0) empty_units.insert(view.sequence);
       }
+      for (uint64_t unit : empty_units) mark(unit - start, 1, &Step::empty);
     }
 
-    std::vector<uint8_t> emitted(span, 0), gaps(span, 0), abandons(span, 0);
     for (auto *record : session) {
       // An oversize, unknown-type or step-limit message leaves as an error record
       bool replaces_message = record->kind() == PFH_KIND_ERROR &&
                               (record->index() == PFH_CAUSE_OVERSIZE || record->index() == PFH_CAUSE_UNKNOWN_TYPE ||
                                record->index() == PFH_CAUSE_STEP_LIMIT);
       if (record->kind() == PFH_KIND_MESSAGE || replaces_message) {
-        uint64_t offset = record->sequence() - start;
-        if (offset < span) emitted[offset] = 1;
+        mark(record->sequence() - start, 1, &Step::emitted);
       } else if (record->kind() == PFH_KIND_GAP || record->kind() == PFH_KIND_ABANDON) {
         uint64_t first = record->field64(PFH_REC_BODY) - start;
         uint64_t count = record->field64(PFH_REC_BODY + 8);
-        auto &marks = record->kind() == PFH_KIND_GAP ? gaps : abandons;
-        for (uint64_t i = 0; i < count && first + i < span; ++i) ++marks[first + i];
+        mark(first, count, record->kind() == PFH_KIND_GAP ? &Step::gaps : &Step::abandons);
       }
     }
+
+    // Sweep the ranges between changes and report their units
     unsigned reports = 0;
-    for (uint64_t i = 0; i < span && reports < 5; ++i) {
-      uint64_t unit = start + i;
-      if (empty_units.count(unit)) continue;
-      if (gaps[i] > 1 || abandons[i] > 1) {
-        fail("feed " + std::to_string(feed) + " unit " + std::to_string(unit) + " lies in more than one gap record");
-        ++reports;
-      } else if (!emitted[i] && !gaps[i] && !abandons[i]) {
-        fail("feed " + std::to_string(feed) + " unit " + std::to_string(unit) + " below NEXT_SEQ " +
-             std::to_string(next) + " was neither emitted nor declared");
-        ++reports;
+    Step depth;
+    for (auto it = steps.begin(); it->first < span && reports < 5; ++it) {
+      depth.emitted += it->second.emitted;
+      depth.gaps += it->second.gaps;
+      depth.abandons += it->second.abandons;
+      depth.empty += it->second.empty;
+      uint64_t end = std::next(it)->first;
+      if (depth.empty) continue;
+      bool doubled = depth.gaps > 1 || depth.abandons > 1;
+      bool missing = !depth.emitted && !depth.gaps && !depth.abandons;
+      for (uint64_t i = it->first; i < end && reports < 5 && (doubled || missing); ++i, ++reports) {
+        uint64_t unit = start + i;
+        if (doubled)
+          fail("feed " + std::to_string(feed) + " unit " + std::to_string(unit) + " lies in more than one gap record");
+        else
+          fail("feed " + std::to_string(feed) + " unit " + std::to_string(unit) + " below NEXT_SEQ " +
+               std::to_string(next) + " was neither emitted nor declared");
       }
     }
     printf("  invariant: feed %u units %" PRIu64 " to %" PRIu64 " below NEXT_SEQ accounted for\n", feed, start,

@@ -166,7 +166,11 @@ when its row names every kind of failure that its log shows. A row holds the
 build and test name, the kinds it excuses, and the reason. The runner takes
 the kinds from the ``FAIL:`` lines of the log: ``records:N`` and
 ``requests:N`` for a record or request of feed ``N`` that differs from the
-model, ``reads`` and ``writes`` for register accesses, ``invariant:N`` for
+model, ``drops:N`` for frames of feed ``N`` that a line dropped,
+``delivery:N`` for units of feed ``N`` that a line delivered and the block
+never emitted, ``counts``
+for the sum of duplicates and late copies, ``reads`` and ``writes`` for
+register accesses, ``invariant:N`` for
 the invariant checks, ``timeout``, ``stopped`` and ``other``, plus
 ``assert`` for a checker assertion, ``unprinted`` for failures past the
 400 that a test prints, and ``abort`` for a test that ends without its

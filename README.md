@@ -132,7 +132,7 @@ printed by the tests themselves in `make test`.
 | --- | --- | --- | --- | --- |
 | Worst latency at light load | 27 cycles | 21 cycles | 40 | `make test` (`latency`) |
 | Worst latency, uniform 32-byte messages on every feed | 30 cycles | 21 cycles | 40 | `make test` (`full_load_latency`) |
-| Worst and mean latency at full line rate, mixed sizes averaging 32 bytes | 35 / 25.2 cycles | 28 / 25.1 cycles | 40 | `make test` (`full_rate`) |
+| Worst and mean latency at full line rate, mixed sizes averaging 32 bytes | 36 / 25.2 cycles | 28 / 25.1 cycles | 40 | `make test` (`full_rate`) |
 | Records a cycle at full line rate, no frame dropped | 0.859 | 0.086 | four feeds at 25 GbE (large), one pair at 10 GbE (small) | `make test` (`full_rate`) |
 | Engines' busy fraction at full line rate, from the model's microword count | 0.349 | 0.171 | | `make test` (`full_rate`) |
 | Other feeds' worst latency while one catches up | 36 cycles | | 40 | `make test` (`catch_up`) |
@@ -305,7 +305,8 @@ Open design work:
   behind the popped head. The hold-back now lasts the two cycles in which
   the age matrix still holds the popped head, and it uses the age of the
   packet behind it, which every decoder now shows. The worst record went
-  from 39 to 35 cycles. What remains at the worst record is the end report
+  from 39 to 35 cycles, and to 36 cycles once line headers complete from
+  the bytes the ingress path holds. What remains at the worst record is the end report
   and the deferred copy's second decision, three cycles each, ahead of the
   next packet.
 - A verdict reaches the line FIFO 6 cycles after its header completes,

@@ -742,10 +742,6 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        per-packet numbering the rest of a packet with a frame error may be
        lost, as the specification gives. A disabled feed, and every feed of a
        seed with a reset, is judged by the model and the invariants alone.
-       Where a gap deadline and a decision of the feed lie within the
-       64-cycle tolerances of each other, the model takes the block's
-       order, bounded by the gap's request cycle, and outside that window
-       the order is compared exactly.
        Seeds 1 to 40 of the random loss sweep under Measured targets run in
        both builds
    * - ``ooo_header_order``

@@ -86,18 +86,6 @@ bool Bench::compare_with_model() {
   }
   model.packets_seen(seen_packets, seen_quota);
 
-  // Give the block's record order, for deadlines that race a decision
-  for (unsigned feed = 0; feed < shape.feeds; ++feed) {
-    std::vector<std::pair<unsigned, pfh::Record>> order;
-    for (auto &record : records)
-      if (record.feed() == feed) order.push_back({record.epoch, pfh::Record::from_bytes(record.bytes.data())});
-    model.records_seen(feed, order);
-    std::vector<std::pair<unsigned, std::pair<uint64_t, uint64_t>>> sent;
-    for (auto &request : log.requests)
-      if (request.feed == feed) sent.push_back({request.epoch, {request.first, request.cycle}});
-    model.requests_seen(feed, sent);
-  }
-
   // Order every input event by the cycle the block saw it
   std::vector<Event> events;
   for (size_t i = 0; i < log.reset_low_cycles.size(); ++i)

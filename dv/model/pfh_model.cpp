@@ -7,7 +7,6 @@
 #include <queue>
 #include <set>
 #include <stdexcept>
-#include <tuple>
 
 #include "pfh_choices.h"
 #include "pfh_model.h"
@@ -308,18 +307,6 @@ struct Model::Impl {
   uint64_t counters_settled = 0;
   std::set<std::pair<unsigned, uint64_t>> seen_packets;
   std::set<std::pair<unsigned, uint64_t>> seen_quota;  // feed and first unit of quota gap records
-  // Block's record order per feed: first record of each packet and each
-  // inserted record by reset epoch, and the packets in order of first record
-  struct SeenOrder {
-    std::map<std::tuple<unsigned, unsigned, unsigned, uint64_t>, long> inserted;
-    std::map<std::tuple<unsigned, unsigned, uint64_t>, long> packets;
-    std::vector<std::pair<long, std::tuple<unsigned, unsigned, uint64_t>>> firsts;
-    size_t undecided = 0;
-    std::multimap<std::pair<unsigned, uint64_t>, uint64_t> requests;  // epoch and first unit to cycle
-  };
-  std::vector<SeenOrder> seen_order;
-  std::set<std::pair<unsigned, uint64_t>> decided_packets;  // record source and ingress time
-  unsigned resets = 0;
   std::array<Counters, kSources> source_counts{};
   std::vector<Counters> feed_counts;
   std::array<Counters, kSources> source_either{};
@@ -1235,7 +1222,6 @@ struct Model::Impl {
     FeedState& fs = feeds[f];
     const FeedRegs& r = regs[f];
     Packet& packet = *pointer;
-    decided_packets.insert({record_source(packet), packet.tod});
     if (!r.enabled()) {
       last_disabled_drop[f] = now();
       return;
@@ -1699,67 +1685,6 @@ struct Model::Impl {
     settle(f);
   }
 
-  static unsigned record_source(const Packet& packet) {
-    return packet.source == kSourceRecovery ? PFH_SOURCE_RECOVERY : packet.source;
-  }
-
-  // Find where the block placed the record of a deadline, or -1 when it has none
-  long seen_deadline(unsigned f, const Deadline& deadline) const {
-    if (f >= seen_order.size() || deadline.kind == 2) return -1;
-    const Gap& gap = feeds[f].gaps[deadline.gap];
-    unsigned kind = gap.published ? PFH_KIND_ABANDON : PFH_KIND_GAP;
-    unsigned cause = PFH_CAUSE_ABANDON;
-    if (deadline.kind == 0) {
-      if (!regs[f].publish() || gap.published) return -1;
-      cause = PFH_CAUSE_HOLD_EXPIRY;
-    }
-    auto found = seen_order[f].inserted.find(std::make_tuple(resets, kind, cause, gap.start));
-    return found == seen_order[f].inserted.end() ? -1 : found->second;
-  }
-
-  long seen_packet(unsigned f, const Packet& packet) const {
-    if (f >= seen_order.size()) return -1;
-    auto found = seen_order[f].packets.find(std::make_tuple(resets, record_source(packet), packet.tod));
-    return found == seen_order[f].packets.end() ? -1 : found->second;
-  }
-
-  // Hold a deadline back while the block placed its record behind a packet
-  // that the model has not decided yet. The block's deadline falls due up to
-  // kDecisionSlack cycles late, with the decision that opened the gap, so the
-  // wait ends by then.
-  bool deadline_waits(unsigned f, const Deadline& deadline, uint64_t cycle) {
-    if (cycle >= deadline.cycle + kDecisionSlack) return false;
-    long position = seen_deadline(f, deadline);
-    if (position < 0) return false;
-    SeenOrder& seen = seen_order[f];
-
-    // Stop where the gap's request shows that its hold deadline had fallen due
-    const Gap& gap = feeds[f].gaps[deadline.gap];
-    auto requests = seen.requests.equal_range({resets, gap.start});
-    for (auto it = requests.first; it != requests.second; ++it) {
-      if (it->second < gap.hold_at) continue;
-      uint64_t late = it->second - gap.hold_at;
-      if (cycle >= (deadline.kind == 0 ? gap.hold_at : gap.abandon_at) + late) return false;
-      break;
-    }
-
-    while (seen.undecided < seen.firsts.size()) {
-      const auto& key = seen.firsts[seen.undecided].second;
-      if (std::get<0>(key) >= resets && !decided_packets.count({std::get<1>(key), std::get<2>(key)})) break;
-      ++seen.undecided;
-    }
-    return seen.undecided < seen.firsts.size() && seen.firsts[seen.undecided].first < position;
-  }
-
-  // Act on a deadline ahead of a decision that the block placed behind its
-  // record, as long as the decision may come kDecisionSlack cycles late
-  bool deadline_first(unsigned f, const Deadline& deadline, const Packet& packet) const {
-    if (deadline.cycle == kNever || deadline.cycle > now() + kDecisionSlack) return false;
-    long position = seen_deadline(f, deadline);
-    long packet_position = seen_packet(f, packet);
-    return position >= 0 && packet_position > position;
-  }
-
   // Flag a decision too close to a deadline of its feed for the order to be known
   void warn_if_racing(unsigned f, const Packet& packet) {
     const FeedState& fs = feeds[f];
@@ -1800,19 +1725,15 @@ struct Model::Impl {
           feed = f;
         }
       }
-      bool waiting = false;
       for (unsigned f = 0; f < build.feeds; ++f) {
         Deadline candidate = next_deadline(f);
         if (candidate.cycle == kNever) continue;
         uint64_t cycle = std::max(candidate.cycle, now());
-        bool waits = deadline_waits(f, candidate, cycle);
-        if (waits) ++cycle;
         if (cycle < best || (cycle == best && phase > 1)) {
           best = cycle;
           phase = 1;
           feed = f;
           deadline = candidate;
-          waiting = waits;
         }
       }
       if (!events.empty()) {
@@ -1824,18 +1745,6 @@ struct Model::Impl {
       }
       if (best == kNever || best > target) break;
       model.now_ = best;
-      if (phase == 1 && waiting) continue;
-
-      // Take a deadline first where the block placed its record ahead of the decision
-      if (phase == 2 && events.top().packet->feed < build.feeds) {
-        unsigned f = events.top().packet->feed;
-        Deadline candidate = next_deadline(f);
-        if (deadline_first(f, candidate, *events.top().packet)) {
-          phase = 1;
-          feed = f;
-          deadline = candidate;
-        }
-      }
 
       uint64_t counted = counter_sum();
       if (phase == 0) {
@@ -2472,10 +2381,7 @@ Model::Model(const Build& build) : build_(build) {
 
 Model::~Model() = default;
 
-void Model::reset() {
-  impl_->reset();
-  ++impl_->resets;
-}
+void Model::reset() { impl_->reset(); }
 
 uint32_t Model::write_reg(uint32_t addr, uint32_t data) { return impl_->write(addr, data); }
 
@@ -2562,32 +2468,6 @@ void Model::packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
   impl_->seen_known = true;
   impl_->seen_packets = seen;
   impl_->seen_quota = quota;
-}
-
-void Model::records_seen(unsigned feed, const std::vector<std::pair<unsigned, Record>>& order) {
-  if (feed >= impl_->seen_order.size()) impl_->seen_order.resize(feed + 1);
-  Impl::SeenOrder& seen = impl_->seen_order[feed];
-  auto requests = std::move(seen.requests);
-  seen = Impl::SeenOrder{};
-  seen.requests = std::move(requests);
-  for (size_t i = 0; i < order.size(); ++i) {
-    unsigned epoch = order[i].first;
-    const Record& record = order[i].second;
-    if (record.source() == PFH_SOURCE_NONE) {
-      seen.inserted.emplace(std::make_tuple(epoch, record.kind(), record.index(), record.sequence()), long(i));
-      continue;
-    }
-    auto key = std::make_tuple(epoch, record.source(), record.time());
-    if (seen.packets.emplace(key, long(i)).second) seen.firsts.push_back({long(i), key});
-  }
-}
-
-void Model::requests_seen(unsigned feed,
-                          const std::vector<std::pair<unsigned, std::pair<uint64_t, uint64_t>>>& sent) {
-  if (feed >= impl_->seen_order.size()) impl_->seen_order.resize(feed + 1);
-  Impl::SeenOrder& seen = impl_->seen_order[feed];
-  seen.requests.clear();
-  for (const auto& request : sent) seen.requests.insert({{request.first, request.second.first}, request.second.second});
 }
 
 void Model::flush_seen_done(unsigned feed) {

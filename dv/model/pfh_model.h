@@ -286,17 +286,6 @@ class Model {
   void packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
                     const std::set<std::pair<unsigned, uint64_t>>& quota = {});
 
-  // Records of one feed in the order they left the block, with the reset
-  // epoch of each. A gap deadline whose record the block placed among the
-  // records of packets decided within the timing tolerance of it is taken in
-  // the block's order there, and nowhere else.
-  void records_seen(unsigned feed, const std::vector<std::pair<unsigned, Record>>& order);
-
-  // Reset epoch, first unit and last beat cycle of every recovery request
-  // the block sent. A request leaves after its gap's hold deadline fell due,
-  // which bounds how late the gap's abandon deadline can fall due.
-  void requests_seen(unsigned feed, const std::vector<std::pair<unsigned, std::pair<uint64_t, uint64_t>>>& sent);
-
   // Carry out every decision, end and deadline due up to and including cycle
   void advance_to(uint64_t cycle);
   uint64_t now() const { return now_; }

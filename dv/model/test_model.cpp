@@ -548,58 +548,6 @@ void test_gap(uint32_t policy, bool recovered) {
   check(model.direct_mode(0), name + ": back to direct mode");
 }
 
-// An abandon deadline that races a decision takes the block's order only inside the tolerance
-void test_deadline_race() {
-  std::printf("deadline race\n");
-  const uint64_t due = 2000 + 7 + 5000;
-  struct Case {
-    std::string name;
-    long offset;  // header of unit 103 against the deadline
-    bool packet_first_seen;
-    bool packet_first_expected;
-    long request_late = 64;  // last request beat against the hold deadline
-  };
-  const std::vector<Case> cases = {
-      {"block decides first, 10 after the deadline", 10, true, true},
-      {"block acts first, 10 after the deadline", 10, false, false},
-      {"block acts first, 20 before the deadline", -20, false, false},
-      {"block decides first, 20 before the deadline", -20, true, true},
-      {"block decides first, 63 after the deadline", 63, true, true},
-      {"block decides first, 64 after the deadline", 64, true, false},
-      {"block acts first, 64 before the deadline", -64, false, false},
-      {"block acts first, 65 before the deadline", -65, false, true},
-      {"request 11 after the hold deadline", 10, true, true, 11},
-      {"request 10 after the hold deadline", 10, true, false, 10},
-  };
-  for (const Case& race : cases) {
-    pfh::Model model(pfh::Build::small());
-    configure(model, PFH_FEED_CTRL_PUBLISH, 1000, 5000);
-    uint64_t start = uint64_t(long(due) + race.offset - 6);
-    pfh::Record packet = expected_message(0, 103, 0, start);
-    pfh::Record abandon = expected_inserted(PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, 101, 1);
-    std::vector<pfh::Record> head = {expected_message(0, 100, 0, 1000),
-                                     expected_inserted(PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, 101, 1),
-                                     expected_message(0, 102, 0, 2000)};
-
-    // Give the block's order, then replay
-    std::vector<std::pair<unsigned, pfh::Record>> seen;
-    for (const pfh::Record& record : head) seen.push_back({0, record});
-    seen.push_back({0, race.packet_first_seen ? packet : abandon});
-    seen.push_back({0, race.packet_first_seen ? abandon : packet});
-    model.records_seen(0, seen);
-    model.requests_seen(0, {{0, {101, due - 5000 + 1000 + uint64_t(race.request_late)}}});
-    send(model, 0, 100, 1, 1000);
-    send(model, 0, 102, 1, 2000);
-    send(model, 0, 103, 1, start);
-    model.advance_to(due + 1000);
-
-    std::vector<pfh::Record> expected = head;
-    expected.push_back(race.packet_first_expected ? packet : abandon);
-    expected.push_back(race.packet_first_expected ? abandon : packet);
-    expect_records(model, expected, "deadline race: " + race.name);
-  }
-}
-
 // Recovered fills that keep ending short leave the abandon deadline where it was
 void test_short_fills() {
   std::printf("short fills\n");
@@ -2312,7 +2260,6 @@ int main() {
   test_gap(0, false);
   test_gap(PFH_FEED_CTRL_PUBLISH, true);
   test_gap(PFH_FEED_CTRL_PUBLISH, false);
-  test_deadline_race();
   test_short_fills();
   test_framing();
   test_feed_packets();

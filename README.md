@@ -204,6 +204,13 @@ Faults and gaps that the `loss_random` seeds show:
   its decision while the session change is pending and requests it after
   the change, and the specification does not say when the timers of a
   pending session's gaps run. The cause is not placed further.
+- The reference model fixes a gap deadline at its nominal cycle, although
+  the block's deadline may fall due up to 64 cycles later with the decision
+  that opened the gap. In small seed 36 a message whose header completed two
+  cycles after the model's abandon deadline leaves ahead of the
+  abandoned-gap record, an order the specification allows. A model change
+  that follows the block's order within that window was tried and taken
+  back, because it misplaced a gap record of large seed 37.
 - A few copies of old-session units decided around an early session end
   (large 17, 18 and 23) still count differently from the model outside the
   window in which the test accepts either count, and are not placed.

@@ -149,8 +149,8 @@ printed by the tests themselves in `make test`.
 | Protocol model states (messages, pipeline) | 20,643, 921,400 | | no error | `make model` |
 | Formal proofs, thirteen tasks, eleven unbounded or by k-induction, the line FIFO order at depth 9 and the store links at depth 13 | 13 passed | | no failure or undecided result | `make formal` |
 | Mutant rows killed, proved equivalent and waived (top-level rows on the small build) | | 27, 1 and 2 of 30 | every row, at most two waived | `make mutants` |
-| Whole mutant run from an empty compiler cache, on 8 cores shared with a synthesis run | | 12 min 11 s (6 min 13 s of reference runs) | | `make mutants` |
-| Whole CI command from a clean clone with an empty HOME, on 8 cores, both builds | 27 min 33 s | 27 min 33 s | about half an hour | `.ci/run` |
+| Whole mutant run from an empty compiler cache, on 8 cores | | 9 min 15 s (4 min 41 s of reference runs) | | `make mutants` |
+| Whole CI command from a clean clone with an empty HOME, on 8 cores, both builds | 20 min 30 s | 20 min 30 s | about half an hour | `.ci/run` |
 
 The synthesis figures of units and the top are in `syn/README.rst`.
 
@@ -159,12 +159,12 @@ figure for each count.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
-| Lines of the shipped RTL reached | 98.5% (4,046 of 4,108) | 90% | `make coverage` |
-| Branch arms of the shipped RTL reached | 97.0% (1,626 of 1,677) | 90% | `make coverage` |
+| Lines of the shipped RTL reached | 98.5% (4,116 of 4,179) | 90% | `make coverage` |
+| Branch arms of the shipped RTL reached | 96.8% (1,660 of 1,714) | 90% | `make coverage` |
 | Test plan cover points reached | 48 of 48 | all | `make coverage` |
 
-The least covered unit is `rtl/seq`, the tracker and gap controller (97.9% of
-its lines and 95.4% of its arms). Most of its unreached lines are in the
+The least covered unit is `rtl/seq`, the tracker and gap controller (97.5% of
+its lines and 94.3% of its arms). Most of its unreached lines are in the
 tracker's commit stages, `pfh_seq_commit.sv` and `pfh_seq_packet.sv`, and
 the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 `pfh_ingress_filter.sv`.

@@ -172,7 +172,7 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-The failing seeds of `loss_random` and `seq64_gap` are on the known-issue
+The failing seeds of `loss_random` are the only tests on the known-issue
 list of the top-level suite. Each row names the kinds of failure it excuses
 (records or requests of a named feed, register reads, an assertion, an
 abort), and a listed test that fails in any other way fails the run. The

@@ -496,7 +496,10 @@ a gap with fresh deadlines, except that they keep the deadlines of a gap
 they rejoin (see `End of an emitted packet`_).
 
 A deadline acts between 0 and 64 cycles after it falls due. This holds for
-the hold and abandon deadlines and for the end of a session change. An
+the hold and abandon deadlines and for the end of a session change. Under
+the stall policy an abandon deadline falls due only once no gap lies in
+front of its gap, because its gap record must not pass a unit that is still
+missing. An
 action that issues a gap record or moves ``P`` past a gap (every action but
 a recovery request under the stall policy) may in addition wait until every
 packet of the feed that was emitted before the deadline fell due has ended,
@@ -560,9 +563,12 @@ or a count that disagrees with the lengths) gives the rest back:
    packets discarded behind it. If the oldest gap was being filled, the
    units join it instead and take its deadlines, so a gap whose fills keep
    ending short reaches its abandon deadline no later than ``ABANDON``
-   cycles after it first opened. When that gap's hold deadline has already
-   passed, it acts at once on the joined gap, so the given-back units are
-   requested.
+   cycles after it first opened. When the gap table already holds 16
+   entries, the units cannot form a gap of their own, so they join the
+   oldest gap that is not published and take its deadlines. When the joined
+   gap's hold deadline has already passed, it acts at once on the joined
+   gap, so the given-back units are requested even if the gap was requested
+   before.
 
 A declaration that issues a gap record, or that moves ``P`` past a gap,
 waits until no emitted unit of the feed is still in flight, so a later

@@ -565,7 +565,9 @@ or a count that disagrees with the lengths) gives the rest back:
    ending short reaches its abandon deadline no later than ``ABANDON``
    cycles after it first opened. When the gap table already holds 16
    entries, the units cannot form a gap of their own, so they join the
-   oldest gap that is not published and take its deadlines. When the joined
+   oldest gap that is not published and take its deadlines. If every entry
+   is published, no gap is opened for them until the next packet beyond them
+   is decided, and that gap is a 17th gap. When the joined
    gap's hold deadline has already passed, it acts at once on the joined
    gap, so the given-back units are requested even if the gap was requested
    before.

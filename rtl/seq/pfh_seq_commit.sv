@@ -377,12 +377,12 @@ module pfh_seq_commit
           // Open a gap with fresh timers for the given-back units in front of the oldest one. A
           // fill in flight is given back whole and rejoins its gap, which keeps its deadlines so
           // that fills ending short again and again cannot postpone the abandon deadline. A full
-          // table also merges into the oldest gap without moving its deadlines.
+          // table also merges into the oldest gap without moving its deadlines. The joined gap is
+          // reopened, so that a hold deadline already passed requests the merged units at once.
           if (head_valid && ((gap.state[head_index] == GAP_FILLING) || table_full)) begin
             gap.wr_valid = 1'b1;
             gap.wr_index = head_index;
-            gap.wr_state = (gap.state[head_index] == GAP_FILLING) ? GAP_OPEN :
-                gap.state[head_index];
+            gap.wr_state = GAP_OPEN;
             gap.wr_first = flight_lo;
             gap.wr_stop = gap.stop[head_index];
             gap.wr_prev_valid = 1'b0;

@@ -265,12 +265,12 @@ Faults found by reasoning or by a test that still passes:
   at once. `recovery_full` drives bursts of 2,048-byte recovered packets
   into a stalled block and passes, but the ports do not show how much of
   the recovery FIFO is free, so the exact case rests on reading the RTL.
-- When the gap table is full, units given back by an in-order packet that
-  ends short join the oldest gap that is not published and keep its state
-  and deadlines. If that gap was already requested, the given-back units
-  are never requested. The specification gives them a gap of their own,
-  which would be a 17th gap. This was found by reading the RTL and is not
-  tested.
+- When the gap table holds 16 entries and every gap of the current
+  session is published, units given back by an in-order packet that ends
+  short get no gap. They wait like units never seen, so they are requested
+  only after a later packet of the feed opens a gap for them through the
+  17th-gap rule, and never when the feed goes quiet. This was found by
+  reading the RTL and is not tested.
 - A published gap that still owes its recovery request keeps its
   abandoned-gap record until the request queue has room, so a host that
   holds `m_req_tready` low also holds back that record.

@@ -329,7 +329,7 @@ Open design work:
   without a buffer. The top was not synthesized again after those changes.
 - The unit port budgets now split the period between a driver and its
   receiver (see `syn/README.rst`). Against them, the tracker with its gap
-  controller misses by up to 339 ps (the decoder's head into its arbiter),
+  controller misses by up to 355 ps (the decoder's head into its arbiter),
   several parts of the split units miss on ports that pass straight to an
   output, and the recovery ingress drives `s_rcv_tready` from
   `s_rcv_tkeep` (−694 ps in the small top). These misses are listed with
@@ -356,9 +356,10 @@ Open design work:
   was removed, at 59,857 cells with submodules kept, and its timing after
   that change has not been run.
 
-- The tracker with its gap controller has 159,661 cells in the large build
-  (unit synthesis with the hierarchy kept, see `syn/README.rst`), against
-  the budget of 60,000 for a unit that `make pnr` lays out whole. The 64-bit
+- The tracker with its gap controller has 159,905 cells in the large build
+  (`synth-report` of `pfh_seq_tracker` with the hierarchy kept, by the
+  commands in `syn/README.rst`), against the budget of 60,000 for a unit
+  that `make pnr` lays out whole. The 64-bit
   gap compares added about 8,400 cells. The gap table keeps 16 entries of
   64-bit first and stop sequences and 32-bit deadlines in flops, because
   the tracker reads every entry in parallel.

@@ -660,6 +660,38 @@ struct Model::Impl {
     for (const auto& stretch : stretches) add_gap(f, stretch.first, stretch.second, false, rejoined);
   }
 
+  // Place units given back by a packet that ended short
+  void open_given_back(unsigned f, uint64_t from, uint64_t to, const OutItem* rejoined) {
+    FeedState& fs = feeds[f];
+    if (!rejoined && fs.gaps.size() >= kMaxGaps) join_full_table(f, from, to);
+    open_missing_gaps(f, from, to, rejoined);
+  }
+
+  // With 16 entries the first missing stretch joins the oldest gap that is not published and
+  // takes its deadlines. Clear its request so that a hold deadline already passed acts again at
+  // once and the request covers the joined units.
+  void join_full_table(unsigned f, uint64_t from, uint64_t to) {
+    FeedState& fs = feeds[f];
+    uint64_t unit = from;
+    while (before(unit, to)) {
+      Segment seg = segment(fs, unit);
+      if (seg.kind == Segment::none && !before(unit, fs.next)) break;
+      unit = serial_min(seg.end, to);
+    }
+    if (!before(unit, to)) return;
+    uint64_t stretch_end = serial_min(segment(fs, unit).end, to);
+
+    for (Gap& gap : fs.gaps) {
+      if (gap.published) continue;
+      if (gap.start != stretch_end) break;
+      gap.start = unit;
+      gap.requested = false;
+      return;
+    }
+    warn("feed " + std::to_string(f) + " units given back at " + std::to_string(unit) +
+         " with 16 gaps open lie apart from the oldest gap that is not published, so the 17th gap rule is applied");
+  }
+
   // Drain what lies in order at P
   // An in-order fill that closes the oldest gap is in flight, so the gap is still being filled
   bool filling(const FeedState& fs) const {
@@ -1630,7 +1662,7 @@ struct Model::Impl {
       for (const Gap& gap : fs.gaps) {
         if (!gap.published) frontier = serial_max(frontier, gap.end);
       }
-      open_missing_gaps(f, fs.next, frontier, rejoined.fills_gap ? &rejoined : nullptr);
+      open_given_back(f, fs.next, frontier, rejoined.fills_gap ? &rejoined : nullptr);
     }
     flush(f);
   }

@@ -1412,6 +1412,51 @@ void test_full_table_give_back() {
   check_value(model.feed_counters(0)[PFH_CNT_GAPS], 16, "15 gap records and one abandoned-gap record");
 }
 
+// Give-back with 16 gaps behind a requested gap
+
+void test_full_table_requested_give_back() {
+  std::printf("give-back into a full table behind a requested gap\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 1500, 9000);
+
+  // Open the gap 110 to 113 and fifteen gaps of two
+  send(model, 0, 100, 10, 1000);
+  send(model, 0, 114, 2, 1200);
+  for (unsigned i = 0; i < 15; ++i) send(model, 0, 118 + 4 * i, 2, 1260 + 60 * i);
+  model.advance_to(3800);
+  check_value(model.open_gaps(0), 16, "16 gaps open");
+  check_value(model.requests(0).size(), 16, "every gap requested");
+  check(model.requests(0).front().first == 110 && model.requests(0).front().count == 4, "first request for 110 to 113");
+  model.requests(0).clear();
+  model.records(0).clear();
+
+  // Fill 110 and 111 with a packet whose second message has a zero length
+  std::vector<std::vector<uint8_t>> bad = messages(110, 2);
+  bad[1][0] = 0;
+  send_payload(model, 1, payload(110, bad), 3900);
+  model.advance_to(4300);
+  expect_records(model,
+                 {expected_message(1, 110, 0, 3900), expected_error(1, PFH_CAUSE_ZERO_LEN, 111, 3900, 111, 1)},
+                 "unit 110 emitted and 111 given back");
+  check_value(model.open_gaps(0), 16, "unit 111 joins the gap behind it");
+  check_value(model.requests(0).size(), 1, "joined gap requested at once");
+  if (!model.requests(0).empty()) {
+    check_value(model.requests(0).front().first, 111, "request starts at the unit given back");
+    check_value(model.requests(0).front().count, 3, "request runs to the end of the joined gap");
+  }
+  model.requests(0).clear();
+
+  // Check that the joined gap is given up at the first gap's abandon deadline
+  model.advance_to(10400);
+  check(!model.records(0).empty(), "a record by the first abandon deadline");
+  if (!model.records(0).empty()) {
+    std::string difference =
+        expected_inserted(PFH_KIND_GAP, PFH_CAUSE_ABANDON, 111, 3).diff(model.records(0).front());
+    check(difference.empty(), "joined gap given up whole at the first abandon deadline", difference);
+  }
+  check_value(model.requests(0).size(), 0, "no further request");
+}
+
 // Copies of a pending session's units
 
 void send_pending_session(pfh::Model& model, bool copies) {
@@ -2281,6 +2326,7 @@ int main() {
   test_length_fields();
   test_give_back();
   test_full_table_give_back();
+  test_full_table_requested_give_back();
   test_pending_session_copies();
   test_session_end_wait();
   test_session_end_window();

@@ -674,6 +674,104 @@ void test_table_give_back(Bench &bench) {
   final_checks(bench);
 }
 
+// Units given back with 16 gaps open join a requested gap
+void test_table_give_back_requested(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("table_give_back_requested")) return;
+  bench.note("configuring");
+  const uint32_t hold = 1500;
+  if (!bench.standard_setup(PFH_FEED_CTRL_FIRST_SEEN, hold, 9000)) return;
+  bench.server.settings.enabled = false;
+  const uint64_t fill_cycle = case_param(bench, "fill_cycle");
+  const uint64_t given_back = case_param(bench, "given_back");
+  const uint64_t gap_end = case_param(bench, "gap_end");
+  std::map<unsigned, MacSettings> settings;
+  for (auto &line : bench.case_lines) {
+    MacSettings mac;
+    mac.gbps = line_gbps(bench);
+    if (line.first == kLineB) mac.skew_cycles = case_param(bench, "b_skew_cycles");
+    settings[line.first] = mac;
+  }
+  bench.note("sending frames");
+  const uint64_t start = bench.cycle() + 16;
+  bench.start_lines(settings);
+
+  // Read the table count before the fill
+  bench.run_until([&] { return bench.cycle() >= start + fill_cycle - 200; }, fill_cycle + 1000, "the fill");
+  uint32_t state = bench.read(PFH_REG_STATE(0));
+  unsigned requested = 0;
+  for (auto &request : bench.log.requests) requested += request.feed == 0;
+  printf("  before the fill: %u open gaps, %u requests\n", PFH_STATE_OPEN_GAPS(state), requested);
+  if (PFH_STATE_OPEN_GAPS(state) != 16 || requested != 16)
+    bench.fail("the feed does not have 16 requested gaps, so the case misses its scenario");
+
+  // Let every abandon deadline pass
+  bench.run_until([&] { return bench.idle_inputs(); }, 400000, "the lines to finish");
+  uint64_t fill_end = 0;
+  for (auto &frame : bench.log.frames)
+    if (frame.line == kLineB) fill_end = frame.beat_cycles.back();
+  printf("  fill from line B ended at cycle %" PRIu64 "\n", fill_end);
+  bench.run_until([&] { return bench.cycle() >= start + 12000; }, 40000, "the abandon deadlines");
+  bench.drain(4000, 400000);
+
+  // Check the records of the fill
+  const Record *error = nullptr, *after = nullptr;
+  unsigned emitted = 0;
+  for (auto &record : bench.records) {
+    if (record.feed() != 0) continue;
+    if (record.kind() == PFH_KIND_MESSAGE && record.sequence() == given_back - 1) ++emitted;
+    if (!error && record.kind() == PFH_KIND_ERROR && record.source() == kLineB) error = &record;
+    else if (error && !after && record.kind() != PFH_KIND_MESSAGE) after = &record;
+  }
+  if (emitted != 1) bench.fail("unit " + std::to_string(given_back - 1) + " left " + std::to_string(emitted) + " times");
+  if (!error) {
+    bench.fail("no error record of line B's fill");
+  } else {
+    printf("  error record: %s\n", error->describe().c_str());
+    if (error->index() != PFH_CAUSE_ZERO_LEN || error->sequence() != given_back ||
+        error->field64(PFH_REC_BODY) != given_back || error->field64(PFH_REC_BODY + 8) != 1)
+      bench.fail("the error record does not give back unit " + std::to_string(given_back) + " for a zero length");
+  }
+
+  // Check that the joined gap is requested at once, well before a fresh hold time
+  unsigned joined = 0;
+  for (auto &request : bench.log.requests) {
+    if (request.feed != 0 || request.cycle <= fill_end || request.first > given_back ||
+        given_back >= request.first + request.count)
+      continue;
+    ++joined;
+    printf("  request for units %" PRIu64 " to %" PRIu64 " at cycle %" PRIu64 ", %" PRIu64 " cycles after the fill\n",
+           request.first, request.first + request.count - 1, request.cycle, request.cycle - fill_end);
+    if (request.first != given_back || request.first + request.count != gap_end)
+      bench.fail("the request after the fill does not name units " + std::to_string(given_back) + " to " +
+                 std::to_string(gap_end - 1));
+    if (request.cycle - fill_end >= hold / 3)
+      bench.fail("the request of the joined gap left " + std::to_string(request.cycle - fill_end) +
+                 " cycles after the fill, not at once");
+  }
+  if (joined != 1)
+    bench.fail(std::to_string(joined) + " requests name unit " + std::to_string(given_back) +
+               " after the fill, expected 1");
+
+  // Check that the joined gap is given up whole
+  if (!after) {
+    bench.fail("no record follows the error record of the fill");
+  } else {
+    printf("  next inserted record: %s\n", after->describe().c_str());
+    if (after->kind() != PFH_KIND_GAP || after->index() != PFH_CAUSE_ABANDON || after->sequence() != given_back ||
+        after->field64(PFH_REC_BODY) != given_back || after->field64(PFH_REC_BODY + 8) != gap_end - given_back)
+      bench.fail("the record after the error record is not a gap record of cause abandon for units " +
+                 std::to_string(given_back) + " to " + std::to_string(gap_end - 1));
+  }
+  final_checks(bench);
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.kind() == PFH_KIND_GAP && r.index() == PFH_CAUSE_ABANDON && r.sequence() == given_back;
+      },
+      "gap record of the joined gap");
+}
+
 void test_reset_session(Bench &bench) { run_reset_session(bench, false); }
 void test_reset_session_held(Bench &bench) { run_reset_session(bench, true); }
 
@@ -794,6 +892,7 @@ const std::vector<TestEntry> &held_tests() {
       {"split_give_back", test_split_give_back},
       {"session_copy_trim", test_session_copy_trim},
       {"table_give_back_behind", test_table_give_back_behind},
+      {"table_give_back_requested", test_table_give_back_requested},
   };
   return tests;
 }

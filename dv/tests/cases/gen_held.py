@@ -166,6 +166,30 @@ def split_give_back_case(out, build, seed):
     case.write()
 
 
+def table_give_back_requested_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "table_give_back_requested")
+    case.params["first_seq"] = 100
+    case.feed(0, "le32")
+
+    # Open the gap 110 to 113 and fifteen gaps of two behind it
+    first = le32_packet(7, 100, [le32_message("a", rng) for _ in range(10)])
+    a_plan = [(0, first), (200, le32_packet(7, 114, [le32_message("a", rng) for _ in range(2)]))]
+    for i in range(15):
+        a_plan.append((260 + 60 * i, le32_packet(7, 118 + 4 * i, [le32_message("a", rng) for _ in range(2)])))
+
+    # Once every gap is requested, B fills 110 and 111 with a zero length at 111
+    fill = [bytearray(le32_message("a", rng)) for _ in range(2)]
+    fill[1][0] = 0
+    b_plan = [(2900, le32_packet(7, 110, [bytes(m) for m in fill]))]
+    planned_lines(case, build, a_plan, b_plan)
+    case.params["fill_cycle"] = 2900
+    case.params["given_back"] = 111
+    case.params["gap_end"] = 114
+    case.copies[0] = [frame(0, "A", p) for _, p in a_plan]
+    case.write()
+
+
 def session_copy_trim_case(out, build, seed):
     rng = random.Random(seed)
     case = Case(out, build, "session_copy_trim")
@@ -197,6 +221,7 @@ def write_cases(out, seed):
         table_give_back_case(out, build, base + 3)
         split_give_back_case(out, build, base + 4)
         table_give_back_behind_case(out, build, base + 6)
+        table_give_back_requested_case(out, build, base + 7)
         session_copy_trim_case(out, build, base + 5)
         if build == "large":
             output_share_case(out, build, base + 2)

@@ -1674,6 +1674,12 @@ struct Model::Impl {
     size_t gap = 0;
   };
 
+  // Under the stall policy an abandon deadline acts only once no gap lies in front of its gap,
+  // because its gap record must not pass a unit still missing ahead of it
+  bool abandon_waits(unsigned f, size_t index) const {
+    return !regs[f].publish() && index > 0;
+  }
+
   Deadline next_deadline(unsigned f) const {
     const FeedState& fs = feeds[f];
     Deadline best;
@@ -1686,7 +1692,7 @@ struct Model::Impl {
       bool declares = !gap.published && wait;
       if (!gap.requested && gap.hold_at < best.cycle && !(declares && regs[f].publish()))
         best = Deadline{gap.hold_at, 0, i};
-      if (gap.abandon_at < best.cycle && !declares) best = Deadline{gap.abandon_at, 1, i};
+      if (gap.abandon_at < best.cycle && !declares && !abandon_waits(f, i)) best = Deadline{gap.abandon_at, 1, i};
     }
     if (fs.changing && fs.change_deadline < best.cycle && !wait) best = Deadline{fs.change_deadline, 2, 0};
     return best;

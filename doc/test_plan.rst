@@ -854,6 +854,19 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        33 gap and abandoned-gap records must leave. The test relies on A's
        copy taking longer to frame its 43 messages than B's copy takes to
        be decided, and says so when B's copy is emitted instead
+   * - ``table_give_back_requested``
+     - Stall policy with the ``le32`` format, ``FIRST_SEEN`` set, a hold of
+       1,500 and an abandon time of 9,000 cycles, and no recovery answers.
+       Line A sends units 100 to 109, then 114 and 115, then two units every
+       60 cycles with two missing between packets, so the feed has the gap
+       110 to 113 and fifteen gaps of two. ``STATE`` must show 16 open gaps
+       and 16 requests must have left before line B fills 110 and 111 with a
+       packet whose second message has a zero length. Unit 110 must leave
+       once, and the error record must give back 111 alone. Unit 111 joins
+       the requested gap behind it, so exactly one request for 111 to 113
+       must leave, and within 500 cycles of the packet's last beat, well
+       before the hold time of a fresh gap. The next inserted record must
+       be a gap record of cause abandon for 111 to 113
    * - ``quota_request``
      - Publish-through with the le32 format, ``FIRST_SEEN`` set, a hold of
        4,000 and an abandon time of 9,000 cycles, ``QUOTA`` 60,
@@ -1417,6 +1430,9 @@ Requirements and review findings
        out-of-order emit discarded behind the first, and ``split_give_back``
        for a recovered unit that splits a published gap into the last table
        entry, in both builds
+   * - An in-order fill that ends short in front of a requested gap while
+       the gap table is full
+     - ``table_give_back_requested`` in both builds
    * - The other line's copy of a pending session's units
      - ``reset_session_held``, and ``session_copy_trim`` for a copy that
        reaches beyond the held units, in both builds

@@ -1333,27 +1333,16 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        feed 0 taking 0.28 to 0.29 of it. No frame was dropped
      - Not built for the small build
    * - ``table_give_back``, ``split_give_back``, ``table_give_back_behind``
-     - Fail and are listed. The model gives the abandoned-gap records of
-       cause gap table full that the test expects, and the block gives none
-       and counts the good copy as a duplicate
-     - As in the large build
+     - Pass
+     - Pass
    * - ``reset_session_held``, ``session_copy_trim``
      - Pass
      - Pass
    * - ``table_give_back_requested``
-     - Fails and is listed. The error record gives back unit 111, but no
-       request names it. The block sends 16 requests where the model sends
-       17, the last for 111 to 113, and the joined gap is given up at its
-       abandon deadline with no request
+     - Passes. The request for 111 to 113 leaves 33 cycles after the fill's
+       last beat, and the joined gap is given up at its abandon deadline
+       after it
      - As in the large build
-
-The model now joins units given back with 16 gaps open to the oldest gap
-that is not published, and under the stall policy it holds an abandon
-deadline until no gap lies in front of its gap. With these changes every
-line of ``tests.list`` was run in its builds with ``dv/run_tests.sh`` (235
-runs). The 36 that fail are the ones listed in ``known_issues.txt``, and
-every other run passes. The unit testbenches of ``make test`` were not run
-with these changes.
 
 Requirements and review findings
 --------------------------------

@@ -799,6 +799,27 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        fails unless feed 0 stored at least four times ``DRAIN_THRESHOLD``
        blocks behind one loss and the output was at least 70% busy after
        every fill
+   * - ``lag_drain``
+     - Stall policy with the ``le32`` format, one to five messages a packet,
+       both lines at full line rate, B lagging by 100 cycles, the record
+       output always ready and no recovery answers. Both lines lose frame
+       20, whose gap is given up at its abandon deadline of 4,000 cycles
+       (9,000 in the small build), and the held run behind it drains. A
+       loses the first frame that starts 200 cycles after that deadline, so
+       B's copy fills the oldest gap while the run still drains and is
+       emitted behind it. The test reads B's packets and dropped counters
+       in turn while the lines run, places the frames that found no FIFO
+       room as one unbroken run and hands them to the model frame by frame.
+       A drop is allowed only on B, by a frame that begins between the
+       fill's header and its last record. Every message a line delivered
+       must leave exactly once, live and in order, the one gap record must
+       give up frame 20, and the run must still drain when the fill
+       completes its header
+   * - ``lag_drain_loss``
+     - ``lag_drain`` in the large build with A also losing the 42nd frame
+       after the fill, whose copy on B arrives while the fill waits. The
+       skew and loss target wants that copy's units emitted with no gap
+       record
    * - ``table_give_back``
      - Publish-through with the ``le32`` format, a hold of 1,500 and an
        abandon time of 20,000 cycles, and no recovery answers. Both lines
@@ -1343,6 +1364,22 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        last beat, and the joined gap is given up at its abandon deadline
        after it
      - As in the large build
+   * - ``lag_drain``
+     - Passes. The held run drained from cycle 4,842 to 6,438, and B's fill
+       completed its header at 5,100 and left at 6,439. B's packets counter
+       stopped at 229 at cycle 5,868, with the fill and the 30 frames behind
+       it admitted, the FIFO's limit of 31 packets. B dropped frames 230 to
+       254, all within the fill's wait. The model,
+       told which frames were dropped, agrees record for record
+     - Passes with no drop. The fill waited 1,159 cycles, which line B's
+       FIFO covers at 10 Gb/s
+   * - ``lag_drain_loss``
+     - Fails and is listed. B's copy of frame 241 is one of the 25 dropped
+       frames, so its 5 messages form a gap with a request and a gap
+       record. The model agrees with the block, so the specification allows
+       the outcome and the skew and loss target is missed
+     - Not built for the small build, whose line FIFO covers the longest
+       wait that its quota allows
 
 Requirements and review findings
 --------------------------------
@@ -1379,8 +1416,10 @@ Requirements and review findings
      - ``latency``
    * - Skew with independent 1% loss per line, no gap record
      - ``skew_loss_none``, ``skew_loss_half`` and ``skew_loss_edge`` on every
-       feed at line rate, ``loss_skew``, ``frame_error_leading``, and
-       ``loss_random`` with random skew, loss and policy below line rate
+       feed at line rate, ``loss_skew``, ``frame_error_leading``,
+       ``loss_random`` with random skew, loss and policy below line rate, and
+       ``lag_drain_loss`` for a unit whose only copy is dropped while the
+       lagging line's fill waits behind a drain
    * - Gap requests, recovery and both policies
      - ``recovery_stall``, ``recovery_publish``, ``loss_random``,
        ``ooo_header_order``, ``recovered_tail_order``
@@ -1410,7 +1449,8 @@ Requirements and review findings
      - ``random_formats``
    * - Copies of a held run that drains for a long time
      - ``drain_copies``, ``drain_copies_stall``, and ``defer_drain`` for a
-       copy deferred behind a packet emitted behind the drain
+       copy deferred behind a packet emitted behind the drain, and
+       ``lag_drain`` for a fill emitted behind the drain
    * - Feed disable with packets held, gaps open and a drain under way
      - ``feed_disable`` in both builds
    * - Reset while the store holds data, in a drain, with a recovered packet

@@ -378,3 +378,261 @@ void test_catch_up_share(Bench &bench) {
   }
   final_checks(bench);
 }
+
+
+namespace {
+
+constexpr double kCyclesPerNs = 0.425;
+constexpr unsigned kWireOverhead = 8 + 4 + 12;
+
+uint64_t case_value(Bench &bench, const std::string &name) {
+  auto found = bench.case_params.find(name);
+  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
+  return strtoull(found->second.c_str(), nullptr, 0);
+}
+
+double wire_cycles(const std::vector<uint8_t> &bytes, double gbps) {
+  double wire = double(std::max<size_t>(bytes.size(), 60) + kWireOverhead);
+  return wire * 8.0 / gbps * kCyclesPerNs;
+}
+
+// Units of a pcap frame of the feed
+std::vector<uint64_t> frame_units(const FeedFormat &format, const PcapFrame &frame) {
+  PayloadView view = view_payload(format, payload_of(frame.bytes));
+  std::vector<uint64_t> units;
+  for (unsigned i = 0; i < view.message_offset.size(); ++i) units.push_back(view.sequence + i);
+  return units;
+}
+
+struct CounterPoll {
+  uint64_t cycle;
+  bool dropped;  // the dropped counter, else the packets counter
+  uint32_t value;
+};
+
+// Mark the frames of a line that found no FIFO room. Every frame adds one to
+// the line's packets or dropped counter, in the order the frames arrive, so
+// one unbroken run of drops is placed by the packets count read inside it.
+bool place_drops(Bench &bench, unsigned line, const std::vector<CounterPoll> &polls, uint32_t total) {
+  if (!total) return true;
+  size_t first = polls.size(), last = 0;
+  for (size_t i = 0; i < polls.size(); ++i) {
+    if (!polls[i].dropped) continue;
+    if (polls[i].value > 0 && first == polls.size()) first = i;
+    if (polls[i].value < total) last = i;
+  }
+  std::set<uint32_t> inside;
+  for (size_t i = first + 1; i < last; ++i)
+    if (!polls[i].dropped) inside.insert(polls[i].value);
+  if (first == polls.size() || inside.size() != 1) {
+    bench.fail("line " + std::to_string(line) + " dropped " + std::to_string(total) +
+               " frames that the counter polls cannot place in one run");
+    return false;
+  }
+  uint32_t before = *inside.begin();
+  uint32_t index = 0;
+  std::vector<unsigned> numbers;
+  for (auto &frame : bench.log.frames) {
+    if (frame.line != line) continue;
+    if (index >= before && index < before + total) {
+      frame.no_fifo_room = true;
+      numbers.push_back(frame.number);
+    }
+    ++index;
+  }
+
+  // Report when the packets count stopped and when the drops were seen
+  uint64_t stopped = 0;
+  for (size_t i = first; i-- > 0;)
+    if (!polls[i].dropped && polls[i].value == before) stopped = polls[i].cycle;
+  printf("  line %u packets counter read %u from cycle %" PRIu64 ", and its dropped counter rose by %u in the reads "
+         "from cycle %" PRIu64 " to %" PRIu64 "\n",
+         line, before, stopped, total, polls[first].cycle, polls[last + 1 < polls.size() ? last + 1 : last].cycle);
+  printf("  line %u dropped frames %u to %u, the %u frames after the first %u it admitted\n", line, numbers.front(),
+         numbers.back(), total, before);
+  return true;
+}
+
+}  // namespace
+
+// Lagging line of a held feed at full line rate, output always ready. A frame
+// lost on both lines holds the feed until its abandon deadline, and line A
+// loses another frame early in the drain that follows. B's copy fills that
+// gap and is emitted behind the drain.
+void run_lag_drain(Bench &bench, bool lose_dropped_copy) {
+  bench.reset();
+  if (!bench.load_case("lag_drain")) return;
+  const unsigned line_a = 0, line_b = 1;
+  const uint32_t hold = uint32_t(case_value(bench, "hold"));
+  const uint32_t abandon = uint32_t(case_value(bench, "abandon"));
+  const unsigned both = unsigned(case_value(bench, "lost_both"));
+  const uint64_t skew = case_value(bench, "b_skew_cycles");
+  const uint64_t lead = case_value(bench, "fill_lead_cycles");
+  const unsigned length = unsigned(case_value(bench, "frames_after"));
+  const unsigned copy_after = unsigned(case_value(bench, "copy_lost_after"));
+  bench.note("configuring");
+  if (!bench.standard_setup(0, hold, abandon)) return;
+  bench.server.settings.enabled = false;
+  const FeedFormat &format = *bench.feeds.at(0).format;
+
+  // Place A's loss the lead after the abandon deadline, timed from A's frames
+  const auto &frames = bench.case_lines.at(line_a);
+  const double gbps = line_gbps(bench);
+  std::vector<double> starts;
+  double at = 0;
+  for (unsigned n = 0; n < frames.size(); ++n) {
+    starts.push_back(at);
+    if (n != both) at += wire_cycles(frames[n].bytes, gbps);
+  }
+  unsigned lost = both + 1;
+  while (lost < frames.size() && starts[lost] < starts[both + 1] + abandon + lead) ++lost;
+  const unsigned copy_lost = lost + copy_after;
+  const unsigned end = lost + length;
+  if (end > frames.size()) bench.abort_test("the case holds too few frames");
+  std::set<unsigned> lose_a{both, lost};
+  if (lose_dropped_copy) lose_a.insert(copy_lost);
+  printf("  stall policy, hold %u, abandon %u, frames 0 to %u on both lines, both lose frame %u, A loses %u%s, "
+         "B lags by %" PRIu64 " cycles\n",
+         hold, abandon, end - 1, both, lost, lose_dropped_copy ? (" and " + std::to_string(copy_lost)).c_str() : "",
+         skew);
+  for (auto &line : bench.case_lines) {
+    MacSettings mac;
+    mac.gbps = gbps;
+    mac.lose = line.first == line_a ? lose_a : std::set<unsigned>{both};
+    if (line.first == line_b) mac.skew_cycles = skew;
+    bench.macs[line.first]->load(line.second, mac, bench.cycle() + 16, 0, end);
+  }
+
+  // Poll line B's counters while the lines run
+  bench.note("sending frames and polling line B's packets and dropped counters");
+  bench.axil.settings = AxilSettings{0, 0, 0};
+  std::vector<CounterPoll> polls;
+  uint32_t dropped = 0;
+  const uint64_t start = bench.cycle();
+  while (!lines_idle(bench)) {
+    if (bench.cycle() > start + 400000) bench.abort_test("the lines did not finish");
+    bool drops = polls.size() % 2;
+    uint32_t value = bench.read(PFH_REG_SRC_CNT_LO(line_b, drops ? PFH_CNT_DROPPED : PFH_CNT_PACKETS));
+    polls.push_back({bench.log.accesses.back().address_cycle, drops, value});
+    if (drops && value != dropped) {
+      printf("  cycle %" PRIu64 ": line B dropped %u frames, %u admitted\n", polls.back().cycle, value,
+             polls[polls.size() - 2].value);
+      dropped = value;
+    }
+  }
+  bench.axil.settings = AxilSettings();
+  bench.drain(abandon + 2000, 4 * uint64_t(abandon) + 100000);
+
+  // Check the counts of both lines and place B's drops for the model
+  for (unsigned line : {line_a, line_b}) {
+    uint64_t line_dropped = bench.read64(PFH_REG_SRC_CNT_LO(line, PFH_CNT_DROPPED));
+    uint64_t line_malformed = bench.read64(PFH_REG_SRC_CNT_LO(line, PFH_CNT_MALFORMED));
+    printf("  line %u: %" PRIu64 " dropped, %" PRIu64 " malformed, %" PRIu64 " overrun cycles\n", line, line_dropped,
+           line_malformed, bench.macs[line]->overrun_cycles);
+    if (line_malformed) bench.fail("line " + std::to_string(line) + " counted malformed frames");
+    if (bench.macs[line]->overrun_cycles)
+      bench.fail("s_line_tready was low with a beat waiting on line " + std::to_string(line));
+    if (line == line_a && line_dropped)
+      bench.fail("feed 0 line 0 dropped " + std::to_string(line_dropped) + " frames on the leading line");
+  }
+  place_drops(bench, line_b, polls, dropped);
+
+  // Find when the held run and B's fill left
+  uint64_t fill_header = 0, fill_first = UINT64_MAX, fill_last = 0;
+  std::vector<uint64_t> fill_units = frame_units(format, frames.at(lost));
+  for (auto &frame : bench.log.frames)
+    if (frame.line == line_b && frame.number == lost)
+      fill_header = frame.beat_cycles.at((parse_frame(frame.bytes).payload_offset + format.hdr_len - 1) / 8);
+  for (auto &record : bench.records) {
+    if (record.kind() != PFH_KIND_MESSAGE || record.sequence() < fill_units.front() ||
+        record.sequence() > fill_units.back())
+      continue;
+    fill_first = std::min(fill_first, record.valid_cycle);
+    fill_last = std::max(fill_last, record.accept_cycle);
+  }
+  std::set<uint64_t> run_units;
+  for (unsigned n = both + 1; n < lost; ++n)
+    for (uint64_t unit : frame_units(format, frames.at(n))) run_units.insert(unit);
+  uint64_t run_first = UINT64_MAX, run_last = 0;
+  for (auto &record : bench.records)
+    if (record.kind() == PFH_KIND_MESSAGE && run_units.count(record.sequence())) {
+      run_first = std::min(run_first, record.valid_cycle);
+      run_last = std::max(run_last, record.accept_cycle);
+    }
+  printf("  held run of frames %u to %u drained from cycle %" PRIu64 " to %" PRIu64 "\n", both + 1, lost - 1,
+         run_first, run_last);
+  printf("  B's fill of frame %u completed its header at cycle %" PRIu64 ", its records left from %" PRIu64
+         " to %" PRIu64 ", %" PRIu64 " cycles later\n",
+         lost, fill_header, fill_first, fill_last, fill_first - fill_header);
+  if (run_last <= fill_header)
+    bench.fail("the held run had drained when B's fill completed its header, so the case misses its scenario");
+
+  // Allow drops only on line B while its fill waits behind the drain
+  unsigned outside = 0;
+  for (auto &frame : bench.log.frames) {
+    if (!frame.no_fifo_room) continue;
+    if ((frame.beat_cycles.front() < fill_header || frame.beat_cycles.front() > fill_last) && outside++ < 5)
+      bench.fail("feed 0 line 1 dropped frame " + std::to_string(frame.number) + ", which began at cycle " +
+                 std::to_string(frame.beat_cycles.front()) + " outside the wait of the fill");
+  }
+
+  // Check that B's copy of A's second loss came while the fill waited
+  for (auto &frame : bench.log.frames) {
+    if (!lose_dropped_copy || frame.line != line_b || frame.number != copy_lost) continue;
+    printf("  B's copy of frame %u began at cycle %" PRIu64 " and %s\n", copy_lost, frame.beat_cycles.front(),
+           frame.no_fifo_room ? "found no FIFO room" : "was admitted");
+    if (frame.beat_cycles.front() > fill_last)
+      bench.fail("B's copy of frame " + std::to_string(copy_lost) +
+                 " began after the fill's records had left, so the case misses its scenario");
+  }
+
+  // Check that every unit a line delivered leaves once, live and in order,
+  // and that one gap record gives up the frame lost on both lines
+  std::vector<uint64_t> given_up = frame_units(format, frames.at(both));
+  std::map<uint64_t, unsigned> seen;
+  uint64_t last_unit = 0;
+  unsigned reports = 0, gap_records = 0;
+  auto report = [&](const std::string &text) {
+    if (reports++ < 5) bench.fail("feed 0 " + text);
+  };
+  for (auto &record : bench.records) {
+    if (record.kind() == PFH_KIND_GAP && record.field64(PFH_REC_BODY) == given_up.front() &&
+        record.field64(PFH_REC_BODY + 8) == given_up.size()) {
+      ++gap_records;
+    } else if (record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON) {
+      report("gap record covers units that a line delivered: " + record.describe());
+    } else if (record.kind() != PFH_KIND_MESSAGE || (record.flags() & PFH_FLAG_OUT_OF_ORDER)) {
+      report("emitted a record other than a live message: " + record.describe());
+    } else {
+      if (record.sequence() < last_unit) report("emitted a unit out of order: " + record.describe());
+      last_unit = record.sequence();
+      ++seen[record.sequence()];
+    }
+  }
+  if (gap_records != 1) report("gave " + std::to_string(gap_records) + " gap records for the frame lost on both lines");
+  size_t delivered = 0, missing = 0, repeated = 0;
+  for (unsigned n = 0; n < end; ++n) {
+    if (n == both) continue;
+    for (uint64_t unit : frame_units(format, frames.at(n))) {
+      auto found = seen.find(unit);
+      ++delivered;
+      missing += found == seen.end();
+      repeated += found != seen.end() && found->second > 1;
+    }
+  }
+  printf("  feed 0: %zu messages delivered by a line, %zu missing, %zu repeated, %u gap records of the frame lost "
+         "on both lines\n",
+         delivered, missing, repeated, gap_records);
+  if (missing) report(std::to_string(missing) + " messages a line delivered were never emitted");
+  if (repeated) report(std::to_string(repeated) + " messages were emitted more than once");
+  final_checks(bench);
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.kind() == PFH_KIND_MESSAGE && r.sequence() == fill_units.front() && r.source() == line_b;
+      },
+      "record of B's fill");
+}
+
+void test_lag_drain(Bench &bench) { run_lag_drain(bench, false); }
+void test_lag_drain_loss(Bench &bench) { run_lag_drain(bench, true); }

@@ -874,6 +874,8 @@ void test_catch_up_share(Bench &bench);
 void test_split_give_back(Bench &bench);
 void test_session_copy_trim(Bench &bench);
 void test_table_give_back_behind(Bench &bench);
+void test_lag_drain(Bench &bench);
+void test_lag_drain_loss(Bench &bench);
 
 const std::vector<TestEntry> &held_tests() {
   static const std::vector<TestEntry> tests = {
@@ -893,6 +895,8 @@ const std::vector<TestEntry> &held_tests() {
       {"session_copy_trim", test_session_copy_trim},
       {"table_give_back_behind", test_table_give_back_behind},
       {"table_give_back_requested", test_table_give_back_requested},
+      {"lag_drain", test_lag_drain},
+      {"lag_drain_loss", test_lag_drain_loss},
   };
   return tests;
 }

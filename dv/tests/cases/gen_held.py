@@ -3,7 +3,7 @@
 import random
 
 from gen_cases import Case, bin64_message, bin64_packet, frame, le32_message, le32_packet, lines_of
-from gen_cases import planned_lines, short_packet
+from gen_cases import planned_lines, short_packet, stream
 
 MAX_RECOVERED = 2048
 MAX_LINE_PAYLOAD = 1472
@@ -214,6 +214,31 @@ def session_copy_trim_case(out, build, seed):
     case.write()
 
 
+def lag_drain_case(out, build, seed, packets=400):
+    rng = random.Random(seed)
+    case = Case(out, build, "lag_drain")
+    case.params["first_seq"] = 100
+    case.feed(0, "le32")
+
+    # Short packets of one to five messages back to back on both lines
+    payloads = [p for _, p in stream("le32", rng, packets, 100, most=5)]
+    line_a, line_b = lines_of(build, 0)
+    case.line(line_a, [frame(0, "A", p) for p in payloads])
+    case.line(line_b, [frame(0, "B", p) for p in payloads])
+    case.copies[0] = [frame(0, "A", p) for p in payloads]
+
+    # The held run behind the frame lost on both lines drains after its
+    # abandon deadline, longest in the small build that stays inside its quota
+    case.params["lost_both"] = 20
+    case.params["hold"] = 1000
+    case.params["abandon"] = 4000 if build == "large" else 9000
+    case.params["fill_lead_cycles"] = 200
+    case.params["b_skew_cycles"] = 100
+    case.params["frames_after"] = 150
+    case.params["copy_lost_after"] = 42
+    case.write()
+
+
 def write_cases(out, seed):
     for build in ("large", "small"):
         base = seed + (0 if build == "large" else 1000)
@@ -223,5 +248,6 @@ def write_cases(out, seed):
         table_give_back_behind_case(out, build, base + 6)
         table_give_back_requested_case(out, build, base + 7)
         session_copy_trim_case(out, build, base + 5)
+        lag_drain_case(out, build, base + 7)
         if build == "large":
             output_share_case(out, build, base + 2)

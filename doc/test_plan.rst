@@ -1366,11 +1366,14 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
      - As in the large build
    * - ``lag_drain``
      - Passes. The held run drained from cycle 4,842 to 6,438, and B's fill
-       completed its header at 5,100 and left at 6,439. B's packets counter
+       completed its header at 5,100 and left from 6,439. B's packets counter
        stopped at 229 at cycle 5,868, with the fill and the 30 frames behind
        it admitted, the FIFO's limit of 31 packets. B dropped frames 230 to
-       254, all within the fill's wait. The model,
-       told which frames were dropped, agrees record for record
+       254, all within the fill's wait. The model, told which frames were
+       dropped, agrees record for record. With the case's parameters changed
+       one at a time, B drops frames at skews of 0 to 600 cycles but not at
+       800, and at a skew of 0 with abandon times of 2,350 cycles or more but
+       not at 2,200
      - Passes with no drop. The fill waited 1,159 cycles, which line B's
        FIFO covers at 10 Gb/s
    * - ``lag_drain_loss``
@@ -1378,7 +1381,7 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        frames, so its 5 messages form a gap with a request and a gap
        record. The model agrees with the block, so the specification allows
        the outcome and the skew and loss target is missed
-     - Not built for the small build, whose line FIFO covers the longest
+     - Not run in the small build, whose line FIFO covers the longest
        wait that its quota allows
 
 Requirements and review findings

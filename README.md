@@ -172,8 +172,8 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-The failing seeds of `loss_random` are the only tests on the known-issue
-list of the top-level suite. Each row names the kinds of failure it excuses
+The failing seeds of `loss_random` and `lag_drain_loss` are the only
+tests on the known-issue list of the top-level suite. Each row names the kinds of failure it excuses
 (records or requests of a named feed, register reads, an assertion, an
 abort), and a listed test that fails in any other way fails the run. The
 known-issue lists of both unit testbenches are empty.
@@ -189,13 +189,15 @@ Faults and gaps that the `loss_random` seeds show:
   reference model, which decides every packet in header order, sees
   neither. Small seed 39 shows the same symptom with copies 1,739 cycles
   apart and no such condition, and its cause is not placed.
-- Under the stall policy at full line rate, the lagging line of a feed
-  whose held run drains can overflow its line FIFO (large seeds 20, 21 and
-  32), even with the record output always ready. A dropped frame that held
-  the only copy of some units turns them into a gap. The specification
-  bounds the wait of a deferred copy by the records of the drain plus 64
-  cycles, which is longer than a line FIFO can cover at line rate, so this
-  is a possible block fault that the ports do not yet prove.
+- A fill of the oldest gap that is not published is emitted even while a
+  held run drains, as the specification says, so it keeps its line FIFO
+  space until the drain has ended. At full line rate on the large build the
+  lagging line then drops frames once its FIFO holds 31 packets (large
+  seeds 20, 21 and 32, and `lag_drain`). A dropped frame that held the only
+  copy of some units turns them into a gap, against the skew and loss
+  target (`lag_drain_loss`, large seed 32). Storing such a fill like any
+  in-order packet behind a drain would let its FIFO empty, but that is a
+  change of the specification and the RTL that has not been made.
 - After a reset with `FIRST_SEEN` set, a recovered packet of an earlier
   session starts a session change whose new session begins at `FIRST_SEQ`
   instead of the packet's sequence.

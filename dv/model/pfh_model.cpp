@@ -26,6 +26,9 @@ constexpr unsigned kMaxRecoveredPayload = 2048;
 constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
 constexpr uint64_t kFlushCyclesPerBlock = 8;
 constexpr uint64_t kFlushCycles = 1000;
+constexpr size_t kVerdictQueue = 4;
+constexpr size_t kArrivalsKept = 64;
+constexpr size_t kEmittedKept = 256;
 
 // Serial order of 64-bit units
 bool before(uint64_t a, uint64_t b) { return int64_t(a - b) < 0; }
@@ -118,6 +121,14 @@ struct Packet {
   bool holds_blocks = false;
   bool stored_in_drain = false;
   uint64_t pending_at = 0;  // decision that stored it in a pending session
+
+  // Last cycle the block may leave the packet undecided while packets of
+  // other sources go first, and the later copy it waits for
+  bool order_checked = false;
+  uint64_t free_until = 0;
+  bool yielded = false;
+  bool yielding = false;
+  std::pair<unsigned, uint64_t> yields_to{0, 0};
 };
 using PacketPtr = std::shared_ptr<Packet>;
 
@@ -129,6 +140,15 @@ struct Gap {
   uint64_t hold_at = 0;
   uint64_t abandon_at = 0;
   uint64_t order = 0;
+};
+
+// Emitted or drained run, kept while the block may not have ended it
+struct EmittedRun {
+  PacketPtr packet;
+  uint64_t first = 0;
+  uint64_t end = 0;
+  bool drained = false;
+  bool out_of_order = false;
 };
 
 struct HeldRun {
@@ -224,6 +244,10 @@ struct FeedState {
   // packets of its own source
   std::map<uint64_t, PacketPtr> blockers;
   std::deque<PacketPtr> waiting;
+
+  // Recent emitted runs, and packets that let a later copy go first
+  std::deque<EmittedRun> emitted;
+  std::vector<PacketPtr> yielding;
 };
 
 // Record released to the testbench, and the bank its engine run used
@@ -307,6 +331,21 @@ struct Model::Impl {
   uint64_t counters_settled = 0;
   std::set<std::pair<unsigned, uint64_t>> seen_packets;
   std::set<std::pair<unsigned, uint64_t>> seen_quota;  // feed and first unit of quota gap records
+
+  // The block's records by packet (source and ingress time) and by feed and
+  // unit, the recent arrivals of every source, and how long each source may
+  // leave its head undecided
+  struct CopySeen {
+    size_t first = 0;  // position of the packet's first record in the output
+    uint64_t first_left = 0;
+    uint64_t last_left = 0;
+  };
+  bool copies_known = false;
+  std::map<std::pair<unsigned, uint64_t>, CopySeen> copies_seen;
+  std::map<std::pair<unsigned, uint64_t>, std::vector<std::pair<unsigned, uint64_t>>> unit_copies;
+  std::array<std::deque<PacketPtr>, kSources> arrivals;
+  std::map<std::pair<unsigned, uint64_t>, PacketPtr> by_copy;
+  std::array<uint64_t, kSources> source_free_until{};
   std::array<Counters, kSources> source_counts{};
   std::vector<Counters> feed_counts;
   std::array<Counters, kSources> source_either{};
@@ -373,6 +412,8 @@ struct Model::Impl {
     }
     source_counts.fill(Counters{});
     source_either.fill(Counters{});
+    for (auto& queue : arrivals) queue.clear();
+    source_free_until.fill(0);
     counter_latch.clear();
     events = decltype(events)();
     reset_cycle = now() + 1;
@@ -682,6 +723,7 @@ struct Model::Impl {
         release_run(fs, packet);
         emit_item(f, packet, fs.next, end, false, now());
         fs.out.back().drained = true;
+        fs.emitted.back().drained = true;
         fs.next = end;
         continue;
       }
@@ -731,6 +773,7 @@ struct Model::Impl {
     item.ready = std::max(ready, now());
     item.engine_from = range_done_cycle(f, *packet, first, end);
     feeds[f].out.push_back(item);
+    note_emitted(f, item);
   }
 
   // Cycle of the beat holding the last byte of the range's last message. A
@@ -958,6 +1001,11 @@ struct Model::Impl {
   void take_decision(const DecisionEvent& event) {
     unsigned f = event.packet->feed;
     FeedState& fs = feeds[f];
+    if (!event.last_byte && event.packet->yielded) {
+      end_yield(f, event.packet);
+      pump(f);
+      return;
+    }
     if (!event.last_byte) {
       fs.waiting.push_back(event.packet);
       pump(f);
@@ -971,6 +1019,9 @@ struct Model::Impl {
 
   bool source_deferred(const FeedState& fs, unsigned source) const {
     for (const PacketPtr& packet : fs.deferred) {
+      if (packet->source == source) return true;
+    }
+    for (const PacketPtr& packet : fs.yielding) {
       if (packet->source == source) return true;
     }
     return false;
@@ -993,6 +1044,7 @@ struct Model::Impl {
   // Decide waiting packets whose source has nothing earlier undecided, in header order
   void pump(unsigned f) {
     FeedState& fs = feeds[f];
+    release_yields(f);
     std::set<unsigned> held_sources;
     for (auto it = fs.waiting.begin(); it != fs.waiting.end();) {
       PacketPtr packet = *it;
@@ -1005,8 +1057,169 @@ struct Model::Impl {
       size_t position = size_t(it - fs.waiting.begin());
       fs.waiting.erase(it);
       warn_if_racing(f, *packet);
-      decide(f, packet, false);
+      decide(f, packet, false, true);
+      release_yields(f);
       it = fs.waiting.begin() + long(position);
+    }
+  }
+
+  // Decision order of copies where the specification leaves it free
+  //
+  // A packet X that the block may keep undecided lets a copy Y of its first
+  // useful unit from another source go first, when the block's records show
+  // Y's copy of that unit and no record of X ahead of Y's. X may be kept
+  // undecided while it may be deferred (an overlapped packet and an in-order
+  // cut-through packet of the feed may not have ended at its header), while
+  // its source may hold four verdicts not carried out, or while an earlier
+  // packet of its source may be kept undecided in these ways. A packet has
+  // ended at the latest when its last record leaves, and its verdicts are
+  // carried out by then. A packet without a record has its verdict carried
+  // out by the time the next packet of its source with a record has ended,
+  // because a source carries out its verdicts in order. X then waits, holding
+  // back its own source, until Y is decided or the bound has passed.
+  void note_arrival(const PacketPtr& packet) {
+    std::deque<PacketPtr>& queue = arrivals[packet->source];
+    queue.push_back(packet);
+    if (queue.size() > kArrivalsKept) queue.pop_front();
+    by_copy[{packet->source, packet->tod}] = packet;
+  }
+
+  void note_emitted(unsigned f, const OutItem& item) {
+    std::deque<EmittedRun>& runs = feeds[f].emitted;
+    runs.push_back(EmittedRun{item.packet, item.first, item.end, item.drained, item.out_of_order});
+    if (runs.size() > kEmittedKept) runs.pop_front();
+  }
+
+  const CopySeen* copy_seen(unsigned source, uint64_t time) const {
+    auto found = copies_seen.find({source, time});
+    return found == copies_seen.end() ? nullptr : &found->second;
+  }
+
+  // Latest cycle by which the packet's verdicts have been carried out
+  uint64_t carried_out_by(const Packet& packet) const {
+    auto next = copies_seen.lower_bound({packet.source, packet.tod});
+    if (next == copies_seen.end() || next->first.first != packet.source) return kNever;
+    return next->second.last_left;
+  }
+
+  uint64_t order_free_until(unsigned f, const Packet& packet) const {
+    if (!copies_known) return 0;
+    const FeedState& fs = feeds[f];
+    uint64_t header = packet.header_cycle;
+    uint64_t until = 0;
+
+    // Check for a deferral the block may make
+    uint64_t end = packet.first + packet.units;
+    bool cut_through = false;
+    uint64_t overlapped = 0;
+    for (const EmittedRun& run : fs.emitted) {
+      if (run.packet.get() == &packet) continue;
+      const CopySeen* seen = copy_seen(run.packet->source, run.packet->tod);
+      if (!seen || seen->last_left < header) continue;
+      if (!run.drained && !run.out_of_order) cut_through = true;
+      if (before(run.first, end) && before(packet.first, run.end))
+        overlapped = std::max(overlapped, seen->last_left + kDecisionSlack);
+    }
+    if (cut_through) until = std::max(until, overlapped);
+
+    // Check for four verdicts of the source that may not be carried out
+    std::vector<uint64_t> pending;
+    for (const PacketPtr& earlier : arrivals[packet.source]) {
+      if (earlier->id >= packet.id) break;
+      uint64_t by = carried_out_by(*earlier);
+      if (by >= header) pending.push_back(by);
+    }
+    if (pending.size() >= kVerdictQueue) {
+      std::sort(pending.begin(), pending.end(), std::greater<uint64_t>());
+      uint64_t room = pending[kVerdictQueue - 1];
+      until = std::max(until, room == kNever ? kNever : room + kDecisionSlack);
+    }
+
+    // Check for an earlier packet of the source that may still wait
+    if (source_free_until[packet.source] >= header) until = std::max(until, source_free_until[packet.source]);
+    return until >= header ? until : 0;
+  }
+
+  bool yields_to_copy(unsigned f, const PacketPtr& pointer) {
+    FeedState& fs = feeds[f];
+    Packet& packet = *pointer;
+    if (!copies_known || packet.yielded || packet.free_until == 0 || packet.free_until < now()) return false;
+    Run run = find_run(fs, packet.resume, packet.first + packet.units);
+    if (!run.found) return false;
+    auto copies = unit_copies.find({f, run.start});
+    if (copies == unit_copies.end()) return false;
+    const std::pair<unsigned, uint64_t> own{packet.source, packet.tod};
+    for (const auto& copy : copies->second) {
+      if (copy == own) return false;
+    }
+    const CopySeen* own_seen = copy_seen(packet.source, packet.tod);
+    for (const auto& copy : copies->second) {
+      if (copy.first == packet.source) continue;
+      const CopySeen* other = copy_seen(copy.first, copy.second);
+      if (own_seen && own_seen->first < other->first) continue;
+
+      // Wait for the copy, at the latest until the bound or the copy's first record
+      packet.yielded = true;
+      packet.yielding = true;
+      packet.yields_to = copy;
+      fs.yielding.push_back(pointer);
+      uint64_t wake = std::min(packet.free_until, std::max(other->first_left, now()));
+      events.push(DecisionEvent{wake + 1, packet.source, packet.id, false, pointer});
+      warn("feed " + std::to_string(f) + " packet " + std::to_string(packet.id) + " from source " +
+           std::to_string(packet.source) + " waits for the copy of unit " + std::to_string(run.start) +
+           " from source " + std::to_string(copy.first) + " that the block took first, free until cycle " +
+           (packet.free_until == kNever ? std::string("unbounded") : std::to_string(packet.free_until)));
+      return true;
+    }
+    return false;
+  }
+
+  // The copy has been decided, and is neither deferred nor waiting
+  bool copy_settled(unsigned f, const std::pair<unsigned, uint64_t>& copy) const {
+    auto found = by_copy.find(copy);
+    if (found == by_copy.end()) return false;
+    const Packet& other = *found->second;
+    return other.counted && !other.deferred && !other.yielding && !feeds[f].blockers.count(other.id);
+  }
+
+  void end_yield(unsigned f, const PacketPtr& packet) {
+    FeedState& fs = feeds[f];
+    if (!packet->yielding) return;
+    packet->yielding = false;
+
+    // A disable or reset has thrown the packet away
+    auto found = std::find(fs.yielding.begin(), fs.yielding.end(), packet);
+    if (found == fs.yielding.end()) return;
+    fs.yielding.erase(found);
+    decide(f, packet, !before(now(), packet->last_cycle));
+  }
+
+  void release_yields(unsigned f) {
+    FeedState& fs = feeds[f];
+    for (size_t i = 0; i < fs.yielding.size();) {
+      PacketPtr packet = fs.yielding[i];
+      if (!copy_settled(f, packet->yields_to)) {
+        ++i;
+        continue;
+      }
+      end_yield(f, packet);
+      i = 0;
+    }
+  }
+
+  void records_seen(const std::vector<Model::RecordSeen>& seen) {
+    copies_known = true;
+    copies_seen.clear();
+    unit_copies.clear();
+    for (size_t i = 0; i < seen.size(); ++i) {
+      const Model::RecordSeen& record = seen[i];
+      std::pair<unsigned, uint64_t> copy{record.source, record.time};
+      auto entry = copies_seen.emplace(copy, CopySeen{i, record.left, record.left});
+      entry.first->second.first_left = std::min(entry.first->second.first_left, record.left);
+      entry.first->second.last_left = std::max(entry.first->second.last_left, record.left);
+      if (record.kind != PFH_KIND_MESSAGE) continue;
+      std::vector<std::pair<unsigned, uint64_t>>& copies = unit_copies[{record.feed, record.unit}];
+      if (copies.empty() || copies.back() != copy) copies.push_back(copy);
     }
   }
 
@@ -1218,7 +1431,7 @@ struct Model::Impl {
   }
 
   // Decide a packet
-  void decide(unsigned f, const PacketPtr& pointer, bool last_byte) {
+  void decide(unsigned f, const PacketPtr& pointer, bool last_byte, bool may_yield = false) {
     FeedState& fs = feeds[f];
     const FeedRegs& r = regs[f];
     Packet& packet = *pointer;
@@ -1279,6 +1492,14 @@ struct Model::Impl {
       packet.resume = packet.first;
     }
 
+    // Note how long the block may leave it undecided
+    if (!packet.order_checked) {
+      packet.order_checked = true;
+      packet.free_until = order_free_until(f, packet);
+      uint64_t& source_until = source_free_until[packet.source];
+      source_until = std::max(source_until, packet.free_until);
+    }
+
     // Wait for an emitted packet it overlaps
     if (overlaps_unresolved(fs, packet)) {
       if (!packet.deferred) {
@@ -1287,6 +1508,9 @@ struct Model::Impl {
       }
       return;
     }
+
+    // Let a later copy that the block took go first where the order is free
+    if (may_yield && yields_to_copy(f, pointer)) return;
 
     bool quota_declared = false;
     uint64_t limit = packet.first + packet.units;
@@ -1387,7 +1611,7 @@ struct Model::Impl {
     }
     for (const PacketPtr& packet : waiting) {
       packet->deferred = false;
-      decide(f, packet, !before(now(), packet->last_cycle));
+      decide(f, packet, !before(now(), packet->last_cycle), true);
     }
   }
 
@@ -1925,6 +2149,7 @@ struct Model::Impl {
   void submit(const PacketPtr& packet) {
     if (packet->header_cycle < now())
       warn("packet " + std::to_string(packet->id) + " header completed before the model time");
+    note_arrival(packet);
     schedule(packet, packet->header_cycle, false);
   }
 
@@ -2469,6 +2694,8 @@ void Model::packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
   impl_->seen_packets = seen;
   impl_->seen_quota = quota;
 }
+
+void Model::records_seen(const std::vector<RecordSeen>& seen) { impl_->records_seen(seen); }
 
 void Model::flush_seen_done(unsigned feed) {
   uint64_t& until = impl_->flush_until.at(feed);

@@ -286,6 +286,22 @@ class Model {
   void packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
                     const std::set<std::pair<unsigned, uint64_t>>& quota = {});
 
+  // Records of the block's output that came from a packet, in output order.
+  // Where the specification leaves the order of two copies of one unit free,
+  // because the older copy may be deferred or wait for room in its source's
+  // verdict queue, the model takes the copy that the block emitted, after
+  // checking that the older copy could still be waiting when the other
+  // copy's header completed.
+  struct RecordSeen {
+    unsigned feed = 0;
+    unsigned source = 0;  // line, or kSourceRecovery
+    uint64_t time = 0;    // ingress time of the packet
+    unsigned kind = 0;
+    uint64_t unit = 0;
+    uint64_t left = 0;    // cycle the record was accepted at m_rec_tdata
+  };
+  void records_seen(const std::vector<RecordSeen>& seen);
+
   // Carry out every decision, end and deadline due up to and including cycle
   void advance_to(uint64_t cycle);
   uint64_t now() const { return now_; }

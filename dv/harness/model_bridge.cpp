@@ -86,6 +86,21 @@ bool Bench::compare_with_model() {
   }
   model.packets_seen(seen_packets, seen_quota);
 
+  // Tell the model which copy of each unit the block emitted, for the decision order left free
+  std::vector<pfh::Model::RecordSeen> seen_records;
+  for (auto &record : records) {
+    if (record.source() == PFH_SOURCE_NONE) continue;
+    pfh::Model::RecordSeen seen;
+    seen.feed = record.feed();
+    seen.source = record.source() == PFH_SOURCE_RECOVERY ? pfh::kSourceRecovery : record.source();
+    seen.time = record.time();
+    seen.kind = record.kind();
+    seen.unit = record.sequence();
+    seen.left = record.accept_cycle;
+    seen_records.push_back(seen);
+  }
+  model.records_seen(seen_records);
+
   // Order every input event by the cycle the block saw it
   std::vector<Event> events;
   for (size_t i = 0; i < log.reset_low_cycles.size(); ++i)

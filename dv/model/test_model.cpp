@@ -1682,6 +1682,69 @@ void test_defer_order() {
   check_value(other.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "deferred copy ends as a duplicate");
 }
 
+// Copies of one unit decided in the block's order where it is free
+
+pfh::Model::RecordSeen seen_message(unsigned source, uint64_t start, uint64_t unit, uint64_t left) {
+  pfh::Model::RecordSeen seen;
+  seen.source = source;
+  seen.time = 0x1000 + start;
+  seen.kind = PFH_KIND_MESSAGE;
+  seen.unit = unit;
+  seen.left = left;
+  return seen;
+}
+
+void test_order_freedom() {
+  std::printf("decision order left free\n");
+
+  // Line 0 sends 100 to 103, then 104 ten cycles ahead of line 1's copy.
+  // The block took line 1's copy, which is free only while line 0's four
+  // earlier verdicts may still be pending at the older copy's header.
+  for (bool free : {true, false}) {
+    std::string name = free ? "verdict queue full" : "verdict queue short";
+    pfh::Model model(pfh::Build::small());
+    configure(model, 0, 100000, 200000);
+    std::vector<pfh::Model::RecordSeen> seen;
+    for (unsigned n = 0; n < 4; ++n) {
+      uint64_t start = 1000 + 20 * n;
+      seen.push_back(seen_message(0, start, 100 + n, free ? 2000 : start + 20));
+    }
+    seen.push_back(seen_message(1, 1090, 104, free ? 2100 : 1120));
+    model.records_seen(seen);
+    for (unsigned n = 0; n < 5; ++n) send(model, 0, 100 + n, 1, 1000 + 20 * n);
+    send(model, 1, 104, 1, 1090);
+    model.advance_to(3000);
+    std::vector<pfh::Record> expected;
+    for (unsigned n = 0; n < 4; ++n) expected.push_back(expected_message(0, 100 + n, 0, 1000 + 20 * n));
+    expected.push_back(free ? expected_message(1, 104, 0, 1090) : expected_message(0, 104, 0, 1080));
+    expect_records(model, expected, name + ": unit 104 from " + (free ? "line 1" : "line 0"));
+    check_value(model.source_counters(free ? 0 : 1)[PFH_CNT_DUPLICATES], 1, name + ": other copy is the duplicate");
+  }
+
+  // Line 0 emits 100 to 104, line 1 copies 100 to 109 after line 0's last
+  // beat, and line 0 sends 105 to 109 thirty cycles later. The block took
+  // line 0's 105 to 109, which is free only while line 0's first packet may
+  // not have ended at line 1's header, so that line 1's copy may be deferred.
+  for (bool free : {true, false}) {
+    std::string name = free ? "overlapped packet in flight" : "overlapped packet ended";
+    pfh::Model model(pfh::Build::small());
+    configure(model, 0, 100000, 200000);
+    std::vector<pfh::Model::RecordSeen> seen;
+    for (unsigned i = 0; i < 5; ++i) seen.push_back(seen_message(0, 1000, 100 + i, free ? 1030 : 1020));
+    for (unsigned i = 0; i < 5; ++i) seen.push_back(seen_message(0, 1050, 105 + i, 1070));
+    model.records_seen(seen);
+    send(model, 0, 100, 5, 1000);
+    send(model, 1, 100, 10, 1020);
+    send(model, 0, 105, 5, 1050);
+    model.advance_to(3000);
+    std::vector<pfh::Record> expected;
+    for (unsigned i = 0; i < 5; ++i) expected.push_back(expected_message(0, 100 + i, i, 1000));
+    for (unsigned i = 0; i < 5; ++i)
+      expected.push_back(free ? expected_message(0, 105 + i, i, 1050) : expected_message(1, 105 + i, 5 + i, 1020));
+    expect_records(model, expected, name + ": 105 to 109 from " + (free ? "line 0" : "line 1"));
+  }
+}
+
 // Copies of a drained run
 
 void test_drain_copies() {
@@ -2287,6 +2350,7 @@ int main() {
   test_pending_session_gap();
   test_header_order_one_cycle();
   test_defer_order();
+  test_order_freedom();
   test_drain_copies();
   test_disable();
   test_remembered_ranges();

@@ -1158,6 +1158,12 @@ struct Model::Impl {
       const CopySeen* other = copy_seen(copy.first, copy.second);
       if (own_seen && own_seen->first < other->first) continue;
 
+      // Take only a copy whose header has completed within the bound
+      auto found = by_copy.find(copy);
+      if (found == by_copy.end() || found->second->feed != f || packet.free_until < found->second->header_cycle)
+        continue;
+      if (copy_settled(f, copy)) continue;
+
       // Wait for the copy, at the latest until the bound or the copy's first record
       packet.yielded = true;
       packet.yielding = true;

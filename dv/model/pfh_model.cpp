@@ -1144,6 +1144,10 @@ struct Model::Impl {
     FeedState& fs = feeds[f];
     Packet& packet = *pointer;
     if (!copies_known || packet.yielded || packet.free_until == 0 || packet.free_until < now()) return false;
+
+    // A packet with a frame error that waits for its last byte is lost, which
+    // leaves the same records in header order, so it never waits for a copy
+    if (packet.frame_error) return false;
     Run run = find_run(fs, packet.resume, packet.first + packet.units);
     if (!run.found) return false;
     auto copies = unit_copies.find({f, run.start});

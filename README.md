@@ -185,9 +185,13 @@ Faults and gaps that the `loss_random` seeds show:
   duplicate counters differ by one. A probe of the order stage on every
   such large seed showed the older copy deferred behind its own line's
   packet in flight, or its source holding four verdicts not yet carried
-  out. The specification leaves the order free in both cases, and the
-  reference model, which decides every packet in header order, sees
-  neither. Small seed 39 shows the same symptom with copies 1,739 cycles
+  out. The specification leaves the order free in both cases. The
+  reference model takes the block's order where the records show that the
+  older copy could still be waiting and the younger copy had already
+  started at its port, which covers copies whose headers complete close
+  together. Copies several hundred cycles apart, whose younger copy starts
+  after the older one is decided, are still compared in header order and
+  fail. Small seed 39 shows the same symptom with copies 1,739 cycles
   apart and no such condition, and its cause is not placed.
 - Under the stall policy at full line rate, the lagging line of a feed
   whose held run drains can overflow its line FIFO (large seeds 20, 21 and
@@ -282,9 +286,13 @@ Faults found by reasoning or by a test that still passes:
   every cycle without a read. Verilator turns each such value into one
   random value for the whole run, so a unit that relied on held read data
   would see a constant wrong value rather than a new one each cycle.
-- The reference model does not see when a source's verdict queue is full,
-  so it decides every packet in header order and cannot check the
-  exception that the specification makes there.
+- The reference model does not see when a source's verdict queue is full
+  or a copy is deferred. Where the block's records show that it took the
+  younger of two copies of one unit, the model checks from the departure
+  cycles of the records that the older copy could still have been waiting,
+  and only then takes the block's order. A line whose packets are mostly
+  duplicates leaves few records, so the check seldom fails there, and the
+  order of other packets of two sources is still taken in header order.
 - The testbench's once-only check keys records by unit and message index in
   both numbering modes, so under per-message numbering it misses a repeated
   unit that carries a higher index, as the planted fault of

@@ -701,3 +701,44 @@ read. The change was reviewed before it was built, with these findings.
        that does not follow a read.
      - ``line_fifo/order``, which fails ``a_word_data`` without the held
        copy, and ``line_fifo/space``.
+
+Give-back into a full gap table
+-------------------------------
+
+Units given back into a full gap table now reopen the gap they join, so a
+hold deadline that has passed requests them at once. The change was reviewed
+after it was built by working cases through the RTL, with these findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Stall policy, the old session has no gap, and 16 gaps of a pending
+       session fill the table while an in-order packet of the old session
+       is in flight. The packet ends short, no current-session gap is left
+       to join, so the units get no gap, the session change ends at once,
+       and the units are given up without a record.
+     - Major
+     - None yet. The specification now says that a pending session's gaps
+       count toward the 16 entries, and the README lists the loss.
+     - Not covered. Worked through the RTL only.
+   * - The repeated request names the joined gap from the first given-back
+       unit to its end, including units requested before, and it leaves
+       behind requests of gaps that expired later. The specification said
+       neither.
+     - Minor
+     - The specification states the range and the exception to the
+       request order.
+     - ``table_give_back_requested`` checks the range in both builds.
+   * - Stall policy, the joined gap's abandon deadline has passed too. The
+       gap is requested and then given up at once, so a copy that waits for
+       the units is dropped as late. With the request queue full, the gap
+       is given up without the request.
+     - Minor
+     - The specification states the first outcome. The second is the stall
+       policy's abandon without a request, which the README lists.
+     - Not covered. Worked through the RTL only.

@@ -293,7 +293,9 @@ A recovery request is four 64-bit beats with ``m_req_tlast`` on the last.
      - Number of missing sequences
 
 Requests of different feeds may interleave only at request boundaries and
-in any order. Requests of one feed leave in the order their gaps expired. A
+in any order. Requests of one feed leave in the order their gaps expired,
+except the request that units given back into a full gap table repeat (see
+`End of an emitted packet`_). A
 stalled request output delays recovery. Under publish-through it also
 delays the gap record and the drain of a hold deadline, because that
 deadline falls due only once the request queue has room (see `Gaps, timers
@@ -563,14 +565,23 @@ or a count that disagrees with the lengths) gives the rest back:
    packets discarded behind it. If the oldest gap was being filled, the
    units join it instead and take its deadlines, so a gap whose fills keep
    ending short reaches its abandon deadline no later than ``ABANDON``
-   cycles after it first opened. When the gap table already holds 16
-   entries, the units cannot form a gap of their own, so they join the
-   oldest gap that is not published and take its deadlines. If every entry
-   is published, no gap is opened for them until the next packet beyond them
-   is decided, and that gap is a 17th gap. When the joined
-   gap's hold deadline has already passed, it acts at once on the joined
-   gap, so the given-back units are requested even if the gap was requested
-   before.
+   cycles after it first opened. When that gap's hold deadline has already
+   passed, it acts at once on the joined gap, so the given-back units are
+   requested.
+
+When the gap table already holds 16 entries, counting the gaps of a pending
+session, the given-back units cannot form a gap of their own. They join the
+oldest gap of the current session that is not published, which keeps its
+deadlines and becomes open again. If its hold deadline has already passed,
+it falls due again at once, and the recovery request names the joined gap
+from the first given-back unit to its end, including units that were
+requested before. That request is queued when the tracker takes the
+give-back, so it can leave after the requests of gaps that expired later.
+Under the stall policy, if the abandon deadline has passed as well, the gap
+is given up right after its request, and a copy that waits for the units is
+dropped as late. If no gap of the current session is left unpublished, no
+gap is opened for the units until the next packet beyond them is decided,
+and that gap is a 17th gap.
 
 A declaration that issues a gap record, or that moves ``P`` past a gap,
 waits until no emitted unit of the feed is still in flight, so a later

@@ -271,12 +271,17 @@ Faults found by reasoning or by a test that still passes:
   at once. `recovery_full` drives bursts of 2,048-byte recovered packets
   into a stalled block and passes, but the ports do not show how much of
   the recovery FIFO is free, so the exact case rests on reading the RTL.
-- When the gap table holds 16 entries and every gap of the current
-  session is published, units given back by an in-order packet that ends
-  short get no gap. They wait like units never seen, so they are requested
-  only after a later packet of the feed opens a gap for them through the
-  17th-gap rule, and never when the feed goes quiet. This was found by
-  reading the RTL and is not tested.
+- When the gap table holds 16 entries and no gap of the current session
+  is left unpublished, units given back by an in-order packet that ends
+  short get no gap, as the specification says, and wait like units never
+  seen. They are requested only once a later packet of the feed opens a gap
+  for them through the 17th-gap rule, and never when the feed goes quiet.
+  When the gaps of a pending session fill the table, the session change can
+  then end with these units given up without any record, and a later copy
+  is dropped as late, although an early session end must wait until
+  nothing of the old session is missing. The reference model keeps a
+  pending session's gaps out of its table and opens a fresh gap instead.
+  This was found by reading the RTL and is not tested.
 - A published gap that still owes its recovery request keeps its
   abandoned-gap record until the request queue has room, so a host that
   holds `m_req_tready` low also holds back that record.

@@ -1642,6 +1642,12 @@ struct Model::Impl {
     size_t gap = 0;
   };
 
+  // Hold a stalled feed's abandon deadline while a gap lies in front of its
+  // gap, since its gap record must not pass a unit still missing ahead of it
+  bool abandon_behind(unsigned f, size_t index) const {
+    return !regs[f].publish() && index > 0;
+  }
+
   Deadline next_deadline(unsigned f) const {
     const FeedState& fs = feeds[f];
     Deadline best;
@@ -1654,7 +1660,7 @@ struct Model::Impl {
       bool declares = !gap.published && wait;
       if (!gap.requested && gap.hold_at < best.cycle && !(declares && regs[f].publish()))
         best = Deadline{gap.hold_at, 0, i};
-      if (gap.abandon_at < best.cycle && !declares) best = Deadline{gap.abandon_at, 1, i};
+      if (gap.abandon_at < best.cycle && !declares && !abandon_behind(f, i)) best = Deadline{gap.abandon_at, 1, i};
     }
     if (fs.changing && fs.change_deadline < best.cycle && !wait) best = Deadline{fs.change_deadline, 2, 0};
     return best;

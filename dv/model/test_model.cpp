@@ -587,6 +587,44 @@ pfh::Record expected_error(unsigned source, unsigned cause, uint64_t sequence, u
   return record;
 }
 
+// Under the stall policy an abandon deadline waits while a gap lies in front of its gap
+void test_stall_abandon_behind() {
+  std::printf("stall abandon behind a given-back unit\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 1500, 9000);
+
+  // Open the gap 110 to 113 with the store decision of 114 and 115
+  send(model, 0, 100, 10, 1000);
+  send(model, 0, 114, 2, 2000);
+  uint64_t opened = 2000 + 8;
+
+  // Fill 110 and give 111 back with a zero-length message after the request has left
+  std::vector<uint8_t> zero_length = {0, 0x41, 0, 0, 0, 0};
+  send_payload(model, 1, payload(110, {message(0x41, 110), zero_length}), 4000);
+  uint64_t ended = 4000 + 8;
+  model.advance_to(opened + 9000 + pfh::kRaceGuard);
+  check_value(model.open_gaps(0), 2, "stall abandon: given-back unit in front of the old gap");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, "stall abandon: old gap waits past its abandon deadline");
+
+  // Check that both gap records leave at the abandon deadline of the given-back unit
+  model.advance_to(ended + 9000 - pfh::kRaceGuard);
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, "stall abandon: no gap record before the front gap's deadline");
+  model.advance_to(ended + 9000 + pfh::kRaceGuard);
+  std::vector<pfh::Record> expected;
+  for (unsigned i = 0; i < 10; ++i) expected.push_back(expected_message(0, 100 + i, i, 1000));
+  expected.push_back(expected_message(1, 110, 0, 4000));
+  expected.push_back(expected_error(1, PFH_CAUSE_ZERO_LEN, 111, 4000, 111, 1));
+  expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_ABANDON, 111, 1));
+  expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_ABANDON, 112, 2));
+  expected.push_back(expected_message(0, 114, 0, 2000));
+  expected.push_back(expected_message(0, 115, 1, 2000));
+  expect_records(model, expected, "stall abandon: records in unit order");
+  check(model.requests(0).size() == 2 && model.requests(0).front() == pfh::Request{0, 0, 110, 4} &&
+            model.requests(0).back() == pfh::Request{0, 0, 111, 1},
+        "stall abandon: requests of the old gap and the given-back unit");
+  check_value(model.next_sequence(0), 116, "stall abandon: P past both gaps");
+}
+
 // Framing faults and engine errors
 
 void test_framing() {
@@ -2261,6 +2299,7 @@ int main() {
   test_gap(PFH_FEED_CTRL_PUBLISH, true);
   test_gap(PFH_FEED_CTRL_PUBLISH, false);
   test_short_fills();
+  test_stall_abandon_behind();
   test_framing();
   test_feed_packets();
   test_per_packet();

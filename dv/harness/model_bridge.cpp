@@ -86,6 +86,18 @@ bool Bench::compare_with_model() {
   }
   model.packets_seen(seen_packets, seen_quota);
 
+  // Give the block's record order and requests, for gap records near a decision
+  for (unsigned feed = 0; feed < shape.feeds; ++feed) {
+    std::vector<std::pair<unsigned, pfh::Record>> order;
+    for (auto &record : records)
+      if (record.feed() == feed) order.push_back({record.epoch, pfh::Record::from_bytes(record.bytes.data())});
+    model.records_seen(feed, order);
+    std::vector<pfh::SeenRequest> sent;
+    for (auto &request : log.requests)
+      if (request.feed == feed) sent.push_back({request.epoch, request.first, request.count, request.cycle});
+    model.requests_seen(feed, sent);
+  }
+
   // Order every input event by the cycle the block saw it
   std::vector<Event> events;
   for (size_t i = 0; i < log.reset_low_cycles.size(); ++i)

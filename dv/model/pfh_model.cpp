@@ -7,6 +7,7 @@
 #include <queue>
 #include <set>
 #include <stdexcept>
+#include <tuple>
 
 #include "pfh_choices.h"
 #include "pfh_model.h"
@@ -307,6 +308,29 @@ struct Model::Impl {
   uint64_t counters_settled = 0;
   std::set<std::pair<unsigned, uint64_t>> seen_packets;
   std::set<std::pair<unsigned, uint64_t>> seen_quota;  // feed and first unit of quota gap records
+
+  // Block's order of each feed, for gap records near a decision. A packet is
+  // keyed by reset epoch, record source and ingress time.
+  using PacketKey = std::tuple<unsigned, unsigned, uint64_t>;
+  struct SeenInserted {
+    long position = 0;
+    unsigned epoch = 0;
+    unsigned kind = 0;
+    unsigned cause = 0;
+    uint64_t first = 0;
+    uint64_t count = 0;
+    bool claimed = false;
+  };
+  struct SeenOrder {
+    bool known = false;
+    std::vector<std::pair<long, PacketKey>> packets;  // position of each packet's first record
+    std::vector<SeenInserted> inserted;
+    std::vector<SeenRequest> requests;
+    size_t pending_from = 0;
+  };
+  std::vector<SeenOrder> seen_order;
+  std::map<PacketKey, std::weak_ptr<Packet>> received;
+  unsigned epoch = 0;
   std::array<Counters, kSources> source_counts{};
   std::vector<Counters> feed_counts;
   std::array<Counters, kSources> source_either{};
@@ -1709,6 +1733,102 @@ struct Model::Impl {
     }
   }
 
+  // Block order near gap deadlines
+  //
+  // The block may decide a packet up to kDecisionSlack cycles after its
+  // header completed, and the decision that opened a gap as well, so a gap
+  // deadline falls due in the block up to that much after the model's cycle.
+  // A request of the gap that left at cycle r shows that its hold deadline
+  // had fallen due by the request's first beat, which narrows the reach. A
+  // deadline that issues a record is taken in the block's order against the
+  // decisions of its feed inside that window and in the model's order
+  // everywhere else.
+
+  static PacketKey packet_key(unsigned epoch_of, const Packet& packet) {
+    unsigned source = packet.source == kSourceRecovery ? PFH_SOURCE_RECOVERY : packet.source;
+    return PacketKey{epoch_of, source, packet.tod};
+  }
+
+  PacketKey packet_key(const Packet& packet) const { return packet_key(epoch, packet); }
+
+  bool follows_block(unsigned f, const Deadline& deadline) const {
+    if (f >= seen_order.size() || !seen_order[f].known || deadline.kind == 2) return false;
+    return deadline.kind == 1 || (regs[f].publish() && !feeds[f].gaps[deadline.gap].published);
+  }
+
+  // Latest cycle at which the block's deadline can fall due
+  uint64_t deadline_reach(unsigned f, const Deadline& deadline) const {
+    const Gap& gap = feeds[f].gaps[deadline.gap];
+    uint64_t slack = kDecisionSlack;
+    for (const SeenRequest& request : seen_order[f].requests) {
+      if (request.epoch != epoch || request.last_cycle < gap.hold_at + PFH_REQ_BEATS - 1) continue;
+      if (before(gap.start, request.first) || !before(gap.start, request.first + request.count)) continue;
+      slack = std::min(slack, request.last_cycle - (PFH_REQ_BEATS - 1) - gap.hold_at);
+      break;
+    }
+    return deadline.cycle + slack;
+  }
+
+  // First unclaimed record of the deadline's kind and cause in this epoch that overlaps its gap
+  long seen_record(unsigned f, const Deadline& deadline) const {
+    const Gap& gap = feeds[f].gaps[deadline.gap];
+    unsigned kind = gap.published ? PFH_KIND_ABANDON : PFH_KIND_GAP;
+    unsigned cause = deadline.kind == 0 ? PFH_CAUSE_HOLD_EXPIRY : PFH_CAUSE_ABANDON;
+    const std::vector<SeenInserted>& inserted = seen_order[f].inserted;
+    for (size_t i = 0; i < inserted.size(); ++i) {
+      const SeenInserted& record = inserted[i];
+      if (record.claimed || record.epoch != epoch || record.kind != kind || record.cause != cause) continue;
+      if (before(record.first, gap.end) && before(gap.start, record.first + record.count)) return long(i);
+    }
+    return -1;
+  }
+
+  void claim_seen_record(unsigned f, const Deadline& deadline) {
+    long index = seen_record(f, deadline);
+    if (index >= 0) seen_order[f].inserted[size_t(index)].claimed = true;
+  }
+
+  // A packet still to be decided, deferred, or waiting for its last byte
+  bool undecided(const PacketKey& key) const {
+    auto found = received.find(key);
+    if (found == received.end()) return true;
+    PacketPtr packet = found->second.lock();
+    if (!packet) return false;
+    if (!packet->counted || packet->deferred) return true;
+    return packet->feed < build.feeds && feeds[packet->feed].blockers.count(packet->id) != 0;
+  }
+
+  // Position of the block's first record of the feed's first undecided packet
+  long first_undecided(unsigned f) {
+    SeenOrder& seen = seen_order[f];
+    while (seen.pending_from < seen.packets.size()) {
+      const auto& entry = seen.packets[seen.pending_from];
+      if (std::get<0>(entry.second) >= epoch && undecided(entry.second)) return entry.first;
+      ++seen.pending_from;
+    }
+    return std::numeric_limits<long>::max();
+  }
+
+  // Hold a due deadline back while the block placed a packet the model has
+  // not decided yet ahead of its record, or has no record for it, until the
+  // block's deadline must have fallen due
+  bool deadline_waits(unsigned f, const Deadline& deadline) {
+    if (!follows_block(f, deadline) || now() >= deadline_reach(f, deadline)) return false;
+    long record = seen_record(f, deadline);
+    long position = record < 0 ? std::numeric_limits<long>::max() : seen_order[f].inserted[size_t(record)].position;
+    return first_undecided(f) < position;
+  }
+
+  // Act on a deadline up to kDecisionSlack cycles early, ahead of a decision
+  // that the block may have taken that late, when the block placed no
+  // undecided packet ahead of its record
+  bool deadline_first(unsigned f, const Deadline& deadline) {
+    if (deadline.cycle == kNever || !follows_block(f, deadline)) return false;
+    if (deadline.cycle <= now() || deadline.cycle > now() + kDecisionSlack) return false;
+    long record = seen_record(f, deadline);
+    return record >= 0 && first_undecided(f) > seen_order[f].inserted[size_t(record)].position;
+  }
+
   // Run events in cycle order
   void advance_to(uint64_t target) {
     for (unsigned f = 0; f < build.feeds; ++f) {
@@ -1735,6 +1855,7 @@ struct Model::Impl {
         Deadline candidate = next_deadline(f);
         if (candidate.cycle == kNever) continue;
         uint64_t cycle = std::max(candidate.cycle, now());
+        if (cycle == now() && deadline_waits(f, candidate)) cycle = deadline_reach(f, candidate);
         if (cycle < best || (cycle == best && phase > 1)) {
           best = cycle;
           phase = 1;
@@ -1750,7 +1871,25 @@ struct Model::Impl {
         }
       }
       if (best == kNever || best > target) break;
+
+      // Judge the wait of a deadline that follows the block in the cycle it falls due
+      if (phase == 1 && best > now() && follows_block(feed, deadline)) {
+        model.now_ = best;
+        continue;
+      }
       model.now_ = best;
+
+      // Act on a deadline ahead of a decision where the block placed its record first
+      if (phase == 2 && events.top().packet->feed < build.feeds) {
+        unsigned f = events.top().packet->feed;
+        Deadline candidate = next_deadline(f);
+        if (deadline_first(f, candidate)) {
+          phase = 1;
+          feed = f;
+          deadline = candidate;
+        }
+      }
+      if (phase == 1 && follows_block(feed, deadline)) claim_seen_record(feed, deadline);
 
       uint64_t counted = counter_sum();
       if (phase == 0) {
@@ -1929,6 +2068,7 @@ struct Model::Impl {
   }
 
   void submit(const PacketPtr& packet) {
+    received[packet_key(*packet)] = packet;
     if (packet->header_cycle < now())
       warn("packet " + std::to_string(packet->id) + " header completed before the model time");
     schedule(packet, packet->header_cycle, false);
@@ -2387,7 +2527,10 @@ Model::Model(const Build& build) : build_(build) {
 
 Model::~Model() = default;
 
-void Model::reset() { impl_->reset(); }
+void Model::reset() {
+  impl_->reset();
+  ++impl_->epoch;
+}
 
 uint32_t Model::write_reg(uint32_t addr, uint32_t data) { return impl_->write(addr, data); }
 
@@ -2474,6 +2617,38 @@ void Model::packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
   impl_->seen_known = true;
   impl_->seen_packets = seen;
   impl_->seen_quota = quota;
+}
+
+void Model::records_seen(unsigned feed, const std::vector<std::pair<unsigned, Record>>& order) {
+  if (feed >= impl_->seen_order.size()) impl_->seen_order.resize(feed + 1);
+  Impl::SeenOrder& seen = impl_->seen_order[feed];
+  seen.known = true;
+  seen.packets.clear();
+  seen.inserted.clear();
+  seen.pending_from = 0;
+  std::set<Impl::PacketKey> placed;
+  for (size_t i = 0; i < order.size(); ++i) {
+    unsigned epoch = order[i].first;
+    const Record& record = order[i].second;
+    if (record.source() != PFH_SOURCE_NONE) {
+      Impl::PacketKey key{epoch, record.source(), record.time()};
+      if (placed.insert(key).second) seen.packets.push_back({long(i), key});
+    } else if (record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON) {
+      Impl::SeenInserted inserted;
+      inserted.position = long(i);
+      inserted.epoch = epoch;
+      inserted.kind = record.kind();
+      inserted.cause = record.index();
+      inserted.first = record.body_word(0);
+      inserted.count = record.body_word(1);
+      seen.inserted.push_back(inserted);
+    }
+  }
+}
+
+void Model::requests_seen(unsigned feed, const std::vector<SeenRequest>& sent) {
+  if (feed >= impl_->seen_order.size()) impl_->seen_order.resize(feed + 1);
+  impl_->seen_order[feed].requests = sent;
 }
 
 void Model::flush_seen_done(unsigned feed) {

@@ -101,6 +101,15 @@ struct Request {
   bool operator!=(const Request& other) const { return !(*this == other); }
 };
 
+// Recovery request as the block sent it, with its reset epoch and the cycle
+// in which its last beat was accepted
+struct SeenRequest {
+  unsigned epoch = 0;
+  uint64_t first = 0;
+  uint64_t count = 0;
+  uint64_t last_cycle = 0;
+};
+
 // Counter set of one source or one feed, indexed by PFH_CNT_*
 struct Counters {
   std::array<uint64_t, PFH_CNT_KINDS> value{};
@@ -285,6 +294,14 @@ class Model {
   // the model follows the block's choice there. Needs follow_record_output.
   void packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
                     const std::set<std::pair<unsigned, uint64_t>>& quota = {});
+
+  // Records of one feed in the order they left the block, each with the
+  // number of resets before it, and the feed's recovery requests. Given
+  // before the replay, they let the model take the block's order of a gap
+  // record against the decisions that lie within the timing tolerance of
+  // its deadline, and nowhere else (see the model README, Timing).
+  void records_seen(unsigned feed, const std::vector<std::pair<unsigned, Record>>& order);
+  void requests_seen(unsigned feed, const std::vector<SeenRequest>& sent);
 
   // Carry out every decision, end and deadline due up to and including cycle
   void advance_to(uint64_t cycle);

@@ -587,6 +587,116 @@ pfh::Record expected_error(unsigned source, unsigned cause, uint64_t sequence, u
   return record;
 }
 
+// Gap records take the block's order against decisions within the deadline's reach
+
+std::vector<std::pair<unsigned, pfh::Record>> in_epoch(const std::vector<pfh::Record>& records) {
+  std::vector<std::pair<unsigned, pfh::Record>> order;
+  for (const pfh::Record& record : records) order.push_back({0, record});
+  return order;
+}
+
+void test_deadline_window() {
+  std::printf("deadline window\n");
+  const uint64_t hold_due = 2007 + 1000;
+  const uint64_t abandon_due = 2007 + 5000;
+  struct Case {
+    std::string name;
+    long offset;  // header of unit 103 against the abandon deadline
+    bool block_packet_first;
+    bool model_packet_first;
+    uint64_t request_late = 64;  // first request beat against the hold deadline
+  };
+  const std::vector<Case> cases = {
+      {"packet first, 10 after the deadline", 10, true, true},
+      {"record first, 10 after the deadline", 10, false, false},
+      {"record first, 20 before the deadline", -20, false, false},
+      {"packet first, 20 before the deadline", -20, true, true},
+      {"packet first, 63 after the deadline", 63, true, true},
+      {"packet first, 64 after the deadline, outside", 64, true, false},
+      {"record first, 64 before the deadline", -64, false, false},
+      {"record first, 65 before the deadline, outside", -65, false, true},
+      {"packet first, 10 after, request 11 late", 10, true, true, 11},
+      {"packet first, 10 after, request 10 late, outside", 10, true, false, 10},
+  };
+  for (const Case& race : cases) {
+    pfh::Model model(pfh::Build::small());
+    configure(model, PFH_FEED_CTRL_PUBLISH, 1000, 5000);
+    uint64_t start = uint64_t(long(abandon_due) + race.offset - 6);
+    pfh::Record packet = expected_message(0, 103, 0, start);
+    pfh::Record abandon = expected_inserted(PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, 101, 1);
+    std::vector<pfh::Record> head = {expected_message(0, 100, 0, 1000),
+                                     expected_inserted(PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, 101, 1),
+                                     expected_message(0, 102, 0, 2000)};
+
+    // Give the block's order and request, then replay
+    std::vector<pfh::Record> seen = head;
+    seen.push_back(race.block_packet_first ? packet : abandon);
+    seen.push_back(race.block_packet_first ? abandon : packet);
+    model.records_seen(0, in_epoch(seen));
+    model.requests_seen(0, {pfh::SeenRequest{0, 101, 1, hold_due + race.request_late + PFH_REQ_BEATS - 1}});
+    send(model, 0, 100, 1, 1000);
+    send(model, 0, 102, 1, 2000);
+    send(model, 0, 103, 1, start);
+    model.advance_to(abandon_due + 1000);
+
+    std::vector<pfh::Record> expected = head;
+    expected.push_back(race.model_packet_first ? packet : abandon);
+    expected.push_back(race.model_packet_first ? abandon : packet);
+    expect_records(model, expected, "deadline window: " + race.name);
+  }
+
+  // Check that a packet stored ahead of a hold deadline and drained behind
+  // its record does not pull the record ahead of a recovered packet decided
+  // between them
+  for (bool record_first : {false, true}) {
+    pfh::Model model(pfh::Build::small());
+    configure(model, PFH_FEED_CTRL_PUBLISH, 1000, 20000);
+    pfh::Record recovered = expected_message(PFH_SOURCE_RECOVERY, 101, 0, 3980,
+                                             PFH_FLAG_RECOVERED | PFH_FLAG_OUT_OF_ORDER);
+    std::vector<pfh::Record> tail = {expected_inserted(PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, 105, 1),
+                                     expected_message(0, 106, 0, 3000), expected_message(0, 107, 0, 3967)};
+    std::vector<pfh::Record> order = {expected_message(0, 100, 0, 1000),
+                                      expected_inserted(PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, 101, 1),
+                                      expected_message(0, 102, 0, 1200), expected_message(0, 103, 0, 2500),
+                                      expected_message(0, 104, 1, 2500)};
+    if (!record_first) order.push_back(recovered);
+    order.insert(order.end(), tail.begin(), tail.end());
+    if (record_first) order.push_back(recovered);
+    model.records_seen(0, in_epoch(order));
+    send(model, 0, 100, 1, 1000);
+    send(model, 0, 102, 1, 1200);
+    send(model, 0, 103, 2, 2500);
+    send(model, 0, 106, 1, 3000);
+    send(model, 0, 107, 1, 3967);
+    recover(model, 101, 1, 3980);
+    model.advance_to(6000);
+    expect_records(model, order,
+                   std::string("deadline window: stored packet behind the hold record, ") +
+                       (record_first ? "record first" : "recovered packet first"));
+  }
+
+  // Check that a copy that fills the gap inside the reach keeps the gap record out
+  for (long offset : {10L, 64L}) {
+    pfh::Model model(pfh::Build::small());
+    configure(model, PFH_FEED_CTRL_PUBLISH, 1000, 5000);
+    uint64_t start = uint64_t(long(hold_due) + offset - 6);
+    std::vector<pfh::Record> filled = {expected_message(0, 100, 0, 1000), expected_message(1, 101, 0, start),
+                                       expected_message(0, 102, 0, 2000)};
+    model.records_seen(0, in_epoch(filled));
+    send(model, 0, 100, 1, 1000);
+    send(model, 0, 102, 1, 2000);
+    send(model, 1, 101, 1, start);
+    model.advance_to(abandon_due + 1000);
+    std::vector<pfh::Record> expected = filled;
+    if (offset >= long(pfh::kDecisionSlack))
+      expected = {expected_message(0, 100, 0, 1000), expected_inserted(PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, 101, 1),
+                  expected_message(0, 102, 0, 2000), expected_message(1, 101, 0, start, PFH_FLAG_OUT_OF_ORDER)};
+    expect_records(model, expected,
+                   "deadline window: copy " + std::to_string(offset) + " after the hold deadline" +
+                       (offset >= long(pfh::kDecisionSlack) ? ", outside" : ""));
+  }
+}
+
 // Under the stall policy an abandon deadline waits while a gap lies in front of its gap
 void test_stall_abandon_behind() {
   std::printf("stall abandon behind a given-back unit\n");
@@ -2300,6 +2410,7 @@ int main() {
   test_gap(PFH_FEED_CTRL_PUBLISH, false);
   test_short_fills();
   test_stall_abandon_behind();
+  test_deadline_window();
   test_framing();
   test_feed_packets();
   test_per_packet();

@@ -204,13 +204,6 @@ Faults and gaps that the `loss_random` seeds show:
   its decision while the session change is pending and requests it after
   the change, and the specification does not say when the timers of a
   pending session's gaps run. The cause is not placed further.
-- The reference model fixes a gap deadline at its nominal cycle, although
-  the block's deadline may fall due up to 64 cycles later with the decision
-  that opened the gap. In small seed 36 a message whose header completed two
-  cycles after the model's abandon deadline leaves ahead of the
-  abandoned-gap record, an order the specification allows. A model change
-  that follows the block's order within that window was tried and taken
-  back, because it misplaced a gap record of large seed 37.
 - A few copies of old-session units decided around an early session end
   (large 17, 18 and 23) still count differently from the model outside the
   window in which the test accepts either count, and are not placed.
@@ -285,6 +278,14 @@ Faults found by reasoning or by a test that still passes:
 - The reference model does not see when a source's verdict queue is full,
   so it decides every packet in header order and cannot check the
   exception that the specification makes there.
+- The reference model follows the block's order of a gap record against a
+  decision only within 64 cycles of decision slack, narrowed by the gap's
+  request. The specification allows more in three places: a hold deadline
+  under publish-through that waits for room in the request queue, a gap of
+  given-back units whose deadlines start when the tracker takes the
+  give-back, and a deferred copy decided again after its packet has ended
+  in the block. An order that only these allow still fails against the
+  model.
 - The testbench's once-only check keys records by unit and message index in
   both numbering modes, so under per-message numbering it misses a repeated
   unit that carries a higher index, as the planted fault of

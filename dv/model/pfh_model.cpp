@@ -153,6 +153,10 @@ struct OutItem {
   bool fills_gap = false;
   uint64_t hold_at = 0;
   uint64_t abandon_at = 0;
+  // Framed and ending short, with the end not yet taken by the tracker
+  bool ending = false;
+  uint64_t back_from = 0;
+  uint64_t ends_by = 0;  // release count its last record brings
 };
 
 struct FeedRegs {
@@ -439,6 +443,12 @@ struct Model::Impl {
     if (redecision_open[f] && departed_count[f] >= redecision_until[f]) {
       redecision_open[f] = false;
       redecision_settled[f] = now() + 1 + kDecisionSlack;
+    }
+
+    // The short end is taken at the latest when the packet's last record leaves
+    if (!fs.out.empty() && fs.out.front().ending && departed_count[f] >= fs.out.front().ends_by) {
+      take_short_end(f);
+      flush(f);
     }
   }
 
@@ -963,6 +973,7 @@ struct Model::Impl {
       pump(f);
       return;
     }
+    end_before(f, *event.packet);
     fs.blockers.erase(event.packet->id);
     warn_if_racing(f, *event.packet);
     decide(f, event.packet, true);
@@ -1002,6 +1013,8 @@ struct Model::Impl {
         ++it;
         continue;
       }
+      // Taking a short end decides the waiting packets again from the start
+      if (end_before(f, *packet)) return;
       size_t position = size_t(it - fs.waiting.begin());
       fs.waiting.erase(it);
       warn_if_racing(f, *packet);
@@ -1579,6 +1592,46 @@ struct Model::Impl {
     abandon_units(fs, back.first, back.end);
   }
 
+  // A packet that ends short may report its end as late as the departure of
+  // its last record, and a packet of the feed decided before then sees it
+  // still in flight. A packet that follows its range in order is then emitted
+  // behind it and discarded at the end without a record. The model keeps the
+  // end open while those records are out and takes the block's choice from
+  // the next packet's records. For any other packet the two orders give the
+  // same outcome, so the end comes first.
+  bool end_may_wait(unsigned f) const {
+    return follow_output && seen_known && departed_count[f] < released_count[f];
+  }
+
+  bool decided_before_end(unsigned f, Packet& packet) {
+    const FeedState& fs = feeds[f];
+    if (seen_packets.count({packet.source, packet.tod})) return false;
+    if (!packet.decoded) decode(f, packet);
+    if (packet.malformed || packet.session_id != fs.session || (!regs[f].per_packet() && packet.count == 0))
+      return false;
+    uint64_t first = packet.extended ? packet.first : extend(packet, fs.next);
+    return !before(first, fs.out.front().end);
+  }
+
+  void take_short_end(unsigned f) {
+    FeedState& fs = feeds[f];
+    OutItem item = fs.out.front();
+    fs.out.pop_front();
+    item.ending = false;
+    FrameResult result;
+    result.give_back = true;
+    result.back_from = item.back_from;
+    finish_end(f, item, result);
+  }
+
+  // Take an open short end before deciding the packet, unless the block decided it first
+  bool end_before(unsigned f, Packet& packet) {
+    FeedState& fs = feeds[f];
+    if (fs.out.empty() || !fs.out.front().ending || decided_before_end(f, packet)) return false;
+    take_short_end(f);
+    return true;
+  }
+
   // Frame the head item and take back what it gives
   void resolve_head(unsigned f) {
     FeedState& fs = feeds[f];
@@ -1589,7 +1642,18 @@ struct Model::Impl {
       uint64_t& settle = bank_settle[item.slot][item.bank];
       settle = std::max(settle, now() + kRaceGuard);
     }
+    if (result.give_back && end_may_wait(f)) {
+      item.ending = true;
+      item.back_from = result.back_from;
+      item.ends_by = released_count[f];
+      fs.out.push_front(item);
+      return;
+    }
+    finish_end(f, item, result);
+  }
 
+  void finish_end(unsigned f, const OutItem& item, const FrameResult& result) {
+    FeedState& fs = feeds[f];
     OutItem rejoined;
     uint64_t given_end = result.back_from;
     if (result.give_back) {
@@ -1717,7 +1781,7 @@ struct Model::Impl {
 
       for (unsigned f = 0; f < build.feeds; ++f) {
         const FeedState& fs = feeds[f];
-        if (fs.out.empty() || !fs.out.front().is_packet) continue;
+        if (fs.out.empty() || !fs.out.front().is_packet || fs.out.front().ending) continue;
         uint64_t cycle = std::max(fs.out.front().ready, now());
         if (cycle < best || (cycle == best && phase > 0)) {
           best = cycle;
@@ -1974,7 +2038,7 @@ struct Model::Impl {
       while (!fs.out.empty()) {
         OutItem item = fs.out.front();
         fs.out.pop_front();
-        if (item.is_packet) {
+        if (item.is_packet && !item.ending) {
           frame(f, item);
           uint64_t& settle = bank_settle[item.slot][item.bank];
           settle = std::max(settle, now() + kRaceGuard);

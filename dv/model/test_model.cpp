@@ -2221,6 +2221,42 @@ void test_redecision_window() {
   check(model.reg_predictable(duplicates), "counters known 64 cycles after the last record");
 }
 
+// A short end taken after the next in-order header, or before it
+
+void run_late_short_end(bool next_seen) {
+  std::string name = std::string("late short end, next packet ") + (next_seen ? "stored" : "discarded");
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  std::set<std::pair<unsigned, uint64_t>> seen = {{0, 0x1000 + 1000}, {1, 0x1000 + 1300}, {1, 0x1000 + 1330}};
+  if (next_seen) seen.insert({0, 0x1000 + 1011});
+  model.packets_seen(seen);
+  configure(model, 0, 1000, 5000);
+
+  // A's 100 errs after releasing 100 to 102, and A's 105 completes its header before those records leave
+  send(model, 0, 100, 5, 1000, true);
+  send(model, 0, 105, 2, 1011);
+  model.advance_to(1100);
+  for (unsigned k = 0; k < 4; ++k) model.record_left(0);
+  send(model, 1, 100, 5, 1300);
+  send(model, 1, 105, 2, 1330);
+  model.advance_to(3000);
+
+  std::vector<unsigned> sources;
+  for (const pfh::Record& record : model.records(0))
+    if (record.kind() == PFH_KIND_MESSAGE) sources.push_back(record.source());
+  std::vector<unsigned> expected = {0, 0, 0, 1, 1, next_seen ? 0u : 1u, next_seen ? 0u : 1u};
+  check(sources == expected, name + ": sources of units 100 to 106");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], next_seen ? 1 : 0, name + ": B's 105 a duplicate");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, name + ": no gap record");
+  check_value(model.warnings().size(), 0, name + ": no warning");
+}
+
+void test_late_short_end() {
+  std::printf("late short end\n");
+  run_late_short_end(false);
+  run_late_short_end(true);
+}
+
 // Session change while the fill of the oldest gap is in flight
 
 void test_session_during_fill() {
@@ -2296,6 +2332,7 @@ int main() {
   test_drain_frame_error();
   test_session_during_fill();
   test_redecision_window();
+  test_late_short_end();
   for (uint32_t seed = 1; seed <= 3; ++seed) {
     test_random(seed, 0);
     test_random(seed, PFH_FEED_CTRL_PUBLISH);

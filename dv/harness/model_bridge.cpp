@@ -75,16 +75,27 @@ bool Bench::compare_with_model() {
   pfh::Model model(build);
   model.follow_record_output();
 
-  // Tell the model which packets have records, for the frame errors it cannot place alone
+  // Tell the model which packets have records, for the frame errors it cannot place alone, and
+  // which packet's record comes last before each quota gap record of its feed
   std::set<std::pair<unsigned, uint64_t>> seen_packets, seen_quota;
+  std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>> quota_after;
+  std::map<unsigned, std::pair<unsigned, std::pair<unsigned, uint64_t>>> last_packet;  // by feed, with its segment
   for (auto &record : records) {
+    unsigned key = segment_key(record.epoch, feed_segment(record.feed(), record.epoch, record.accept_cycle));
+    auto last = last_packet.find(record.feed());
+    if (last != last_packet.end() && last->second.first != key) last_packet.erase(last);
     bool gap = record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON;
-    if (gap && record.index() == PFH_CAUSE_QUOTA) seen_quota.insert({record.feed(), record.sequence()});
+    if (gap && record.index() == PFH_CAUSE_QUOTA) {
+      seen_quota.insert({record.feed(), record.sequence()});
+      if (last_packet.count(record.feed()))
+        quota_after[{record.feed(), record.sequence()}] = last_packet[record.feed()].second;
+    }
     if (record.source() == PFH_SOURCE_NONE) continue;
     unsigned source = record.source() == PFH_SOURCE_RECOVERY ? pfh::kSourceRecovery : record.source();
     seen_packets.insert({source, record.time()});
+    last_packet[record.feed()] = {key, {source, record.time()}};
   }
-  model.packets_seen(seen_packets, seen_quota);
+  model.packets_seen(seen_packets, seen_quota, quota_after);
 
   // Order every input event by the cycle the block saw it
   std::vector<Event> events;

@@ -228,6 +228,9 @@ struct FeedState {
   // packets of its own source
   std::map<uint64_t, PacketPtr> blockers;
   std::deque<PacketPtr> waiting;
+
+  // Source and ingress time of every packet with records placed in the feed's order
+  std::set<std::pair<unsigned, uint64_t>> placed;
 };
 
 // Record released to the testbench, and the bank its engine run used
@@ -311,6 +314,8 @@ struct Model::Impl {
   uint64_t counters_settled = 0;
   std::set<std::pair<unsigned, uint64_t>> seen_packets;
   std::set<std::pair<unsigned, uint64_t>> seen_quota;  // feed and first unit of quota gap records
+  // Packet whose record comes last before each quota gap record, keyed like seen_quota
+  std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>> quota_after;
   std::array<Counters, kSources> source_counts{};
   std::vector<Counters> feed_counts;
   std::array<Counters, kSources> source_either{};
@@ -741,6 +746,7 @@ struct Model::Impl {
     item.ready = std::max(ready, now());
     item.engine_from = range_done_cycle(f, *packet, first, end);
     feeds[f].out.push_back(item);
+    feeds[f].placed.insert({packet->source, packet->tod});
   }
 
   // Cycle of the beat holding the last byte of the range's last message. A
@@ -1033,7 +1039,11 @@ struct Model::Impl {
         warn("feed " + std::to_string(f) + " quota check with drained blocks held, taken without them");
         return false;
       }
-      return seen_quota.count({f, gap.start}) != 0;
+      if (!seen_quota.count({f, gap.start})) return false;
+
+      // The block places the declaration after the records of the packet ahead of it
+      auto ahead = quota_after.find({f, gap.start});
+      return ahead == quota_after.end() || fs.placed.count(ahead->second) != 0;
     }
     return false;
   }
@@ -2528,10 +2538,12 @@ void Model::follow_record_output() { impl_->follow_output = true; }
 void Model::record_left(unsigned feed, int kind) { impl_->record_left(feed, kind); }
 
 void Model::packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
-                         const std::set<std::pair<unsigned, uint64_t>>& quota) {
+                         const std::set<std::pair<unsigned, uint64_t>>& quota,
+                         const std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>>& quota_after) {
   impl_->seen_known = true;
   impl_->seen_packets = seen;
   impl_->seen_quota = quota;
+  impl_->quota_after = quota_after;
 }
 
 void Model::flush_seen_done(unsigned feed) {

@@ -2257,6 +2257,51 @@ void test_late_short_end() {
   run_late_short_end(true);
 }
 
+// A quota declaration that the block placed after a later out-of-order fill
+
+void run_quota_after(bool after_fill) {
+  std::string name = std::string("quota declared ") + (after_fill ? "after the fill" : "at once");
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  std::set<std::pair<unsigned, uint64_t>> seen = {{pfh::kSourceRecovery, 0x1000 + 1900}};
+  std::pair<unsigned, uint64_t> ahead = after_fill ? std::make_pair(pfh::kSourceRecovery, uint64_t(0x1000 + 1900))
+                                                   : std::make_pair(0u, uint64_t(0x1000 + 1300));
+  model.packets_seen(seen, {{0, 127}}, {{{0, 127}, ahead}});
+  Options options;
+  options.quota = 20;
+  options.high_water = 10;
+  configure(model, PFH_FEED_CTRL_PUBLISH, 500, 5000, options);
+
+  // Unit 101 lost and published at its hold deadline, so 102 to 126 drain and their records stay out
+  send(model, 0, 100, 1, 1000);
+  for (unsigned k = 0; k < 5; ++k) send(model, 0, 102 + 5 * k, 5, 1100 + 50 * k);
+
+  // 127 to 132 lost, and the drained blocks may still count when 138 and 143 are stored
+  send(model, 0, 133, 5, 1800);
+  send(model, 0, 138, 5, 1850);
+  recover(model, 101, 1, 1900);
+  send(model, 0, 143, 5, 2000);
+  model.advance_to(4000);
+
+  int quota_at = -1, fill_at = -1, index = 0;
+  unsigned gaps = 0;
+  for (const pfh::Record& record : model.records(0)) {
+    if (record.kind() == PFH_KIND_GAP && record.index() == PFH_CAUSE_QUOTA && record.sequence() == 127) quota_at = index;
+    if (record.source() == PFH_SOURCE_RECOVERY) fill_at = index;
+    gaps += record.kind() == PFH_KIND_GAP;
+    ++index;
+  }
+  check(quota_at >= 0 && fill_at >= 0, name + ": quota gap record and recovered fill present");
+  check(after_fill ? quota_at > fill_at : quota_at < fill_at, name + ": quota gap record placed as in the block");
+  check_value(gaps, 2, name + ": gap records");
+}
+
+void test_quota_after() {
+  std::printf("quota declared after a fill\n");
+  run_quota_after(false);
+  run_quota_after(true);
+}
+
 // Session change while the fill of the oldest gap is in flight
 
 void test_session_during_fill() {
@@ -2333,6 +2378,7 @@ int main() {
   test_session_during_fill();
   test_redecision_window();
   test_late_short_end();
+  test_quota_after();
   for (uint32_t seed = 1; seed <= 3; ++seed) {
     test_random(seed, 0);
     test_random(seed, PFH_FEED_CTRL_PUBLISH);

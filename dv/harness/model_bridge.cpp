@@ -164,6 +164,23 @@ bool Bench::compare_with_model() {
       expected_requests[feed].push_back({segment_key(epoch, segment[feed]), request});
     requests_now.clear();
   };
+  // Gap and error records that a disable discarded are not counted, so reads of the feed's
+  // gaps and errors counters take them off the model's values until the next reset
+  std::map<uint32_t, uint32_t> discarded;
+  auto count_discarded = [&](unsigned feed) {
+    unsigned key = segment_key(epoch, segment[feed]);
+    size_t left = 0;
+    for (auto &record : records)
+      if (record.feed() == feed && segment_key(record.epoch, feed_segment(feed, record.epoch, record.accept_cycle)) == key)
+        ++left;
+    size_t position = 0;
+    for (auto &entry : expected_records[feed]) {
+      if (entry.first != key || position++ < left) continue;
+      unsigned kind = entry.second.kind();
+      if (kind == PFH_KIND_GAP || kind == PFH_KIND_ABANDON) ++discarded[PFH_REG_FEED_CNT_LO(feed, PFH_CNT_GAPS)];
+      if (kind == PFH_KIND_ERROR) ++discarded[PFH_REG_FEED_CNT_LO(feed, PFH_CNT_ERRORS)];
+    }
+  };
   for (const Event &event : events) {
     if (event.cycle > 0) model.advance_to(event.cycle - 1);
     switch (event.kind) {
@@ -172,6 +189,7 @@ bool Bench::compare_with_model() {
           hand_over(feed);
           segment[feed] = 0;
         }
+        discarded.clear();
         ++epoch;
         model.reset();
         break;
@@ -208,12 +226,14 @@ bool Bench::compare_with_model() {
           // Close the feed's segment at a disable, as the block keeps only a prefix of its records
           if (was_enabled && !(model.read_reg(access.address) & PFH_FEED_CTRL_ENABLE)) {
             hand_over(feed);
+            count_discarded(feed);
             ++segment[feed];
           }
         } else {
           bool predictable = model.reg_predictable(access.address);
           uint32_t response = 0;
           uint32_t data = model.read_reg(access.address, &response);
+          if (response == PFH_RESP_OKAY && discarded.count(access.address)) data -= discarded[access.address];
 
           // Old-session copies around a session end may count as either duplicates or late
           uint32_t below = 0, above = 0;

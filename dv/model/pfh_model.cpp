@@ -1227,6 +1227,13 @@ struct Model::Impl {
     complete_change(f, fs.new_session, fs.new_start);
   }
 
+  bool ended_early_in_block(unsigned f, const Packet& packet) const {
+    const FeedState& fs = feeds[f];
+    if (!fs.changing || !fs.gaps.empty() || filling(fs) || !follow_output || !seen_known) return false;
+    if (seen_packets.count({packet.source, packet.tod})) return false;
+    return find_run(fs, packet.resume, packet.first + packet.units).found;
+  }
+
   // The end of a session may wait until every packet emitted before it fell due has ended.
   // The block does, and until then copies of emitted old-session units are duplicates.
   bool end_waits(unsigned f) const {
@@ -1300,6 +1307,16 @@ struct Model::Impl {
       packet.first = extend(packet, fs.next);
       packet.units = r.per_packet() ? 1 : packet.count;
       packet.resume = packet.first;
+    }
+
+    // An early session end is due and waits for records in flight, which the
+    // block need not do. An old-session packet with useful units that has no
+    // record in the block's output was decided after the block's end.
+    if (ended_early_in_block(f, packet)) {
+      fs.last_deadline = now();
+      complete_change(f, fs.new_session, fs.new_start);
+      decide(f, pointer, last_byte);
+      return;
     }
 
     // Wait for an emitted packet it overlaps

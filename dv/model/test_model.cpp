@@ -2302,6 +2302,44 @@ void test_quota_after() {
   run_quota_after(true);
 }
 
+// An early session end that the block took before the next old-session packet
+
+void run_early_end_in_block(bool next_seen) {
+  std::string name = std::string("early session end, next old packet ") + (next_seen ? "emitted" : "late");
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  std::set<std::pair<unsigned, uint64_t>> seen = {{0, 0x1000 + 1000}, {1, 0x1000 + 1005}};
+  if (next_seen) seen.insert({0, 0x1000 + 1020});
+  model.packets_seen(seen);
+  Options options;
+  options.session = true;
+  configure(model, 0, 3000, 6000, options);
+
+  // Session 2 starts on B while A's 100 to 104 are in flight, and A's 105 follows in session 1
+  send(model, 0, 100, 5, 1000, false, 1);
+  send(model, 1, 7, 2, 1005, false, 2);
+  send(model, 0, 105, 2, 1020, false, 1);
+  model.advance_to(1100);
+  for (unsigned k = 0; k < 12; ++k) model.record_left(0);
+  model.advance_to(3000);
+
+  std::vector<unsigned> kinds;
+  for (const pfh::Record& record : model.records(0)) kinds.push_back(record.kind());
+  std::vector<unsigned> expected(5, PFH_KIND_MESSAGE);
+  if (next_seen) expected.insert(expected.end(), 2, PFH_KIND_MESSAGE);
+  expected.push_back(PFH_KIND_SESSION);
+  expected.insert(expected.end(), 2, PFH_KIND_MESSAGE);
+  check(kinds == expected, name + ": records");
+  check_value(model.feed_counters(0)[PFH_CNT_LATE], next_seen ? 0 : 1, name + ": late copies");
+  check_value(model.session(0), 2, name + ": new session current");
+}
+
+void test_early_end_in_block() {
+  std::printf("early session end in the block\n");
+  run_early_end_in_block(false);
+  run_early_end_in_block(true);
+}
+
 // Session change while the fill of the oldest gap is in flight
 
 void test_session_during_fill() {
@@ -2379,6 +2417,7 @@ int main() {
   test_redecision_window();
   test_late_short_end();
   test_quota_after();
+  test_early_end_in_block();
   for (uint32_t seed = 1; seed <= 3; ++seed) {
     test_random(seed, 0);
     test_random(seed, PFH_FEED_CTRL_PUBLISH);

@@ -408,6 +408,18 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        the filter checks classify its beats after the reset, and line 1's as
        dropped for want of a match entry), and then the pair case must pass
        untouched
+   * - ``reset_empty``
+     - After a reset and a fresh configuration of feed 0 (``bin64``), the
+       first frame of line A carries an empty UDP payload in 42 bytes, and
+       that of line B an empty payload padded to 60 bytes. Forty ``bin64``
+       packets follow on both lines, B 150 cycles behind A. After a second
+       reset, only the match entries, ``HDR_LEN`` 16 and the enable of feed 0
+       are written, so its session, sequence and count fields keep their
+       reset values, and each line sends two payloads shorter than the header
+       (1, 10 and 15 bytes). The records and every counter, read after each
+       part, must match the model. The test also fails when the model could
+       not predict one of these reads, or when the feed counted no malformed
+       packet in either part
    * - ``start_gap``
      - The pair case with its first 21 packets lost on both lines, so the feed
        starts held behind a gap from ``FIRST_SEQ`` and recovers it through the
@@ -1339,7 +1351,8 @@ Requirements and review findings
    * - Register map, counters and their latches
      - ``reg_map``, ``latch``, counter reads compared in ``malformed`` and ``first_cycle``
    * - Reset alone, in mid-traffic, and an access in the first cycle after it
-     - ``reset_traffic``, ``reset_first_beat``, ``reset_axil``, ``first_cycle``
+     - ``reset_traffic``, ``reset_first_beat``, ``reset_empty``, ``reset_axil``,
+       ``first_cycle``
    * - First copy wins on either line, duplicates dropped
      - ``in_order``, ``duplicates``, ``same_cycle``, and ``pause_first``,
        ``pause_sweep``, ``pause_recovered`` and ``pause_trailer`` for lines

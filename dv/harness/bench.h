@@ -340,6 +340,8 @@ class Bench {
   std::vector<Record> records;
   std::vector<Record> model_records;
   bool model_ran = false;
+  // Register reads that the model could not predict, by address and cycle
+  std::vector<std::pair<uint32_t, uint64_t>> unpredicted_reads;
   // Frames a line dropped for lack of FIFO room after the last reset, known
   // only as a count, and the feed of each line
   std::map<unsigned, uint64_t> unplaced_drops;

@@ -225,8 +225,11 @@ bool Bench::check_next_seq_coverage() {
                std::to_string(next) + " was neither emitted nor declared");
       }
     }
-    printf("  invariant: feed %u units %" PRIu64 " to %" PRIu64 " below NEXT_SEQ accounted for\n", feed, start,
-           next - 1);
+    if (span == 0)
+      printf("  invariant: feed %u has no unit below NEXT_SEQ %" PRIu64 "\n", feed, next);
+    else
+      printf("  invariant: feed %u units %" PRIu64 " to %" PRIu64 " below NEXT_SEQ accounted for\n", feed, start,
+             next - 1);
   }
   return failures_ == before;
 }

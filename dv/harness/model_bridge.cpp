@@ -67,6 +67,7 @@ bool is_feed_ctrl(uint32_t address, unsigned feeds, unsigned &feed) {
 
 bool Bench::compare_with_model() {
   unsigned before = failures_;
+  unpredicted_reads.clear();
   pfh::Build build;
   build.lines = shape.lines;
   build.feeds = shape.feeds;
@@ -256,6 +257,7 @@ bool Bench::compare_with_model() {
                  (below || above ? " less " + std::to_string(below) + " to plus " + std::to_string(above) : ""));
           if (predictable && response == PFH_RESP_OKAY && access.response == PFH_RESP_OKAY)
             counter_reads[access.address] = {access.data, data};
+          if (!predictable) unpredicted_reads.push_back({access.address, event.cycle});
 
           // The block's own STATE tells when a flush has ended
           for (unsigned f = 0; f < shape.feeds; ++f)

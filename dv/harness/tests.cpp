@@ -930,6 +930,7 @@ void test_microcode(Bench &bench) {
 
 void test_engine_order(Bench &bench);
 void test_reset_first_beat(Bench &bench);
+void test_reset_empty(Bench &bench);
 void test_random_formats(Bench &bench);
 
 // Acceptance targets, in tests_targets.cpp
@@ -987,6 +988,7 @@ const std::vector<TestEntry> &all_tests() {
       {"catch_up", test_catch_up},
       {"engine_order", test_engine_order},
       {"reset_first_beat", test_reset_first_beat},
+      {"reset_empty", test_reset_empty},
       {"random_formats", test_random_formats},
       {"full_rate", test_full_rate},
       {"skew_loss_none", test_skew_loss_none},

@@ -1624,15 +1624,16 @@ struct Model::Impl {
   // still in flight. A packet that follows its range in order is then emitted
   // behind it and discarded at the end without a record. The model keeps the
   // end open while those records are out and takes the block's choice from
-  // the next packet's records. For any other packet the two orders give the
-  // same outcome, so the end comes first.
+  // the records of the packets that follow the range: the end came before
+  // the first of them that has a record. For any other packet the two orders
+  // give the same outcome, so it is decided with the end still open.
   bool end_may_wait(unsigned f) const {
     return follow_output && seen_known && departed_count[f] < released_count[f];
   }
 
-  bool decided_before_end(unsigned f, Packet& packet) {
+  bool end_came_first(unsigned f, Packet& packet) {
     const FeedState& fs = feeds[f];
-    if (seen_packets.count({packet.source, packet.tod})) return false;
+    if (!seen_packets.count({packet.source, packet.tod})) return false;
     if (!packet.decoded) decode(f, packet);
     if (packet.malformed || packet.session_id != fs.session || (!regs[f].per_packet() && packet.count == 0))
       return false;
@@ -1651,10 +1652,10 @@ struct Model::Impl {
     finish_end(f, item, result);
   }
 
-  // Take an open short end before deciding the packet, unless the block decided it first
+  // Take an open short end before deciding the packet when the block did
   bool end_before(unsigned f, Packet& packet) {
     FeedState& fs = feeds[f];
-    if (fs.out.empty() || !fs.out.front().ending || decided_before_end(f, packet)) return false;
+    if (fs.out.empty() || !fs.out.front().ending || !end_came_first(f, packet)) return false;
     take_short_end(f);
     return true;
   }

@@ -2176,6 +2176,8 @@ void run_drain_frame_error(int seen_variant) {
   for (unsigned k = 0; k < 4; ++k) send(model, 0, 102 + k, 1, 1100 + 100 * k);
   send(model, 1, 101, 1, 2000);
   send(model, 0, 106, 1, 2100, true);
+  model.advance_to(2200);
+  for (size_t k = model.records(0).size(); k > 0; --k) model.record_left(0);
   send(model, 1, 106, 1, 2300);
   model.advance_to(3000);
 

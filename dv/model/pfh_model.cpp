@@ -153,8 +153,9 @@ struct OutItem {
   bool fills_gap = false;
   uint64_t hold_at = 0;
   uint64_t abandon_at = 0;
-  // Framed and ending short, with the end not yet taken by the tracker
+  // Framed, with the end not yet taken by the tracker, and whether it gives units back
   bool ending = false;
+  bool gives_back = false;
   uint64_t back_from = 0;
   uint64_t ends_by = 0;  // release count its last record brings
 };
@@ -316,6 +317,8 @@ struct Model::Impl {
   std::set<std::pair<unsigned, uint64_t>> seen_quota;  // feed and first unit of quota gap records
   // Packet whose record comes last before each quota gap record, keyed like seen_quota
   std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>> quota_after;
+  // Position of each packet's first record in the block's output
+  std::map<std::pair<unsigned, uint64_t>, uint64_t> first_record;
   std::array<Counters, kSources> source_counts{};
   std::vector<Counters> feed_counts;
   std::array<Counters, kSources> source_either{};
@@ -450,9 +453,9 @@ struct Model::Impl {
       redecision_settled[f] = now() + 1 + kDecisionSlack;
     }
 
-    // The short end is taken at the latest when the packet's last record leaves
+    // An open end is taken at the latest when the packet's last record leaves
     if (!fs.out.empty() && fs.out.front().ending && departed_count[f] >= fs.out.front().ends_by) {
-      take_short_end(f);
+      take_end(f);
       flush(f);
     }
   }
@@ -1631,8 +1634,35 @@ struct Model::Impl {
     return follow_output && seen_known && departed_count[f] < released_count[f];
   }
 
+  // A fill of the oldest gap may likewise end as late as the departure of its
+  // last record, and the held run behind the gap drains only then. An
+  // out-of-order fill has its records placed at its decision, so when they
+  // come before the drained ones in the block's output, it was decided before
+  // that end. Any other packet gives the same records in either order.
+  bool fill_end_may_wait(unsigned f, const OutItem& item) const {
+    return item.fills_gap && end_may_wait(f) && !first_record.empty() && feeds[f].held.count(feeds[f].next);
+  }
+
+  bool fill_end_came_first(unsigned f, Packet& packet) {
+    const FeedState& fs = feeds[f];
+    auto held = fs.held.find(fs.next);
+    if (held == fs.held.end()) return true;
+    if (!packet.decoded) decode(f, packet);
+    if (packet.malformed || packet.session_id != fs.session || (!regs[f].per_packet() && packet.count == 0))
+      return false;
+    uint64_t first = packet.extended ? packet.resume : extend(packet, fs.next);
+    uint64_t units = regs[f].per_packet() ? 1 : packet.count;
+    Run run = find_run(fs, first, (packet.extended ? packet.first : first) + units);
+    if (!run.found || run.gap_index < 0 || !fs.gaps[size_t(run.gap_index)].published) return false;
+    auto own = first_record.find({packet.source, packet.tod});
+    auto drained = first_record.find({held->second.packet->source, held->second.packet->tod});
+    if (own == first_record.end() || drained == first_record.end()) return false;
+    return own->second > drained->second;
+  }
+
   bool end_came_first(unsigned f, Packet& packet) {
     const FeedState& fs = feeds[f];
+    if (!fs.out.front().gives_back) return fill_end_came_first(f, packet);
     if (!seen_packets.count({packet.source, packet.tod})) return false;
     if (!packet.decoded) decode(f, packet);
     if (packet.malformed || packet.session_id != fs.session || (!regs[f].per_packet() && packet.count == 0))
@@ -1641,22 +1671,22 @@ struct Model::Impl {
     return !before(first, fs.out.front().end);
   }
 
-  void take_short_end(unsigned f) {
+  void take_end(unsigned f) {
     FeedState& fs = feeds[f];
     OutItem item = fs.out.front();
     fs.out.pop_front();
     item.ending = false;
     FrameResult result;
-    result.give_back = true;
+    result.give_back = item.gives_back;
     result.back_from = item.back_from;
     finish_end(f, item, result);
   }
 
-  // Take an open short end before deciding the packet when the block did
+  // Take an open end before deciding the packet when the block did
   bool end_before(unsigned f, Packet& packet) {
     FeedState& fs = feeds[f];
     if (fs.out.empty() || !fs.out.front().ending || !end_came_first(f, packet)) return false;
-    take_short_end(f);
+    take_end(f);
     return true;
   }
 
@@ -1670,8 +1700,9 @@ struct Model::Impl {
       uint64_t& settle = bank_settle[item.slot][item.bank];
       settle = std::max(settle, now() + kRaceGuard);
     }
-    if (result.give_back && end_may_wait(f)) {
+    if ((result.give_back && end_may_wait(f)) || (!result.give_back && fill_end_may_wait(f, item))) {
       item.ending = true;
+      item.gives_back = result.give_back;
       item.back_from = result.back_from;
       item.ends_by = released_count[f];
       fs.out.push_front(item);
@@ -2557,11 +2588,13 @@ void Model::record_left(unsigned feed, int kind) { impl_->record_left(feed, kind
 
 void Model::packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
                          const std::set<std::pair<unsigned, uint64_t>>& quota,
-                         const std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>>& quota_after) {
+                         const std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>>& quota_after,
+                         const std::map<std::pair<unsigned, uint64_t>, uint64_t>& first_record) {
   impl_->seen_known = true;
   impl_->seen_packets = seen;
   impl_->seen_quota = quota;
   impl_->quota_after = quota_after;
+  impl_->first_record = first_record;
 }
 
 void Model::flush_seen_done(unsigned feed) {

@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstring>
 #include <limits>
+#include <map>
 #include <set>
 #include <string>
 #include <vector>
@@ -2342,6 +2343,49 @@ void test_early_end_in_block() {
   run_early_end_in_block(true);
 }
 
+// A fill of the oldest gap that the block ended after a later out-of-order fill
+
+void run_fill_end(bool fill_first) {
+  std::string name = std::string("fill end ") + (fill_first ? "before" : "after") + " the recovered fill";
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  std::pair<unsigned, uint64_t> recovered = {pfh::kSourceRecovery, 0x1000 + 1915};
+  std::vector<std::pair<unsigned, uint64_t>> order = {{0, 0x1000 + 1000}, {0, 0x1000 + 1100}, {0, 0x1000 + 1700},
+                                                      {1, 0x1000 + 1900}, {0, 0x1000 + 1800}};
+  order.insert(order.begin() + (fill_first ? 5 : 4), recovered);
+  std::set<std::pair<unsigned, uint64_t>> seen(order.begin(), order.end());
+  std::map<std::pair<unsigned, uint64_t>, uint64_t> first_record;
+  for (size_t k = 0; k < order.size(); ++k) first_record[order[k]] = k;
+  model.packets_seen(seen, {}, {}, first_record);
+  configure(model, PFH_FEED_CTRL_PUBLISH, 500, 5000);
+
+  // Unit 101 is published at its hold deadline, then 104 lost on A is filled by B while 105 is held
+  send(model, 0, 100, 1, 1000);
+  send(model, 0, 102, 1, 1100);
+  model.advance_to(1650);
+  send(model, 0, 103, 1, 1700);
+  send(model, 0, 105, 1, 1800);
+  send(model, 1, 104, 1, 1900);
+  recover(model, 101, 1, 1915);
+  model.advance_to(2000);
+  for (size_t k = model.records(0).size(); k > 0; --k) model.record_left(0);
+  model.advance_to(3000);
+
+  std::vector<uint64_t> units;
+  for (const pfh::Record& record : model.records(0))
+    if (record.kind() == PFH_KIND_MESSAGE) units.push_back(record.sequence());
+  std::vector<uint64_t> expected = {100, 102, 103, 104};
+  if (fill_first) expected.insert(expected.end(), {105, 101});
+  else expected.insert(expected.end(), {101, 105});
+  check(units == expected, name + ": order of the drained unit and the recovered one");
+}
+
+void test_fill_end() {
+  std::printf("fill end\n");
+  run_fill_end(true);
+  run_fill_end(false);
+}
+
 // Session change while the fill of the oldest gap is in flight
 
 void test_session_during_fill() {
@@ -2420,6 +2464,7 @@ int main() {
   test_late_short_end();
   test_quota_after();
   test_early_end_in_block();
+  test_fill_end();
   for (uint32_t seed = 1; seed <= 3; ++seed) {
     test_random(seed, 0);
     test_random(seed, PFH_FEED_CTRL_PUBLISH);

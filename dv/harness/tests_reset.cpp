@@ -166,9 +166,13 @@ void test_reset_empty(Bench &bench) {
   if (!bench.program_match(bench.case_match)) return;
   if (bench.write(PFH_REG_FRAMING(0), PFH_FRAMING(format.hdr_len, 0, 0, 0, 0)) != PFH_RESP_OKAY)
     bench.fail("FRAMING write refused");
+
+  // Read the unwritten fields back, for the replay to compare with their reset values
   for (uint32_t address : std::vector<uint32_t>{PFH_REG_HDR_SESSION(0), PFH_REG_HDR_SEQ(0), PFH_REG_HDR_COUNT(0),
                                                 PFH_REG_MSG(0)})
     bench.read(address);
+
+  // Enable the feed with FIRST_SEQ left at zero
   bench.feeds[0].ctrl = 0;
   bench.feeds[0].first_seq = 0;
   if (!bench.enable_feed(0, true)) return;

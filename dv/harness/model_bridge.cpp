@@ -81,7 +81,7 @@ bool Bench::compare_with_model() {
   std::set<std::pair<unsigned, uint64_t>> seen_packets, seen_quota;
   std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>> quota_after;
   std::map<unsigned, std::pair<unsigned, std::pair<unsigned, uint64_t>>> last_packet;  // by feed, with its segment
-  std::map<std::pair<unsigned, uint64_t>, uint64_t> first_record;
+  std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>> first_record;
   for (auto &record : records) {
     unsigned key = segment_key(record.epoch, feed_segment(record.feed(), record.epoch, record.accept_cycle));
     auto last = last_packet.find(record.feed());
@@ -95,7 +95,7 @@ bool Bench::compare_with_model() {
     if (record.source() == PFH_SOURCE_NONE) continue;
     unsigned source = record.source() == PFH_SOURCE_RECOVERY ? pfh::kSourceRecovery : record.source();
     seen_packets.insert({source, record.time()});
-    first_record.insert({{source, record.time()}, uint64_t(&record - &records[0])});
+    first_record.insert({{source, record.time()}, {record.feed(), uint64_t(&record - &records[0])}});
     last_packet[record.feed()] = {key, {source, record.time()}};
   }
   model.packets_seen(seen_packets, seen_quota, quota_after, first_record);

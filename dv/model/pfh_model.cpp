@@ -317,8 +317,9 @@ struct Model::Impl {
   std::set<std::pair<unsigned, uint64_t>> seen_quota;  // feed and first unit of quota gap records
   // Packet whose record comes last before each quota gap record, keyed like seen_quota
   std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>> quota_after;
-  // Position of each packet's first record in the block's output
-  std::map<std::pair<unsigned, uint64_t>, uint64_t> first_record;
+  // Feed and position of each packet's first record in the block's output, and the packets of each feed by it
+  std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>> first_record;
+  std::vector<std::map<uint64_t, std::pair<unsigned, uint64_t>>> record_order;
   std::array<Counters, kSources> source_counts{};
   std::vector<Counters> feed_counts;
   std::array<Counters, kSources> source_either{};
@@ -980,6 +981,7 @@ struct Model::Impl {
     if (!event.last_byte) {
       fs.waiting.push_back(event.packet);
       pump(f);
+      take_fill_end_when_placed(f);
       return;
     }
     end_before(f, *event.packet);
@@ -987,6 +989,7 @@ struct Model::Impl {
     warn_if_racing(f, *event.packet);
     decide(f, event.packet, true);
     pump(f);
+    take_fill_end_when_placed(f);
   }
 
   bool source_deferred(const FeedState& fs, unsigned source) const {
@@ -1635,34 +1638,40 @@ struct Model::Impl {
   }
 
   // A fill of the oldest gap may likewise end as late as the departure of its
-  // last record, and the held run behind the gap drains only then. An
-  // out-of-order fill has its records placed at its decision, so when they
-  // come before the drained ones in the block's output, it was decided before
-  // that end. Any other packet gives the same records in either order.
+  // last record, and the held run behind the gap drains only then. A packet
+  // decided before that end whose records are placed at its decision, such as
+  // an out-of-order fill, leaves ahead of the drained records. The model keeps
+  // the end open while the block's output holds, between the fill and the
+  // first drained packet, records of a packet of the feed that the model has
+  // not placed yet, and takes the end once it has placed them.
   bool fill_end_may_wait(unsigned f, const OutItem& item) const {
-    return item.fills_gap && end_may_wait(f) && !first_record.empty() && feeds[f].held.count(feeds[f].next);
-  }
-
-  bool fill_end_came_first(unsigned f, Packet& packet) {
     const FeedState& fs = feeds[f];
     auto held = fs.held.find(fs.next);
-    if (held == fs.held.end()) return true;
-    if (!packet.decoded) decode(f, packet);
-    if (packet.malformed || packet.session_id != fs.session || (!regs[f].per_packet() && packet.count == 0))
-      return false;
-    uint64_t first = packet.extended ? packet.resume : extend(packet, fs.next);
-    uint64_t units = regs[f].per_packet() ? 1 : packet.count;
-    Run run = find_run(fs, first, (packet.extended ? packet.first : first) + units);
-    if (!run.found || run.gap_index < 0 || !fs.gaps[size_t(run.gap_index)].published) return false;
-    auto own = first_record.find({packet.source, packet.tod});
-    auto drained = first_record.find({held->second.packet->source, held->second.packet->tod});
-    if (own == first_record.end() || drained == first_record.end()) return false;
-    return own->second > drained->second;
+    return item.fills_gap && end_may_wait(f) && held != fs.held.end() &&
+           unplaced_between(f, *item.packet, *held->second.packet);
+  }
+
+  bool unplaced_between(unsigned f, const Packet& fill, const Packet& drained) const {
+    auto from = first_record.find({fill.source, fill.tod});
+    auto to = first_record.find({drained.source, drained.tod});
+    if (from == first_record.end() || to == first_record.end() || f >= record_order.size()) return false;
+    const auto& order = record_order[f];
+    for (auto it = order.upper_bound(from->second.second); it != order.end() && it->first < to->second.second; ++it)
+      if (!feeds[f].placed.count(it->second)) return true;
+    return false;
+  }
+
+  void take_fill_end_when_placed(unsigned f) {
+    FeedState& fs = feeds[f];
+    if (fs.out.empty() || !fs.out.front().ending || fs.out.front().gives_back) return;
+    auto held = fs.held.find(fs.next);
+    if (held != fs.held.end() && unplaced_between(f, *fs.out.front().packet, *held->second.packet)) return;
+    take_end(f);
   }
 
   bool end_came_first(unsigned f, Packet& packet) {
     const FeedState& fs = feeds[f];
-    if (!fs.out.front().gives_back) return fill_end_came_first(f, packet);
+    if (!fs.out.front().gives_back) return false;
     if (!seen_packets.count({packet.source, packet.tod})) return false;
     if (!packet.decoded) decode(f, packet);
     if (packet.malformed || packet.session_id != fs.session || (!regs[f].per_packet() && packet.count == 0))
@@ -2589,12 +2598,15 @@ void Model::record_left(unsigned feed, int kind) { impl_->record_left(feed, kind
 void Model::packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
                          const std::set<std::pair<unsigned, uint64_t>>& quota,
                          const std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>>& quota_after,
-                         const std::map<std::pair<unsigned, uint64_t>, uint64_t>& first_record) {
+                         const std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>>& first_record) {
   impl_->seen_known = true;
   impl_->seen_packets = seen;
   impl_->seen_quota = quota;
   impl_->quota_after = quota_after;
   impl_->first_record = first_record;
+  impl_->record_order.assign(impl_->build.feeds, {});
+  for (const auto& entry : first_record)
+    if (entry.second.first < impl_->build.feeds) impl_->record_order[entry.second.first][entry.second.second] = entry.first;
 }
 
 void Model::flush_seen_done(unsigned feed) {

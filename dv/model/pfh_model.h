@@ -280,7 +280,7 @@ class Model {
   // that has a record among the block's output, the feed and first unit of
   // every gap or abandoned-gap record of cause quota, for each of these the
   // packet whose record comes last before it in the feed's output, and the
-  // position of each packet's first record in the block's output. How
+  // feed and position of each packet's first record in the block's output. How
   // far a drain has got decides whether the block stores an in-order packet
   // with a frame error or emits it behind the drain, and whether the drain's
   // blocks still count against HIGH_WATER and QUOTA. Given these sets before
@@ -289,7 +289,7 @@ class Model {
   void packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
                     const std::set<std::pair<unsigned, uint64_t>>& quota = {},
                     const std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>>& quota_after = {},
-                    const std::map<std::pair<unsigned, uint64_t>, uint64_t>& first_record = {});
+                    const std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>>& first_record = {});
 
   // Carry out every decision, end and deadline due up to and including cycle
   void advance_to(uint64_t cycle);

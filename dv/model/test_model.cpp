@@ -2354,8 +2354,8 @@ void run_fill_end(bool fill_first) {
                                                       {1, 0x1000 + 1900}, {0, 0x1000 + 1800}};
   order.insert(order.begin() + (fill_first ? 5 : 4), recovered);
   std::set<std::pair<unsigned, uint64_t>> seen(order.begin(), order.end());
-  std::map<std::pair<unsigned, uint64_t>, uint64_t> first_record;
-  for (size_t k = 0; k < order.size(); ++k) first_record[order[k]] = k;
+  std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>> first_record;
+  for (size_t k = 0; k < order.size(); ++k) first_record[order[k]] = {0, k};
   model.packets_seen(seen, {}, {}, first_record);
   configure(model, PFH_FEED_CTRL_PUBLISH, 500, 5000);
 

@@ -1309,6 +1309,40 @@ seeds fail on the causes in the table above. ``over_quota_stall``,
 ``reset_session``, ``reset_session_held`` and ``session_copy_trim`` pass in
 both builds. The rest of ``make test`` was not run with these changes.
 
+The model was then changed where it had fixed a choice that the
+specification leaves to the block, and it now follows the block's records
+where they show that choice. A packet that ends short, and the fill of the
+oldest gap, may end as late as the departure of their last record, so a
+packet decided in between still sees them in flight. A quota declaration
+that counts the unread blocks of a drain may come at a later store decision
+than the first one at which the model could make it. An early session end
+need not wait for the records in flight. The model README gives the rule
+for each. The testbench also takes the gap and error records that a disable
+discarded off the model's reads of the feed's counters, because the
+specification counts none of them.
+
+With these changes, every ``loss_random`` line of ``tests.list`` was rerun in
+its builds with ``dv/run_tests.sh``, together with ``frame_error_leading``,
+``framing``, ``drained_framing``, ``ooo_framing``, ``defer_drain``,
+``drained_framing_packet``, ``held_frame_error_stall``,
+``held_frame_error_publish``, ``short_fills``, ``give_back_fill``,
+``session_change``, ``session_high_water``, ``reset_session``,
+``reset_session_held``, ``session_copy_trim``, ``feed_disable``,
+``over_quota_stall``, ``store_envelope``, ``quota_request``,
+``quota_request_recovered``, ``recovery_publish``, ``recovery_stall``,
+``loss_skew``, ``ooo_header_order``, ``recovered_tail_order``,
+``reset_traffic`` and ``reset_empty`` (133 runs). Every test that passed
+before still passes, and every failure is on the known-issue list. Large
+seeds 5, 17, 31 and 33 and small seed 39 now pass and are off the list.
+Large seeds 9 and 18, whose rows name the order of two copies, passed in
+this run as well. Large seeds 3 and 35 still fail where a recovered
+out-of-order run and a line packet of one feed leave in the other order
+while the source of the earlier header may hold four verdicts not carried
+out, an order that the specification leaves free. Large seed 23 still fails
+where a packet decided two cycles after the model's abandon deadline leaves
+ahead of the abandoned-gap record, because the model fixes the deadline at
+its nominal cycle. The rest of ``make test`` was not run with these changes.
+
 The held-mode corner tests below were run with ``dv/run_tests.sh`` on their
 lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
 ``ooo_framing``, which pass. The rest of ``make test`` was not run with them.

@@ -1341,7 +1341,10 @@ while the source of the earlier header may hold four verdicts not carried
 out, an order that the specification leaves free. Large seed 23 still fails
 where a packet decided two cycles after the model's abandon deadline leaves
 ahead of the abandoned-gap record, because the model fixes the deadline at
-its nominal cycle. The rest of ``make test`` was not run with these changes.
+its nominal cycle. The other tests of ``tests.list`` were run as well and
+pass in their builds (102 runs), and the model's self-check passes. The
+lint, elab, coverage, formal and mutant targets were not run with these
+changes.
 
 The held-mode corner tests below were run with ``dv/run_tests.sh`` on their
 lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and

@@ -67,6 +67,7 @@ bool is_feed_ctrl(uint32_t address, unsigned feeds, unsigned &feed) {
 
 bool Bench::compare_with_model() {
   unsigned before = failures_;
+  unpredicted_reads.clear();
   pfh::Build build;
   build.lines = shape.lines;
   build.feeds = shape.feeds;
@@ -75,16 +76,29 @@ bool Bench::compare_with_model() {
   pfh::Model model(build);
   model.follow_record_output();
 
-  // Tell the model which packets have records, for the frame errors it cannot place alone
+  // Tell the model which packets have records, for the frame errors it cannot place alone, and
+  // which packet's record comes last before each quota gap record of its feed
   std::set<std::pair<unsigned, uint64_t>> seen_packets, seen_quota;
+  std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>> quota_after;
+  std::map<unsigned, std::pair<unsigned, std::pair<unsigned, uint64_t>>> last_packet;  // by feed, with its segment
+  std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>> first_record;
   for (auto &record : records) {
+    unsigned key = segment_key(record.epoch, feed_segment(record.feed(), record.epoch, record.accept_cycle));
+    auto last = last_packet.find(record.feed());
+    if (last != last_packet.end() && last->second.first != key) last_packet.erase(last);
     bool gap = record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON;
-    if (gap && record.index() == PFH_CAUSE_QUOTA) seen_quota.insert({record.feed(), record.sequence()});
+    if (gap && record.index() == PFH_CAUSE_QUOTA) {
+      seen_quota.insert({record.feed(), record.sequence()});
+      if (last_packet.count(record.feed()))
+        quota_after[{record.feed(), record.sequence()}] = last_packet[record.feed()].second;
+    }
     if (record.source() == PFH_SOURCE_NONE) continue;
     unsigned source = record.source() == PFH_SOURCE_RECOVERY ? pfh::kSourceRecovery : record.source();
     seen_packets.insert({source, record.time()});
+    first_record.insert({{source, record.time()}, {record.feed(), uint64_t(&record - &records[0])}});
+    last_packet[record.feed()] = {key, {source, record.time()}};
   }
-  model.packets_seen(seen_packets, seen_quota);
+  model.packets_seen(seen_packets, seen_quota, quota_after, first_record);
 
   // Tell the model which copy of each unit the block emitted, for the decision order left free
   std::vector<pfh::Model::RecordSeen> seen_records;
@@ -179,6 +193,23 @@ bool Bench::compare_with_model() {
       expected_requests[feed].push_back({segment_key(epoch, segment[feed]), request});
     requests_now.clear();
   };
+  // Gap and error records that a disable discarded are not counted, so reads of the feed's
+  // gaps and errors counters take them off the model's values until the next reset
+  std::map<uint32_t, uint32_t> discarded;
+  auto count_discarded = [&](unsigned feed) {
+    unsigned key = segment_key(epoch, segment[feed]);
+    size_t left = 0;
+    for (auto &record : records)
+      if (record.feed() == feed && segment_key(record.epoch, feed_segment(feed, record.epoch, record.accept_cycle)) == key)
+        ++left;
+    size_t position = 0;
+    for (auto &entry : expected_records[feed]) {
+      if (entry.first != key || position++ < left) continue;
+      unsigned kind = entry.second.kind();
+      if (kind == PFH_KIND_GAP || kind == PFH_KIND_ABANDON) ++discarded[PFH_REG_FEED_CNT_LO(feed, PFH_CNT_GAPS)];
+      if (kind == PFH_KIND_ERROR) ++discarded[PFH_REG_FEED_CNT_LO(feed, PFH_CNT_ERRORS)];
+    }
+  };
   for (const Event &event : events) {
     if (event.cycle > 0) model.advance_to(event.cycle - 1);
     switch (event.kind) {
@@ -187,6 +218,7 @@ bool Bench::compare_with_model() {
           hand_over(feed);
           segment[feed] = 0;
         }
+        discarded.clear();
         ++epoch;
         model.reset();
         break;
@@ -223,12 +255,14 @@ bool Bench::compare_with_model() {
           // Close the feed's segment at a disable, as the block keeps only a prefix of its records
           if (was_enabled && !(model.read_reg(access.address) & PFH_FEED_CTRL_ENABLE)) {
             hand_over(feed);
+            count_discarded(feed);
             ++segment[feed];
           }
         } else {
           bool predictable = model.reg_predictable(access.address);
           uint32_t response = 0;
           uint32_t data = model.read_reg(access.address, &response);
+          if (response == PFH_RESP_OKAY && discarded.count(access.address)) data -= discarded[access.address];
 
           // Old-session copies around a session end may count as either duplicates or late
           uint32_t below = 0, above = 0;
@@ -251,6 +285,7 @@ bool Bench::compare_with_model() {
                  (below || above ? " less " + std::to_string(below) + " to plus " + std::to_string(above) : ""));
           if (predictable && response == PFH_RESP_OKAY && access.response == PFH_RESP_OKAY)
             counter_reads[access.address] = {access.data, data};
+          if (!predictable) unpredicted_reads.push_back({access.address, event.cycle});
 
           // The block's own STATE tells when a flush has ended
           for (unsigned f = 0; f < shape.feeds; ++f)

@@ -174,6 +174,11 @@ struct OutItem {
   bool fills_gap = false;
   uint64_t hold_at = 0;
   uint64_t abandon_at = 0;
+  // Framed, with the end not yet taken by the tracker, and whether it gives units back
+  bool ending = false;
+  bool gives_back = false;
+  uint64_t back_from = 0;
+  uint64_t ends_by = 0;  // release count its last record brings
 };
 
 struct FeedRegs {
@@ -249,6 +254,8 @@ struct FeedState {
   // Recent emitted runs, and packets that let a later copy go first
   std::deque<EmittedRun> emitted;
   std::vector<PacketPtr> yielding;
+  // Source and ingress time of every packet with records placed in the feed's order
+  std::set<std::pair<unsigned, uint64_t>> placed;
 };
 
 // Record released to the testbench, and the bank its engine run used
@@ -369,6 +376,11 @@ struct Model::Impl {
   std::vector<SeenOrder> seen_order;
   std::map<PacketKey, std::weak_ptr<Packet>> received;
   unsigned epoch = 0;
+  // Packet whose record comes last before each quota gap record, keyed like seen_quota
+  std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>> quota_after;
+  // Feed and position of each packet's first record in the block's output, and the packets of each feed by it
+  std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>> first_record;
+  std::vector<std::map<uint64_t, std::pair<unsigned, uint64_t>>> record_order;
   std::array<Counters, kSources> source_counts{};
   std::vector<Counters> feed_counts;
   std::array<Counters, kSources> source_either{};
@@ -503,6 +515,12 @@ struct Model::Impl {
     if (redecision_open[f] && departed_count[f] >= redecision_until[f]) {
       redecision_open[f] = false;
       redecision_settled[f] = now() + 1 + kDecisionSlack;
+    }
+
+    // An open end is taken at the latest when the packet's last record leaves
+    if (!fs.out.empty() && fs.out.front().ending && departed_count[f] >= fs.out.front().ends_by) {
+      take_end(f);
+      flush(f);
     }
   }
 
@@ -829,6 +847,7 @@ struct Model::Impl {
     item.engine_from = range_done_cycle(f, *packet, first, end);
     feeds[f].out.push_back(item);
     note_emitted(f, item);
+    feeds[f].placed.insert({packet->source, packet->tod});
   }
 
   // Cycle of the beat holding the last byte of the range's last message. A
@@ -1064,12 +1083,15 @@ struct Model::Impl {
     if (!event.last_byte) {
       fs.waiting.push_back(event.packet);
       pump(f);
+      take_fill_end_when_placed(f);
       return;
     }
+    end_before(f, *event.packet);
     fs.blockers.erase(event.packet->id);
     warn_if_racing(f, *event.packet);
     decide(f, event.packet, true);
     pump(f);
+    take_fill_end_when_placed(f);
   }
 
   bool source_deferred(const FeedState& fs, unsigned source) const {
@@ -1109,6 +1131,8 @@ struct Model::Impl {
         ++it;
         continue;
       }
+      // Taking a short end decides the waiting packets again from the start
+      if (end_before(f, *packet)) return;
       size_t position = size_t(it - fs.waiting.begin());
       fs.waiting.erase(it);
       warn_if_racing(f, *packet);
@@ -1298,7 +1322,11 @@ struct Model::Impl {
         warn("feed " + std::to_string(f) + " quota check with drained blocks held, taken without them");
         return false;
       }
-      return seen_quota.count({f, gap.start}) != 0;
+      if (!seen_quota.count({f, gap.start})) return false;
+
+      // The block places the declaration after the records of the packet ahead of it
+      auto ahead = quota_after.find({f, gap.start});
+      return ahead == quota_after.end() || fs.placed.count(ahead->second) != 0;
     }
     return false;
   }
@@ -1482,6 +1510,13 @@ struct Model::Impl {
     complete_change(f, fs.new_session, fs.new_start);
   }
 
+  bool ended_early_in_block(unsigned f, const Packet& packet) const {
+    const FeedState& fs = feeds[f];
+    if (!fs.changing || !fs.gaps.empty() || filling(fs) || !follow_output || !seen_known) return false;
+    if (seen_packets.count({packet.source, packet.tod})) return false;
+    return find_run(fs, packet.resume, packet.first + packet.units).found;
+  }
+
   // The end of a session may wait until every packet emitted before it fell due has ended.
   // The block does, and until then copies of emitted old-session units are duplicates.
   bool end_waits(unsigned f) const {
@@ -1555,6 +1590,16 @@ struct Model::Impl {
       packet.first = extend(packet, fs.next);
       packet.units = r.per_packet() ? 1 : packet.count;
       packet.resume = packet.first;
+    }
+
+    // An early session end is due and waits for records in flight, which the
+    // block need not do. An old-session packet with useful units that has no
+    // record in the block's output was decided after the block's end.
+    if (ended_early_in_block(f, packet)) {
+      fs.last_deadline = now();
+      complete_change(f, fs.new_session, fs.new_start);
+      decide(f, pointer, last_byte);
+      return;
     }
 
     // Note how long the block may leave it undecided
@@ -1868,6 +1913,80 @@ struct Model::Impl {
     abandon_units(fs, back.first, back.end);
   }
 
+  // A packet that ends short may report its end as late as the departure of
+  // its last record, and a packet of the feed decided before then sees it
+  // still in flight. A packet that follows its range in order is then emitted
+  // behind it and discarded at the end without a record. The model keeps the
+  // end open while those records are out and takes the block's choice from
+  // the records of the packets that follow the range: the end came before
+  // the first of them that has a record. For any other packet the two orders
+  // give the same outcome, so it is decided with the end still open.
+  bool end_may_wait(unsigned f) const {
+    return follow_output && seen_known && departed_count[f] < released_count[f];
+  }
+
+  // A fill of the oldest gap may likewise end as late as the departure of its
+  // last record, and the held run behind the gap drains only then. A packet
+  // decided before that end whose records are placed at its decision, such as
+  // an out-of-order fill, leaves ahead of the drained records. The model keeps
+  // the end open while the block's output holds, between the fill and the
+  // first drained packet, records of a packet of the feed that the model has
+  // not placed yet, and takes the end once it has placed them.
+  bool fill_end_may_wait(unsigned f, const OutItem& item) const {
+    const FeedState& fs = feeds[f];
+    auto held = fs.held.find(fs.next);
+    return item.fills_gap && end_may_wait(f) && held != fs.held.end() &&
+           unplaced_between(f, *item.packet, *held->second.packet);
+  }
+
+  bool unplaced_between(unsigned f, const Packet& fill, const Packet& drained) const {
+    auto from = first_record.find({fill.source, fill.tod});
+    auto to = first_record.find({drained.source, drained.tod});
+    if (from == first_record.end() || to == first_record.end() || f >= record_order.size()) return false;
+    const auto& order = record_order[f];
+    for (auto it = order.upper_bound(from->second.second); it != order.end() && it->first < to->second.second; ++it)
+      if (!feeds[f].placed.count(it->second)) return true;
+    return false;
+  }
+
+  void take_fill_end_when_placed(unsigned f) {
+    FeedState& fs = feeds[f];
+    if (fs.out.empty() || !fs.out.front().ending || fs.out.front().gives_back) return;
+    auto held = fs.held.find(fs.next);
+    if (held != fs.held.end() && unplaced_between(f, *fs.out.front().packet, *held->second.packet)) return;
+    take_end(f);
+  }
+
+  bool end_came_first(unsigned f, Packet& packet) {
+    const FeedState& fs = feeds[f];
+    if (!fs.out.front().gives_back) return false;
+    if (!seen_packets.count({packet.source, packet.tod})) return false;
+    if (!packet.decoded) decode(f, packet);
+    if (packet.malformed || packet.session_id != fs.session || (!regs[f].per_packet() && packet.count == 0))
+      return false;
+    uint64_t first = packet.extended ? packet.first : extend(packet, fs.next);
+    return !before(first, fs.out.front().end);
+  }
+
+  void take_end(unsigned f) {
+    FeedState& fs = feeds[f];
+    OutItem item = fs.out.front();
+    fs.out.pop_front();
+    item.ending = false;
+    FrameResult result;
+    result.give_back = item.gives_back;
+    result.back_from = item.back_from;
+    finish_end(f, item, result);
+  }
+
+  // Take an open end before deciding the packet when the block did
+  bool end_before(unsigned f, Packet& packet) {
+    FeedState& fs = feeds[f];
+    if (fs.out.empty() || !fs.out.front().ending || !end_came_first(f, packet)) return false;
+    take_end(f);
+    return true;
+  }
+
   // Frame the head item and take back what it gives
   void resolve_head(unsigned f) {
     FeedState& fs = feeds[f];
@@ -1878,7 +1997,19 @@ struct Model::Impl {
       uint64_t& settle = bank_settle[item.slot][item.bank];
       settle = std::max(settle, now() + kRaceGuard);
     }
+    if ((result.give_back && end_may_wait(f)) || (!result.give_back && fill_end_may_wait(f, item))) {
+      item.ending = true;
+      item.gives_back = result.give_back;
+      item.back_from = result.back_from;
+      item.ends_by = released_count[f];
+      fs.out.push_front(item);
+      return;
+    }
+    finish_end(f, item, result);
+  }
 
+  void finish_end(unsigned f, const OutItem& item, const FrameResult& result) {
+    FeedState& fs = feeds[f];
     OutItem rejoined;
     uint64_t given_end = result.back_from;
     if (result.give_back) {
@@ -2108,7 +2239,7 @@ struct Model::Impl {
 
       for (unsigned f = 0; f < build.feeds; ++f) {
         const FeedState& fs = feeds[f];
-        if (fs.out.empty() || !fs.out.front().is_packet) continue;
+        if (fs.out.empty() || !fs.out.front().is_packet || fs.out.front().ending) continue;
         uint64_t cycle = std::max(fs.out.front().ready, now());
         if (cycle < best || (cycle == best && phase > 0)) {
           best = cycle;
@@ -2386,7 +2517,7 @@ struct Model::Impl {
       while (!fs.out.empty()) {
         OutItem item = fs.out.front();
         fs.out.pop_front();
-        if (item.is_packet) {
+        if (item.is_packet && !item.ending) {
           frame(f, item);
           uint64_t& settle = bank_settle[item.slot][item.bank];
           settle = std::max(settle, now() + kRaceGuard);
@@ -2879,10 +3010,17 @@ void Model::follow_record_output() { impl_->follow_output = true; }
 void Model::record_left(unsigned feed, int kind) { impl_->record_left(feed, kind); }
 
 void Model::packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
-                         const std::set<std::pair<unsigned, uint64_t>>& quota) {
+                         const std::set<std::pair<unsigned, uint64_t>>& quota,
+                         const std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>>& quota_after,
+                         const std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>>& first_record) {
   impl_->seen_known = true;
   impl_->seen_packets = seen;
   impl_->seen_quota = quota;
+  impl_->quota_after = quota_after;
+  impl_->first_record = first_record;
+  impl_->record_order.assign(impl_->build.feeds, {});
+  for (const auto& entry : first_record)
+    if (entry.second.first < impl_->build.feeds) impl_->record_order[entry.second.first][entry.second.second] = entry.first;
 }
 
 void Model::records_seen(const std::vector<RecordSeen>& seen) { impl_->records_seen(seen); }

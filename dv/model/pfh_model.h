@@ -286,14 +286,19 @@ class Model {
   void record_left(unsigned feed, int kind = -1);
 
   // Sources (line, or kSourceRecovery) and ingress times of every packet
-  // that has a record among the block's output, and the feed and first unit
-  // of every gap or abandoned-gap record of cause quota. How far a drain has
-  // got decides whether the block stores an in-order packet with a frame
-  // error or emits it behind the drain, and whether the drain's blocks still
-  // count against HIGH_WATER and QUOTA. Given these sets before the replay,
-  // the model follows the block's choice there. Needs follow_record_output.
+  // that has a record among the block's output, the feed and first unit of
+  // every gap or abandoned-gap record of cause quota, for each of these the
+  // packet whose record comes last before it in the feed's output, and the
+  // feed and position of each packet's first record in the block's output. How
+  // far a drain has got decides whether the block stores an in-order packet
+  // with a frame error or emits it behind the drain, and whether the drain's
+  // blocks still count against HIGH_WATER and QUOTA. Given these sets before
+  // the replay, the model follows the block's choice there. Needs
+  // follow_record_output.
   void packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
-                    const std::set<std::pair<unsigned, uint64_t>>& quota = {});
+                    const std::set<std::pair<unsigned, uint64_t>>& quota = {},
+                    const std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>>& quota_after = {},
+                    const std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>>& first_record = {});
 
   // Records of the block's output that came from a packet, in output order.
   // Where the specification leaves the order of two copies of one unit free,

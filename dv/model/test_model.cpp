@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstring>
 #include <limits>
+#include <map>
 #include <set>
 #include <string>
 #include <vector>
@@ -2432,6 +2433,8 @@ void run_drain_frame_error(int seen_variant) {
   for (unsigned k = 0; k < 4; ++k) send(model, 0, 102 + k, 1, 1100 + 100 * k);
   send(model, 1, 101, 1, 2000);
   send(model, 0, 106, 1, 2100, true);
+  model.advance_to(2200);
+  for (size_t k = model.records(0).size(); k > 0; --k) model.record_left(0);
   send(model, 1, 106, 1, 2300);
   model.advance_to(3000);
 
@@ -2475,6 +2478,168 @@ void test_redecision_window() {
   check(!model.reg_predictable(duplicates), "counters unknown within 64 cycles of the last record");
   model.advance_to(1100 + 66);
   check(model.reg_predictable(duplicates), "counters known 64 cycles after the last record");
+}
+
+// A short end taken after the next in-order header, or before it
+
+void run_late_short_end(bool next_seen) {
+  std::string name = std::string("late short end, next packet ") + (next_seen ? "stored" : "discarded");
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  std::set<std::pair<unsigned, uint64_t>> seen = {{0, 0x1000 + 1000}, {1, 0x1000 + 1300}, {1, 0x1000 + 1330}};
+  if (next_seen) seen.insert({0, 0x1000 + 1011});
+  model.packets_seen(seen);
+  configure(model, 0, 1000, 5000);
+
+  // A's 100 errs after releasing 100 to 102, and A's 105 completes its header before those records leave
+  send(model, 0, 100, 5, 1000, true);
+  send(model, 0, 105, 2, 1011);
+  model.advance_to(1100);
+  for (unsigned k = 0; k < 4; ++k) model.record_left(0);
+  send(model, 1, 100, 5, 1300);
+  send(model, 1, 105, 2, 1330);
+  model.advance_to(3000);
+
+  std::vector<unsigned> sources;
+  for (const pfh::Record& record : model.records(0))
+    if (record.kind() == PFH_KIND_MESSAGE) sources.push_back(record.source());
+  std::vector<unsigned> expected = {0, 0, 0, 1, 1, next_seen ? 0u : 1u, next_seen ? 0u : 1u};
+  check(sources == expected, name + ": sources of units 100 to 106");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], next_seen ? 1 : 0, name + ": B's 105 a duplicate");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, name + ": no gap record");
+  check_value(model.warnings().size(), 0, name + ": no warning");
+}
+
+void test_late_short_end() {
+  std::printf("late short end\n");
+  run_late_short_end(false);
+  run_late_short_end(true);
+}
+
+// A quota declaration that the block placed after a later out-of-order fill
+
+void run_quota_after(bool after_fill) {
+  std::string name = std::string("quota declared ") + (after_fill ? "after the fill" : "at once");
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  std::set<std::pair<unsigned, uint64_t>> seen = {{pfh::kSourceRecovery, 0x1000 + 1900}};
+  std::pair<unsigned, uint64_t> ahead = after_fill ? std::make_pair(pfh::kSourceRecovery, uint64_t(0x1000 + 1900))
+                                                   : std::make_pair(0u, uint64_t(0x1000 + 1300));
+  model.packets_seen(seen, {{0, 127}}, {{{0, 127}, ahead}});
+  Options options;
+  options.quota = 20;
+  options.high_water = 10;
+  configure(model, PFH_FEED_CTRL_PUBLISH, 500, 5000, options);
+
+  // Unit 101 lost and published at its hold deadline, so 102 to 126 drain and their records stay out
+  send(model, 0, 100, 1, 1000);
+  for (unsigned k = 0; k < 5; ++k) send(model, 0, 102 + 5 * k, 5, 1100 + 50 * k);
+
+  // 127 to 132 lost, and the drained blocks may still count when 138 and 143 are stored
+  send(model, 0, 133, 5, 1800);
+  send(model, 0, 138, 5, 1850);
+  recover(model, 101, 1, 1900);
+  send(model, 0, 143, 5, 2000);
+  model.advance_to(4000);
+
+  int quota_at = -1, fill_at = -1, index = 0;
+  unsigned gaps = 0;
+  for (const pfh::Record& record : model.records(0)) {
+    if (record.kind() == PFH_KIND_GAP && record.index() == PFH_CAUSE_QUOTA && record.sequence() == 127) quota_at = index;
+    if (record.source() == PFH_SOURCE_RECOVERY) fill_at = index;
+    gaps += record.kind() == PFH_KIND_GAP;
+    ++index;
+  }
+  check(quota_at >= 0 && fill_at >= 0, name + ": quota gap record and recovered fill present");
+  check(after_fill ? quota_at > fill_at : quota_at < fill_at, name + ": quota gap record placed as in the block");
+  check_value(gaps, 2, name + ": gap records");
+}
+
+void test_quota_after() {
+  std::printf("quota declared after a fill\n");
+  run_quota_after(false);
+  run_quota_after(true);
+}
+
+// An early session end that the block took before the next old-session packet
+
+void run_early_end_in_block(bool next_seen) {
+  std::string name = std::string("early session end, next old packet ") + (next_seen ? "emitted" : "late");
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  std::set<std::pair<unsigned, uint64_t>> seen = {{0, 0x1000 + 1000}, {1, 0x1000 + 1005}};
+  if (next_seen) seen.insert({0, 0x1000 + 1020});
+  model.packets_seen(seen);
+  Options options;
+  options.session = true;
+  configure(model, 0, 3000, 6000, options);
+
+  // Session 2 starts on B while A's 100 to 104 are in flight, and A's 105 follows in session 1
+  send(model, 0, 100, 5, 1000, false, 1);
+  send(model, 1, 7, 2, 1005, false, 2);
+  send(model, 0, 105, 2, 1020, false, 1);
+  model.advance_to(1100);
+  for (unsigned k = 0; k < 12; ++k) model.record_left(0);
+  model.advance_to(3000);
+
+  std::vector<unsigned> kinds;
+  for (const pfh::Record& record : model.records(0)) kinds.push_back(record.kind());
+  std::vector<unsigned> expected(5, PFH_KIND_MESSAGE);
+  if (next_seen) expected.insert(expected.end(), 2, PFH_KIND_MESSAGE);
+  expected.push_back(PFH_KIND_SESSION);
+  expected.insert(expected.end(), 2, PFH_KIND_MESSAGE);
+  check(kinds == expected, name + ": records");
+  check_value(model.feed_counters(0)[PFH_CNT_LATE], next_seen ? 0 : 1, name + ": late copies");
+  check_value(model.session(0), 2, name + ": new session current");
+}
+
+void test_early_end_in_block() {
+  std::printf("early session end in the block\n");
+  run_early_end_in_block(false);
+  run_early_end_in_block(true);
+}
+
+// A fill of the oldest gap that the block ended after a later out-of-order fill
+
+void run_fill_end(bool fill_first) {
+  std::string name = std::string("fill end ") + (fill_first ? "before" : "after") + " the recovered fill";
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  std::pair<unsigned, uint64_t> recovered = {pfh::kSourceRecovery, 0x1000 + 1915};
+  std::vector<std::pair<unsigned, uint64_t>> order = {{0, 0x1000 + 1000}, {0, 0x1000 + 1100}, {0, 0x1000 + 1700},
+                                                      {1, 0x1000 + 1900}, {0, 0x1000 + 1800}};
+  order.insert(order.begin() + (fill_first ? 5 : 4), recovered);
+  std::set<std::pair<unsigned, uint64_t>> seen(order.begin(), order.end());
+  std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>> first_record;
+  for (size_t k = 0; k < order.size(); ++k) first_record[order[k]] = {0, k};
+  model.packets_seen(seen, {}, {}, first_record);
+  configure(model, PFH_FEED_CTRL_PUBLISH, 500, 5000);
+
+  // Unit 101 is published at its hold deadline, then 104 lost on A is filled by B while 105 is held
+  send(model, 0, 100, 1, 1000);
+  send(model, 0, 102, 1, 1100);
+  model.advance_to(1650);
+  send(model, 0, 103, 1, 1700);
+  send(model, 0, 105, 1, 1800);
+  send(model, 1, 104, 1, 1900);
+  recover(model, 101, 1, 1915);
+  model.advance_to(2000);
+  for (size_t k = model.records(0).size(); k > 0; --k) model.record_left(0);
+  model.advance_to(3000);
+
+  std::vector<uint64_t> units;
+  for (const pfh::Record& record : model.records(0))
+    if (record.kind() == PFH_KIND_MESSAGE) units.push_back(record.sequence());
+  std::vector<uint64_t> expected = {100, 102, 103, 104};
+  if (fill_first) expected.insert(expected.end(), {105, 101});
+  else expected.insert(expected.end(), {101, 105});
+  check(units == expected, name + ": order of the drained unit and the recovered one");
+}
+
+void test_fill_end() {
+  std::printf("fill end\n");
+  run_fill_end(true);
+  run_fill_end(false);
 }
 
 // Session change while the fill of the oldest gap is in flight
@@ -2556,6 +2721,10 @@ int main() {
   test_drain_frame_error();
   test_session_during_fill();
   test_redecision_window();
+  test_late_short_end();
+  test_quota_after();
+  test_early_end_in_block();
+  test_fill_end();
   for (uint32_t seed = 1; seed <= 3; ++seed) {
     test_random(seed, 0);
     test_random(seed, PFH_FEED_CTRL_PUBLISH);

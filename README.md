@@ -172,8 +172,9 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-The failing seeds of `loss_random` and `lag_drain_loss` are the only
-tests on the known-issue list of the top-level suite. Each row names the kinds of failure it excuses
+Thirteen seeds of `loss_random` (all of the large build) and
+`lag_drain_loss` are the only tests on the known-issue list of the
+top-level suite. Each row names the kinds of failure it excuses
 (records or requests of a named feed, register reads, an assertion, an
 abort), and a listed test that fails in any other way fails the run. The
 known-issue lists of both unit testbenches are empty.
@@ -191,8 +192,9 @@ Faults and gaps that the `loss_random` seeds show:
   started at its port, which covers copies whose headers complete close
   together. Copies several hundred cycles apart, whose younger copy starts
   after the older one is decided, are still compared in header order and
-  fail. Small seed 39 shows the same symptom with copies 1,739 cycles
-  apart and no such condition, and its cause is not placed.
+  fail (large 19 and 38). Recovered runs against line packets (large 3,
+  24 and 35) differ in the same way where the earlier packet's source may
+  have held four verdicts.
 - A fill of the oldest gap that is not published is emitted even while a
   held run drains, as the specification says, so it keeps its line FIFO
   space until the drain has ended. At full line rate on the large build the
@@ -205,14 +207,13 @@ Faults and gaps that the `loss_random` seeds show:
 - After a reset with `FIRST_SEEN` set, a recovered packet of an earlier
   session starts a session change whose new session begins at `FIRST_SEQ`
   instead of the packet's sequence.
-- A few seeds (large 4, 15, 16 and 21) send a recovery request for a gap of
+- A few seeds (large 4, 15 and 21) send a recovery request for a gap of
   a new session that the model does not send. The block opens such a gap at
   its decision while the session change is pending and requests it after
   the change, and the specification does not say when the timers of a
   pending session's gaps run. The cause is not placed further.
-- A few copies of old-session units decided around an early session end
-  (large 17, 18 and 23) still count differently from the model outside the
-  window in which the test accepts either count, and are not placed.
+- In large seeds 10, 13 and 27 the block emits a unit in order where the
+  model emits it with the out-of-order flag. The cause is not placed.
 
 Faults found by reasoning or by a test that still passes:
 
@@ -288,10 +289,13 @@ Faults found by reasoning or by a test that still passes:
   older gap's gap record (cause hold expiry) then waits for the new gap's
   hold deadline, beyond the 64-cycle bound of the specification. This was
   found by reading the RTL and is not tested.
-- The decoder tests a first frame after reset with an empty payload, or a
-  short header on a feed left unwritten, only through the decoder
-  checker's `a_held_in_packet` and `reset_traffic`. No directed test sends
-  those frames.
+- Where the specification leaves open when a short packet's end reaches
+  the tracker or when drained blocks cross the quota mark, the reference
+  model takes the moment from the block's records: a fill's end from the
+  packet records placed between the fill and its drain, and a quota
+  declaration from the packet record placed last before its gap record.
+  Gap records placed by deadlines in those windows are not used, so a
+  block order that only they explain still fails against the model.
 - The simulation models of the memory macros drive unknown read data in
   every cycle without a read. Verilator turns each such value into one
   random value for the whole run, so a unit that relied on held read data

@@ -142,8 +142,9 @@ printed by the tests themselves in `make test`.
 | Engine latency, isolated message and at full load | 10 and 12 cycles | | 12 | `make test-unit-fx` (`performance`) |
 | Store writer and reader | 16 bytes a cycle each | 16 bytes a cycle each | 16 | `make test-unit-store` (`throughput`) |
 | Microwords a message (formats 1, 2, 3) | 1.35, 1.27, 2.00 | | 3 | `make test` (`microcode`) |
-| Cells of the whole top after synthesis, netlist whole, on the revision before the held-byte header completion, the 64-bit gap compares and the line FIFO's held beat | 1,957,467 | 509,432 | 1,000,000 (large), 300,000 (small) | `make synth` (synthesis step), `make synth SYN_BUILD=small` |
-| Small top after the floorplan step, WC setup slack with the former port budgets | | +174 ps | ≥ 0 | `make synth SYN_BUILD=small` |
+| Cells of the whole large top after synthesis, netlist whole, on the revision before the held-byte header completion, the 64-bit gap compares and the line FIFO's held beat | 1,957,467 | | 1,000,000 | `make synth` (synthesis step) |
+| Cells of the whole small top after synthesis, netlist whole | | 525,319 | 300,000 | `make synth SYN_BUILD=small` |
+| Small top after the floorplan step, WC setup slack (all paths / register to register) | | −575 ps / +116 ps | ≥ 0 | `make synth SYN_BUILD=small` |
 | Ingress filter after routing, WC setup / BC hold slack, before its split | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
 | Request output after routing, WC setup / BC hold slack | +235 ps / +22 ps | | ≥ 0 | `make pnr-pfh_req_out` |
 | Protocol model states (messages, pipeline) | 20,643, 921,400 | | no error | `make model` |
@@ -349,20 +350,19 @@ Open design work:
 - A verdict reaches the line FIFO 6 cycles after its header completes,
   against 4 in the latency budget, although the end-to-end latency meets
   its target. The tracker takes 5 of them.
-- The small build's whole top, synthesized on the revision before the
-  header completion from held bytes, the 64-bit gap compares and the line
-  FIFO's held beat, has 509,432 cells, 61,064 flops and 97 macros, and met
-  425 MHz after the floorplan step by 174 ps at the WC corner
-  (`make synth SYN_BUILD=small`, with the port budgets of 706 ps that the
-  SDC held then). 396 endpoints have less than the 10% margin, the worst
-  being the engine's microcode macro address pins, which one gate drives
-  without a buffer. The top was not synthesized again after those changes.
+- The small build's whole top has 525,319 cells, 61,436 flops and 97
+  macros, every unit instance whole (`make synth SYN_BUILD=small`). After
+  the floorplan step its worst setup slack at the WC corner is −575 ps, on
+  the one failing endpoint, `s_rcv_tkeep` through the recovery ingress to
+  `s_rcv_tready`. Its worst register-to-register path has +116 ps, from the
+  gap table into the framer's walker, 424 endpoints have less than the 10%
+  margin, and the BC hold slack with the clock still ideal is −6 ps.
 - The unit port budgets now split the period between a driver and its
   receiver (see `syn/README.rst`). Against them, the tracker with its gap
   controller misses by up to 355 ps (the decoder's head into its arbiter),
   several parts of the split units miss on ports that pass straight to an
   output, and the recovery ingress drives `s_rcv_tready` from
-  `s_rcv_tkeep` (−694 ps in the small top). These misses are listed with
+  `s_rcv_tkeep` (−575 ps in the small top after the floorplan step). These misses are listed with
   their figures in `syn/README.rst`. The large build's whole-top timing at
   425 MHz is not measured.
 - The large build's whole top synthesizes to a netlist that the netlist
@@ -372,7 +372,7 @@ Open design work:
   times it ran, so the large top has no slack figure, and its floorplan
   step was not run.
 - The block misses its cell budget: 1,957,467 cells for the large top
-  against 1,000,000, and 509,432 for the small top against 300,000. Ten
+  against 1,000,000, and 525,319 for the small top against 300,000. Ten
   units stay above their budgets in `syn/README.rst`, and the engine, the
   tracker with its gap controller, the store and the dispatch stay above
   the 60,000 cells of a unit laid out whole, so `make pnr` lays them out

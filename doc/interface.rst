@@ -500,9 +500,11 @@ they rejoin (see `End of an emitted packet`_).
 A deadline acts between 0 and 64 cycles after it falls due. This holds for
 the hold and abandon deadlines and for the end of a session change. Under
 the stall policy an abandon deadline falls due only once no gap lies in
-front of its gap, because its gap record must not pass a unit that is still
-missing. An
-action that issues a gap record or moves ``P`` past a gap (every action but
+front of its gap, and under publish-through a hold deadline falls due only
+once no unpublished gap lies in front of its gap, because a gap record must
+not pass a unit that is still missing. The recovery request of a hold
+deadline is sent at the deadline itself, whatever lies in front. An action
+that issues a gap record or moves ``P`` past a gap (every action but
 a recovery request under the stall policy) may in addition wait until every
 packet of the feed that was emitted before the deadline fell due has ended,
 and then acts within 64 cycles. A packet has ended by the cycle in which its
@@ -517,7 +519,10 @@ every packet at least 128 cycles away from a deadline it wants to race.
 Under publish-through a hold deadline also sends its recovery request, so it
 falls due only once the request queue of four entries has room. A gap
 published early by a quota declaration still sends its request at its own
-hold deadline, and always before its abandoned-gap record.
+hold deadline, and always before its abandoned-gap record. Under the stall
+policy a gap likewise sends its request before its gap record, so its
+abandon deadline falls due only once that request has been queued, and a
+host that holds ``m_req_tready`` low also holds back the gap record.
 
 On the hold deadline a recovery request for the gap's units is queued.
 What follows depends on the feed's policy.
@@ -579,9 +584,10 @@ requested before. That request is queued when the tracker takes the
 give-back, so it can leave after the requests of gaps that expired later.
 Under the stall policy, if the abandon deadline has passed as well, the gap
 is given up right after its request, and a copy that waits for the units is
-dropped as late. If no gap of the current session is left unpublished, no
-gap is opened for the units until the next packet beyond them is decided,
-and that gap is a 17th gap.
+dropped as late. If no gap of the current session is left unpublished, the
+units are treated like units never seen. No gap is opened for them until
+the next packet beyond them is decided, and that gap is a 17th gap, and a
+session change that falls due before then ends without them.
 
 A declaration that issues a gap record, or that moves ``P`` past a gap,
 waits until no emitted unit of the feed is still in flight, so a later

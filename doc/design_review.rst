@@ -737,8 +737,8 @@ after it was built by working cases through the RTL, with these findings.
    * - Stall policy, the joined gap's abandon deadline has passed too. The
        gap is requested and then given up at once, so a copy that waits for
        the units is dropped as late. With the request queue full, the gap
-       is given up without the request.
+       was given up without the request.
      - Minor
-     - The specification states the first outcome. The second is the stall
-       policy's abandon without a request, which the README lists.
+     - The specification states the first outcome. The abandon deadline
+       of an open gap now waits until its request has been queued.
      - Not covered. Worked through the RTL only.

@@ -56,8 +56,10 @@ module pfh_seq_event
     due_t due;
     due.session_end_due = session_ending || (pending && (gap_boundary_due || (count == '0)));
     due.session_end_ready = (count == '0) || (gap_state[0] != GAP_FILLING);
+    // Give up only a requested gap. An open gap at its abandon deadline has passed its hold
+    // deadline too and still owes its request, which waits for room in the request queue.
     due.head_abandon_due = (policy == POLICY_STALL) && valid &&
-        (gap_state[index] != GAP_FILLING) && gap_abandon_due[index];
+        (gap_state[index] == GAP_REQUESTED) && gap_abandon_due[index];
     due.head_publish_due = (policy == POLICY_PUBLISH) && valid && gap_hold_due[index] &&
         ((gap_state[index] == GAP_REQUESTED) || ((gap_state[index] == GAP_OPEN) && gap_req_room));
     return due;

@@ -280,11 +280,6 @@ Faults found by reasoning or by a test that still passes:
 - A published gap that still owes its recovery request keeps its
   abandoned-gap record until the request queue has room, so a host that
   holds `m_req_tready` low also holds back that record.
-- Under the stall policy, a gap whose hold deadline falls due while the
-  request queue is full can reach its abandon deadline and be given up
-  before its request is sent, so a host that holds `m_req_tready` low for
-  the whole window gets no request for it. This was found by reading the
-  RTL and is not tested.
 - Under publish-through, units given back in front of a gap that is
   requested but not yet published form a gap with fresh deadlines. The
   older gap's gap record (cause hold expiry) then waits for the new gap's

@@ -280,6 +280,16 @@ Faults found by reasoning or by a test that still passes:
 - A published gap that still owes its recovery request keeps its
   abandoned-gap record until the request queue has room, so a host that
   holds `m_req_tready` low also holds back that record.
+- Gap deadlines are 32-bit cycle stamps compared serially, so a deadline
+  that has waited 2^31 cycles (about 5 s) reads as not due for the next
+  2^31 cycles. A gap that owes its request while the host holds
+  `m_req_tready` low that long can then wait up to another 2^31 cycles
+  after the host lets go. This was found by reading the RTL and is not
+  tested.
+- Under the stall policy, a 17th gap, a quota declaration or a session end
+  gives up the oldest gap even while its request still waits for room in
+  the request queue, so the host gets no request for those units. This was
+  found by reading the RTL and is not tested.
 - Under publish-through, units given back in front of a gap that is
   requested but not yet published form a gap with fresh deadlines. The
   older gap's gap record (cause hold expiry) then waits for the new gap's
@@ -305,8 +315,9 @@ Faults found by reasoning or by a test that still passes:
   order of other packets of two sources is still taken in header order.
 - The reference model follows the block's order of a gap record against a
   decision only within 64 cycles of decision slack, narrowed by the gap's
-  request. The specification allows more in three places: a hold deadline
-  under publish-through that waits for room in the request queue, a gap of
+  request. The specification allows more in three places: a deadline
+  that waits for room in the request queue (a hold deadline under
+  publish-through or an abandon deadline under the stall policy), a gap of
   given-back units whose deadlines start when the tracker takes the
   give-back, and a deferred copy decided again after its packet has ended
   in the block. An order that only these allow still fails against the

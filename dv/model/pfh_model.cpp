@@ -2068,6 +2068,17 @@ struct Model::Impl {
     return !regs[f].publish() && index > 0;
   }
 
+  // Under publish-through a hold deadline sends its request at once but issues its gap record
+  // only once no unpublished gap lies in front, for the same reason. The gap being filled counts.
+  bool hold_records(unsigned f, size_t index) const {
+    const FeedState& fs = feeds[f];
+    if (!regs[f].publish() || fs.gaps[index].published || filling(fs)) return false;
+    for (size_t i = 0; i < index; ++i) {
+      if (!fs.gaps[i].published) return false;
+    }
+    return true;
+  }
+
   Deadline next_deadline(unsigned f) const {
     const FeedState& fs = feeds[f];
     Deadline best;
@@ -2078,7 +2089,7 @@ struct Model::Impl {
     for (size_t i = 0; i < fs.gaps.size(); ++i) {
       const Gap& gap = fs.gaps[i];
       bool declares = !gap.published && wait;
-      if (!gap.requested && gap.hold_at < best.cycle && !(declares && regs[f].publish()))
+      if (gap.hold_at < best.cycle && (!gap.requested || hold_records(f, i)))
         best = Deadline{gap.hold_at, 0, i};
       if (gap.abandon_at < best.cycle && !declares && !abandon_waits(f, i)) best = Deadline{gap.abandon_at, 1, i};
     }
@@ -2095,9 +2106,9 @@ struct Model::Impl {
     }
     Gap& gap = fs.gaps[deadline.gap];
     if (deadline.kind == 0) {
+      if (!gap.requested) requests[f].push_back(Request{f, fs.session, gap.start, gap.end - gap.start});
       gap.requested = true;
-      requests[f].push_back(Request{f, fs.session, gap.start, gap.end - gap.start});
-      if (regs[f].publish() && !gap.published) {
+      if (hold_records(f, deadline.gap)) {
         gap_record(f, gap, PFH_CAUSE_HOLD_EXPIRY);
         gap.published = true;
         settle(f);
@@ -2149,7 +2160,7 @@ struct Model::Impl {
 
   bool follows_block(unsigned f, const Deadline& deadline) const {
     if (f >= seen_order.size() || !seen_order[f].known || deadline.kind == 2) return false;
-    return deadline.kind == 1 || (regs[f].publish() && !feeds[f].gaps[deadline.gap].published);
+    return deadline.kind == 1 || hold_records(f, deadline.gap);
   }
 
   // Latest cycle at which the block's deadline can fall due

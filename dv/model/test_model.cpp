@@ -736,6 +736,53 @@ void test_stall_abandon_behind() {
   check_value(model.next_sequence(0), 116, "stall abandon: P past both gaps");
 }
 
+// Under publish-through a gap record waits while an unpublished gap lies in front of its gap
+
+void test_publish_front(bool requested_first) {
+  std::string name = requested_first ? "publish front, requested before the short end"
+                                     : "publish front, short end before the request";
+  std::printf("%s\n", name.c_str());
+  pfh::Model model(pfh::Build::small());
+  configure(model, PFH_FEED_CTRL_PUBLISH, 1500, 20000);
+
+  // Emit 100 to 109 in order with the last beat held back and a frame error on it
+  std::vector<uint8_t> bytes = frame(payload(100, messages(100, 10)));
+  std::vector<uint64_t> cycles = beats(bytes.size(), 1000);
+  uint64_t ended = requested_first ? 3000 : 2000;
+  cycles.back() = ended;
+  model.line_frame(0, bytes, cycles, true, 0x1000 + 1000);
+
+  // Open the gap 110 to 119 with the store decision of 120 and 121 on line 1
+  send(model, 1, 120, 2, 1200);
+  uint64_t opened = 1200 + 8;
+
+  // Check that the old gap is requested at its own hold deadline and not published
+  model.advance_to(opened + 1500 + pfh::kRaceGuard);
+  check(model.requests(0).size() == 1 && model.requests(0).front() == pfh::Request{0, 0, 110, 10},
+        name + ": old gap requested at its hold deadline");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, name + ": no gap record at the old gap's deadline");
+
+  // Check that both gap records wait for the hold deadline of the given-back units
+  model.advance_to(ended + 1500 - pfh::kRaceGuard);
+  check_value(model.open_gaps(0), 2, name + ": given-back units in front of the old gap");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, name + ": no gap record before the front gap's deadline");
+  model.advance_to(ended + 1500 + pfh::kRaceGuard);
+  std::vector<pfh::Record> expected;
+  for (unsigned i = 0; i < 8; ++i) expected.push_back(expected_message(0, 100 + i, i, 1000));
+  pfh::Record error = expected_error(0, PFH_CAUSE_FRAME_ERROR, 108, 1000, 100, 8);
+  error.set_flags(PFH_FLAG_FRAME_ERROR);
+  expected.push_back(error);
+  expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, 108, 2));
+  expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, 110, 10));
+  expected.push_back(expected_message(1, 120, 0, 1200));
+  expected.push_back(expected_message(1, 121, 1, 1200));
+  expect_records(model, expected, name + ": records in unit order");
+  check(model.requests(0).size() == 2 && model.requests(0).back() == pfh::Request{0, 0, 108, 2},
+        name + ": given-back units requested at their own deadline");
+  check_value(model.next_sequence(0), 122, name + ": P past both gaps");
+  check(model.warnings().empty(), name + ": no timing warning");
+}
+
 // Framing faults and engine errors
 
 void test_framing() {
@@ -2683,6 +2730,7 @@ int main() {
   test_gap(PFH_FEED_CTRL_PUBLISH, false);
   test_short_fills();
   test_stall_abandon_behind();
+  test_publish_front(false);
   test_deadline_window();
   test_framing();
   test_feed_packets();

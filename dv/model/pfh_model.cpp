@@ -2072,11 +2072,22 @@ struct Model::Impl {
   // only once no unpublished gap lies in front, for the same reason. The gap being filled counts.
   bool hold_records(unsigned f, size_t index) const {
     const FeedState& fs = feeds[f];
-    if (!regs[f].publish() || fs.gaps[index].published || filling(fs)) return false;
+    if (!regs[f].publish() || fs.gaps[index].published || filling(fs) || short_end_ahead(fs)) return false;
     for (size_t i = 0; i < index; ++i) {
       if (!fs.gaps[i].published) return false;
     }
     return true;
+  }
+
+  // A declaration waits until no emitted unit of the feed is in flight. Take the wait only for an
+  // in-order packet that will end short, because every other end leaves the same records as a
+  // declaration at the deadline, and the units it gives back then lie in front of every gap.
+  bool short_end_ahead(const FeedState& fs) const {
+    for (const OutItem& item : fs.out) {
+      if (!item.is_packet || item.drained || item.out_of_order) continue;
+      if (item.ending ? item.gives_back : item.packet->frame_error) return true;
+    }
+    return false;
   }
 
   Deadline next_deadline(unsigned f) const {
@@ -2086,9 +2097,10 @@ struct Model::Impl {
     // A declaration waits for the fill of the oldest gap to end, a request or a published gap's
     // abandon does not
     bool wait = filling(fs);
+    bool short_end = short_end_ahead(fs);
     for (size_t i = 0; i < fs.gaps.size(); ++i) {
       const Gap& gap = fs.gaps[i];
-      bool declares = !gap.published && wait;
+      bool declares = !gap.published && (wait || short_end);
       if (gap.hold_at < best.cycle && (!gap.requested || hold_records(f, i)))
         best = Deadline{gap.hold_at, 0, i};
       if (gap.abandon_at < best.cycle && !declares && !abandon_waits(f, i)) best = Deadline{gap.abandon_at, 1, i};
@@ -2133,6 +2145,13 @@ struct Model::Impl {
     bool racing = near(fs.last_deadline) || (fs.changing && near(fs.change_deadline));
     for (const Gap& gap : fs.gaps) {
       if ((!gap.requested && near(gap.hold_at)) || near(gap.abandon_at)) racing = true;
+    }
+
+    // Flag a decision while a due declaration waits for a short end, because the block holds it back
+    bool short_end = short_end_ahead(fs);
+    for (const Gap& gap : fs.gaps) {
+      bool due = (regs[f].publish() && gap.hold_at <= now()) || gap.abandon_at <= now();
+      if (short_end && !gap.published && due) racing = true;
     }
     if (racing) {
       warn("feed " + std::to_string(f) + " packet " + std::to_string(packet.id) +

@@ -2730,6 +2730,7 @@ int main() {
   test_gap(PFH_FEED_CTRL_PUBLISH, false);
   test_short_fills();
   test_stall_abandon_behind();
+  test_publish_front(true);
   test_publish_front(false);
   test_deadline_window();
   test_framing();

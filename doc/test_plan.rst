@@ -592,6 +592,21 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        that would arrive within 250 cycles of the abandon deadline. The gap
        record must still come at the first abandon deadline, within the same
        bound
+   * - ``publish_give_back_front``
+     - Publish-through with the le32 format, a hold of 1,500 and an abandon
+       time of 20,000 cycles, no recovery answers and beats paced back to
+       back. Line A sends units 100 to 103, then 104 to 113 with a frame
+       error and its last beat held back until 800 cycles after the latest
+       cycle at which the hold deadline of the gap 114 to 123 can fall due.
+       Line B sends only 124 to 127, which is stored and opens that gap while
+       A's packet is in flight. The request for 114 to 123 must leave at or
+       after its hold deadline and before A's last beat. Unit 113 is given
+       back in front of the gap, so its request must leave at least a hold
+       time after A's last beat and after the first request. The gap record
+       of 113 must follow the frame error record, the gap record of 114 to
+       123 (cause hold expiry) must follow it and leave no earlier than a
+       hold time after A's last beat, and the records of 124 to 127 must
+       follow both. Line A's 128 to 131 comes once both gaps are published
    * - ``drain_copies``
      - Stall policy with the le32 format and no recovery answers. A loses
        unit 101 and stores twelve packets of 20 messages behind it. B fills
@@ -1380,6 +1395,27 @@ pass in their builds (102 runs), and the model's self-check passes. The
 lint, elab, coverage, formal and mutant targets were not run with these
 changes.
 
+Under publish-through the model sends a hold deadline's request when the
+deadline falls due and holds its gap record while an unpublished gap lies in
+front, and it holds every gap declaration while an in-order packet that will
+end short is in flight. ``publish_give_back_front`` passes in both builds
+with the same timing. The request for 114 to 123 left at cycle 2,436, 16
+cycles after the earliest cycle its hold deadline could fall due and 848
+cycles before line A's last beat. The gap records of 113 and of 114 to 123
+were valid at cycles 4,823 and 4,827, 1,539 and 1,543 cycles after that
+beat. Against the model without these rules the test fails on its records,
+requests and a counter read. With them, ``dv/run_tests.sh`` was run on the
+``tests.list`` lines of ``loss_random`` seeds 1 to 8, ``frame_error_leading``,
+``recovery_stall``, ``recovery_publish``, ``recovery_full``,
+``quota_request``, ``quota_request_recovered``, ``gap_table_stall``,
+``gap_table_publish``, ``drain_deadline``, ``short_fills``,
+``give_back_fill``, the held-mode tests from ``reset_held`` to
+``lag_drain_loss`` and ``publish_give_back_front`` (71 runs). Every test
+that passed before passes, and the three failures (large ``loss_random.3``,
+``loss_random.4`` and ``lag_drain_loss``) are on the known-issue list. The
+model's self-check passes. The rest of ``make test`` and the lint, elab,
+coverage, formal and mutant targets were not run with these changes.
+
 The held-mode corner tests below were run with ``dv/run_tests.sh`` on their
 lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
 ``ooo_framing``, which pass. The rest of ``make test`` was not run with them.
@@ -1478,6 +1514,9 @@ Requirements and review findings
        ``ooo_header_order``, ``recovered_tail_order``
    * - Tolerance of the hold and abandon deadlines
      - ``drain_deadline``, ``short_fills``
+   * - A publish-through gap record behind units given back in front of a
+       requested gap
+     - ``publish_give_back_front`` in both builds
    * - Team formats within 3 microwords per 32-byte message
      - ``microcode``
    * - Latency at full load, four feeds on both lines

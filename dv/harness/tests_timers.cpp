@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <cstdlib>
 
 #include "frame_parse.h"
 #include "tests.h"
@@ -233,10 +234,147 @@ void test_short_fills(Bench &bench) {
   end_checks(bench);
 }
 
+// Units given back in front of a gap that was requested but not yet published under publish-through
+void test_publish_give_back_front(Bench &bench) {
+  const unsigned line_a = 0;
+  const unsigned line_b = 1;
+  const uint32_t hold = 1500;
+  const uint32_t abandon = 20000;
+  bench.reset();
+  if (!bench.load_case("publish_give_back_front")) return;
+  bench.note("configuring feed 0 under publish-through, hold " + std::to_string(hold));
+  if (!bench.standard_setup(PFH_FEED_CTRL_PUBLISH, hold, abandon)) return;
+  bench.server.settings.enabled = false;
+  auto param = [&](const char *name) {
+    auto found = bench.case_params.find(name);
+    if (found == bench.case_params.end()) bench.abort_test(std::string("case parameter ") + name + " is missing");
+    return strtoull(found->second.c_str(), nullptr, 0);
+  };
+  const uint64_t short_first = param("short_first");
+  const uint64_t given_back = param("given_back");
+  const uint64_t gap_first = param("gap_first");
+  const uint64_t gap_end = param("gap_end");
+
+  // Pace the lines well above line rate, so that beats follow each other unless paused
+  MacSettings pacing;
+  pacing.gbps = 200.0;
+  for (auto &mac : bench.macs) mac->load({}, pacing, bench.cycle());
+  const auto &frames_a = bench.case_lines.at(line_a);
+  const auto &frames_b = bench.case_lines.at(line_b);
+
+  // Send the short packet on line A with its last beat held back past the gap's hold deadline.
+  // Line B's packet behind the lost range is decided while the short packet is in flight.
+  const uint64_t start = bench.cycle() + 16;
+  const uint64_t short_start = start + 300;
+  const uint64_t behind_start = start + 600;
+  const size_t short_beats = (frames_a.at(1).bytes.size() + 7) / 8;
+  const size_t behind_beats = (frames_b.at(0).bytes.size() + 7) / 8;
+  const uint64_t due_latest = behind_start + behind_beats - 1 + kActionSlack + hold;
+  const uint64_t short_last = due_latest + 800;
+  const uint64_t pause = short_last - short_start - (short_beats - 1);
+  bench.note("sending units " + std::to_string(short_first) + " on, the short packet's last beat " +
+             std::to_string(pause) + " cycles late with a frame error");
+  bench.macs[line_a]->append(frames_a.at(0).bytes, start, false);
+  bench.macs[line_a]->append(frames_a.at(1).bytes, short_start, true, {{short_beats - 1, pause}});
+  bench.macs[line_b]->append(frames_b.at(0).bytes, behind_start, false);
+  bench.run_until([&] { return bench.cycle() > short_last + 8; }, short_last + 2000 - bench.cycle(),
+                  "the short packet's last beat");
+
+  // Check the premise at the ports
+  const LineFrame *short_frame = nullptr, *behind_frame = nullptr;
+  for (auto &frame : bench.log.frames) {
+    if (frame.line == line_a && frame.frame_error) short_frame = &frame;
+    if (frame.line == line_b) behind_frame = &frame;
+  }
+  if (!short_frame || !behind_frame) bench.abort_test("the short packet or the packet behind the gap was not sent");
+  const uint64_t short_end = short_frame->beat_cycles.back();
+  const uint64_t decided = behind_frame->beat_cycles.back();
+  printf("  packet behind the gap ended at cycle %" PRIu64 ", gap due from %" PRIu64 " to %" PRIu64
+         ", short packet ended at cycle %" PRIu64 "\n",
+         decided, decided + hold, decided + kActionSlack + hold, short_end);
+  if (short_end != short_last || decided + kActionSlack + hold + 2 * kActionSlack > short_end)
+    bench.fail("the short packet did not end well after the gap's hold deadline, so the case misses its scenario");
+
+  // Send the last packet once the given-back units are due, and let both abandon deadlines pass
+  bench.macs[line_a]->append(frames_a.at(2).bytes, short_end + hold + 1000, false);
+  bench.run_until([&] { return bench.cycle() > short_end + abandon + 2000; }, 2 * abandon, "the abandon deadlines");
+  bench.drain(2000, 400000);
+
+  // Check that the old gap's request left at its own hold deadline, ahead of the short end
+  const RecoveryRequest *old_request = nullptr, *front_request = nullptr;
+  for (auto &request : bench.log.requests) {
+    if (request.feed != 0) continue;
+    if (request.first == gap_first && !old_request) old_request = &request;
+    if (request.first == given_back && !front_request) front_request = &request;
+  }
+  if (!old_request) {
+    bench.fail("no request for units " + std::to_string(gap_first) + " to " + std::to_string(gap_end - 1));
+  } else {
+    printf("  request of the old gap left at cycle %" PRIu64 "\n", old_request->cycle);
+    if (old_request->count != gap_end - gap_first)
+      bench.fail("the old gap's request names " + std::to_string(old_request->count) + " units");
+    if (old_request->cycle < decided + hold) bench.fail("the old gap's request left before its hold deadline");
+    if (old_request->cycle >= short_end)
+      bench.fail("the old gap's request waited for the short packet's end instead of leaving at its hold deadline");
+  }
+  if (!front_request) {
+    bench.fail("no request for the given-back unit " + std::to_string(given_back));
+  } else {
+    printf("  request of the given-back units left at cycle %" PRIu64 "\n", front_request->cycle);
+    if (front_request->count != gap_first - given_back)
+      bench.fail("the given-back units' request names " + std::to_string(front_request->count) + " units");
+    if (front_request->cycle < short_end + hold)
+      bench.fail("the given-back units were requested before a fresh hold time");
+    if (old_request && front_request < old_request)
+      bench.fail("the given-back units were requested before the old gap");
+  }
+
+  // Check that the old gap's record follows the front gap's record, at the front gap's deadline
+  long error_at = -1, front_at = -1, old_at = -1, behind_at = -1;
+  for (size_t i = 0; i < bench.records.size(); ++i) {
+    const Record &record = bench.records[i];
+    if (record.feed() != 0) continue;
+    bool gap = record.kind() == PFH_KIND_GAP && record.index() == PFH_CAUSE_HOLD_EXPIRY;
+    if (record.kind() == PFH_KIND_ERROR && record.index() == PFH_CAUSE_FRAME_ERROR && error_at < 0) error_at = long(i);
+    if (gap && record.sequence() == given_back && front_at < 0) front_at = long(i);
+    if (gap && record.sequence() == gap_first && old_at < 0) old_at = long(i);
+    if (record.kind() == PFH_KIND_MESSAGE && record.sequence() == gap_end && behind_at < 0) behind_at = long(i);
+  }
+  if (error_at < 0 || front_at < 0 || old_at < 0 || behind_at < 0) {
+    bench.fail("missing record: frame error " + std::to_string(error_at) + ", front gap " + std::to_string(front_at) +
+               ", old gap " + std::to_string(old_at) + ", unit " + std::to_string(gap_end) + " " +
+               std::to_string(behind_at));
+  } else {
+    const Record &front = bench.records[size_t(front_at)];
+    const Record &old = bench.records[size_t(old_at)];
+    printf("  front gap record at %ld valid at cycle %" PRIu64 ", old gap record at %ld valid at cycle %" PRIu64 "\n",
+           front_at, front.valid_cycle, old_at, old.valid_cycle);
+    if (front.field64(PFH_REC_BODY) != given_back || front.field64(PFH_REC_BODY + 8) != gap_first - given_back)
+      bench.fail("the front gap record does not name the given-back units: " + front.describe());
+    if (old.field64(PFH_REC_BODY) != gap_first || old.field64(PFH_REC_BODY + 8) != gap_end - gap_first)
+      bench.fail("the old gap record does not name units " + std::to_string(gap_first) + " to " +
+                 std::to_string(gap_end - 1) + ": " + old.describe());
+    if (!(error_at < front_at && front_at < old_at && old_at < behind_at))
+      bench.fail("records out of order: frame error, front gap, old gap and unit " + std::to_string(gap_end) +
+                 " at " + std::to_string(error_at) + ", " + std::to_string(front_at) + ", " + std::to_string(old_at) +
+                 " and " + std::to_string(behind_at));
+    if (old.valid_cycle < short_end + hold)
+      bench.fail("the old gap record left before the given-back units' hold deadline");
+  }
+  end_checks(bench);
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.kind() == PFH_KIND_GAP && r.index() == PFH_CAUSE_HOLD_EXPIRY && r.sequence() == given_back;
+      },
+      "gap record of the given-back units");
+}
+
 const std::vector<TestEntry> &timer_tests() {
   static const std::vector<TestEntry> tests = {
       {"drain_deadline", test_drain_deadline},
       {"short_fills", test_short_fills},
+      {"publish_give_back_front", test_publish_give_back_front},
   };
   return tests;
 }

@@ -239,6 +239,31 @@ def lag_drain_case(out, build, seed, packets=400):
     case.write()
 
 
+def publish_give_back_front_case(out, build, seed):
+    rng = random.Random(seed)
+    case = Case(out, build, "publish_give_back_front")
+    case.params["first_seq"] = 100
+    case.feed(0, "le32")
+
+    # Line A carries 100 to 113, loses 114 to 123 and sends 128 to 131 at the end
+    first = le32_packet(7, 100, [le32_message("a", rng) for _ in range(4)])
+    short = le32_packet(7, 104, [le32_message("a", rng) for _ in range(10)])
+    lost = le32_packet(7, 114, [le32_message("a", rng) for _ in range(10)])
+    last = le32_packet(7, 128, [le32_message("a", rng) for _ in range(4)])
+
+    # Line B carries only 124 to 127, which opens the gap behind the short packet
+    behind = le32_packet(7, 124, [le32_message("a", rng) for _ in range(4)])
+    line_a, line_b = lines_of(build, 0)
+    case.line(line_a, [frame(0, "A", p) for p in (first, short, last)])
+    case.line(line_b, [frame(0, "B", behind)])
+    case.copies[0] = [frame(0, "A", p) for p in (first, short, lost, behind, last)]
+    case.params["short_first"] = 104
+    case.params["given_back"] = 113
+    case.params["gap_first"] = 114
+    case.params["gap_end"] = 124
+    case.write()
+
+
 def write_cases(out, seed):
     for build in ("large", "small"):
         base = seed + (0 if build == "large" else 1000)
@@ -249,5 +274,6 @@ def write_cases(out, seed):
         table_give_back_requested_case(out, build, base + 7)
         session_copy_trim_case(out, build, base + 5)
         lag_drain_case(out, build, base + 7)
+        publish_give_back_front_case(out, build, base + 8)
         if build == "large":
             output_share_case(out, build, base + 2)

@@ -272,9 +272,9 @@ Faults found by reasoning or by a test that still passes:
   seen. They are requested only once a later packet of the feed opens a gap
   for them through the 17th-gap rule, and never when the feed goes quiet.
   When the gaps of a pending session fill the table, the session change can
-  then end with these units given up without any record, and a later copy
-  is dropped as late, although an early session end must wait until
-  nothing of the old session is missing. The reference model keeps a
+  then end without them, so they are given up without any record and a
+  later copy is dropped as late. The specification states this outcome,
+  but it leaves a consumer unaware of the loss. The reference model keeps a
   pending session's gaps out of its table and opens a fresh gap instead.
   This was found by reading the RTL and is not tested.
 - A published gap that still owes its recovery request keeps its
@@ -289,11 +289,6 @@ Faults found by reasoning or by a test that still passes:
 - Under the stall policy, a 17th gap, a quota declaration or a session end
   gives up the oldest gap even while its request still waits for room in
   the request queue, so the host gets no request for those units. This was
-  found by reading the RTL and is not tested.
-- Under publish-through, units given back in front of a gap that is
-  requested but not yet published form a gap with fresh deadlines. The
-  older gap's gap record (cause hold expiry) then waits for the new gap's
-  hold deadline, beyond the 64-cycle bound of the specification. This was
   found by reading the RTL and is not tested.
 - Where the specification leaves open when a short packet's end reaches
   the tracker or when drained blocks cross the quota mark, the reference

@@ -28,6 +28,8 @@ constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
 constexpr uint64_t kFlushCyclesPerBlock = 8;
 constexpr uint64_t kFlushCycles = 1000;
 constexpr size_t kVerdictQueue = 4;
+constexpr size_t kRequestQueue = 4;
+constexpr size_t kRequestsWaiting = kRequestQueue + 1;  // the queue and the request at m_req
 constexpr size_t kArrivalsKept = 64;
 constexpr size_t kEmittedKept = 256;
 
@@ -141,6 +143,7 @@ struct Gap {
   uint64_t hold_at = 0;
   uint64_t abandon_at = 0;
   uint64_t order = 0;
+  uint64_t request = 0;  // the feed's requests up to its own since the reset
 };
 
 // Emitted or drained run, kept while the block may not have ended it
@@ -231,6 +234,7 @@ struct FeedState {
   std::deque<std::pair<uint64_t, uint64_t>> remembered;
   unsigned held_blocks = 0;
   uint64_t gap_order = 0;
+  uint64_t requests_made = 0;
 
   std::deque<OutItem> out;
   std::vector<PacketPtr> deferred;
@@ -2068,6 +2072,38 @@ struct Model::Impl {
     return !regs[f].publish() && index > 0;
   }
 
+  // Under the stall policy a gap's request is queued before its gap record. The request queue holds
+  // four entries, and one more request can wait at m_req, so the feed's k-th request is queued no
+  // earlier than the departure of its (k-5)-th and no later than its own first beat. Gives that window
+  // from the block's requests, or zeros.
+  std::pair<uint64_t, uint64_t> request_queued(unsigned f, const Gap& gap) const {
+    if (regs[f].publish() || f >= seen_order.size() || gap.request == 0) return {0, 0};
+    if (seen_order[f].requests.size() <= kRequestsWaiting) return {0, 0};
+    std::vector<const SeenRequest*> sent;
+    for (const SeenRequest& request : seen_order[f].requests)
+      if (request.epoch == epoch) sent.push_back(&request);
+
+    // Find the gap's own request, or count the model's requests where the block sent none
+    size_t position = size_t(gap.request - 1);
+    const SeenRequest* own = nullptr;
+    for (size_t i = 0; i < sent.size(); ++i) {
+      if (sent[i]->last_cycle < gap.hold_at + PFH_REQ_BEATS - 1) continue;
+      if (before(gap.start, sent[i]->first) || !before(gap.start, sent[i]->first + sent[i]->count)) continue;
+      position = i;
+      own = sent[i];
+      break;
+    }
+    if (position < kRequestsWaiting || position - kRequestsWaiting >= sent.size()) return {0, 0};
+    uint64_t room = sent[position - kRequestsWaiting]->last_cycle;
+    uint64_t latest = own ? std::max(room, own->last_cycle - (PFH_REQ_BEATS - 1)) : room + kDeadlineSlack;
+    return {room, latest};
+  }
+
+  // Stall abandon deadline, held back until the gap's request can have been queued
+  uint64_t abandon_due(unsigned f, const Gap& gap) const {
+    return std::max(gap.abandon_at, request_queued(f, gap).first);
+  }
+
   Deadline next_deadline(unsigned f) const {
     const FeedState& fs = feeds[f];
     Deadline best;
@@ -2080,7 +2116,8 @@ struct Model::Impl {
       bool declares = !gap.published && wait;
       if (!gap.requested && gap.hold_at < best.cycle && !(declares && regs[f].publish()))
         best = Deadline{gap.hold_at, 0, i};
-      if (gap.abandon_at < best.cycle && !declares && !abandon_waits(f, i)) best = Deadline{gap.abandon_at, 1, i};
+      uint64_t abandon = abandon_due(f, gap);
+      if (abandon < best.cycle && !declares && !abandon_waits(f, i)) best = Deadline{abandon, 1, i};
     }
     if (fs.changing && fs.change_deadline < best.cycle && !wait) best = Deadline{fs.change_deadline, 2, 0};
     return best;
@@ -2096,6 +2133,7 @@ struct Model::Impl {
     Gap& gap = fs.gaps[deadline.gap];
     if (deadline.kind == 0) {
       gap.requested = true;
+      gap.request = ++fs.requests_made;
       requests[f].push_back(Request{f, fs.session, gap.start, gap.end - gap.start});
       if (regs[f].publish() && !gap.published) {
         gap_record(f, gap, PFH_CAUSE_HOLD_EXPIRY);
@@ -2121,7 +2159,7 @@ struct Model::Impl {
     };
     bool racing = near(fs.last_deadline) || (fs.changing && near(fs.change_deadline));
     for (const Gap& gap : fs.gaps) {
-      if ((!gap.requested && near(gap.hold_at)) || near(gap.abandon_at)) racing = true;
+      if ((!gap.requested && near(gap.hold_at)) || near(abandon_due(f, gap))) racing = true;
     }
     if (racing) {
       warn("feed " + std::to_string(f) + " packet " + std::to_string(packet.id) +
@@ -2162,6 +2200,8 @@ struct Model::Impl {
       slack = std::min(slack, request.last_cycle - (PFH_REQ_BEATS - 1) - gap.hold_at);
       break;
     }
+    if (deadline.kind == 1 && deadline.cycle > gap.abandon_at)
+      return std::max(gap.abandon_at + slack, request_queued(f, gap).second);
     return deadline.cycle + slack;
   }
 

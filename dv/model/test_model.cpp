@@ -736,6 +736,46 @@ void test_stall_abandon_behind() {
   check_value(model.next_sequence(0), 116, "stall abandon: P past both gaps");
 }
 
+// Under the stall policy an abandon deadline waits until its gap's request has been queued
+void test_stall_abandon_request() {
+  std::printf("stall abandon after the request\n");
+  const uint64_t ready = 6000;  // m_req_tready rises
+  for (bool held : {true, false}) {
+    std::string name = held ? "request queue full: " : "request queue free: ";
+    for (bool copy : {false, true}) {
+      pfh::Model model(pfh::Build::small());
+      configure(model, 0, 1000, 1500);
+
+      // Give the block's requests, one at m_req, four queued and a sixth owed until the first leaves
+      std::vector<pfh::SeenRequest> sent;
+      for (uint64_t i = 0; i < 6; ++i) {
+        uint64_t last = held ? ready + 3 + 4 * i : 1207 + 200 * i + 1000 + 10;
+        sent.push_back(pfh::SeenRequest{0, 101 + 2 * i, 1, last});
+      }
+      model.requests_seen(0, sent);
+
+      // Lose every odd unit from 101 to 111, with a copy of 111 after its abandon time
+      for (uint64_t i = 0; i < 7; ++i) send(model, 0, 100 + 2 * i, 1, 1000 + 200 * i);
+      if (copy) send(model, 1, 111, 1, 4500);
+      model.advance_to(ready - pfh::kRaceGuard);
+      check_value(model.feed_counters(0)[PFH_CNT_GAPS], held ? 5 : 6,
+                  name + std::string(copy ? "copy, " : "") + "gap records before m_req_tready rises");
+      model.advance_to(ready + 1000);
+      if (!copy) check_value(model.requests(0).size(), 6, name + "a request for every gap");
+
+      std::vector<pfh::Record> expected = {expected_message(0, 100, 0, 1000)};
+      for (uint64_t i = 0; i < 6; ++i) {
+        uint64_t unit = 101 + 2 * i;
+        if (unit == 111 && copy && held) expected.push_back(expected_message(1, 111, 0, 4500));
+        else expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_ABANDON, unit, 1));
+        expected.push_back(expected_message(0, unit + 1, 0, 1200 + 200 * i));
+      }
+      expect_records(model, expected, name + (copy ? "copy of 111 after its abandon time" : "records"));
+      check_value(model.feed_counters(0)[PFH_CNT_LATE], copy && !held ? 1 : 0, name + "late copies");
+    }
+  }
+}
+
 // Framing faults and engine errors
 
 void test_framing() {
@@ -2683,6 +2723,7 @@ int main() {
   test_gap(PFH_FEED_CTRL_PUBLISH, false);
   test_short_fills();
   test_stall_abandon_behind();
+  test_stall_abandon_request();
   test_deadline_window();
   test_framing();
   test_feed_packets();

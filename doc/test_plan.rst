@@ -1007,6 +1007,28 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        outcome as ``seq64_gap`` for its own second gap. In the other two the
        far packet must count as a duplicate of line A, and no request and no
        gap record may follow
+   * - ``abandon_after_request``
+     - The bin64 pair case of 40 packets on feeds 0 and 1 (feed 0 in the
+       small build), under the stall policy with a hold of 2,500 and an
+       abandon time of 3,000 cycles and no recovery answers. Both lines of
+       feed 0 lose frames 3, 7 and so on up to 31 of the case, and those of
+       feed 1 frames 5 to 33 in the same steps, so each feed has eight gaps
+       of one unit. ``m_req_tready`` is low from the start until 3,000 cycles after
+       the last abandon deadline, and the lines must have finished 128
+       cycles before the first one. Each feed must send one request for each
+       gap, in the order of the units. A gap record (cause abandon) must
+       follow the gap's own request, and at its acceptance at ``m_rec`` the
+       feed's request k must have been able to enter the queue, so at least
+       k - 5 of the feed's requests must have left. That counts the four
+       queue entries and one request waiting at ``m_req``, because the
+       specification does not say whether such a request holds an entry.
+       Once ``m_req_tready`` is high, each request must be valid within 64
+       cycles of the latest of the rise, the departure of the request before
+       it and its own hold deadline. Each gap record must be valid no earlier
+       than its abandon deadline and within 104 cycles of the latest of that
+       deadline, the first beat of its own request and the acceptance of the
+       feed's record before it. Records, requests and counters must agree
+       with the model
 
 Random formats
 --------------
@@ -1478,6 +1500,9 @@ Requirements and review findings
        ``ooo_header_order``, ``recovered_tail_order``
    * - Tolerance of the hold and abandon deadlines
      - ``drain_deadline``, ``short_fills``
+   * - A stall gap record held back behind its request while ``m_req_tready``
+       is low
+     - ``abandon_after_request`` in both builds
    * - Team formats within 3 microwords per 32-byte message
      - ``microcode``
    * - Latency at full load, four feeds on both lines

@@ -503,6 +503,196 @@ void test_reset_pulse(Bench &bench) {
   final_checks(bench);
 }
 
+constexpr uint32_t kStallHold = 2500;
+constexpr uint32_t kStallAbandon = 3000;
+constexpr unsigned kGapsPerFeed = 8;
+
+// Requests of a feed that can wait while m_req_tready is low: four queue entries, and one at m_req
+// because the specification does not say whether a request waiting there holds an entry
+constexpr unsigned kRequestsWaiting = 5;
+
+// Beat that completes a line frame's application header
+constexpr size_t kHeaderBeat = 7;
+
+// Gap of one lost packet, with the window of the decision that opens it
+struct LostGap {
+  unsigned feed = 0;
+  unsigned packet = 0;
+  uint64_t unit = 0;
+  uint64_t opened_first = 0;
+  uint64_t opened_last = 0;
+  long request = -1;  // its place among the feed's requests
+};
+
+// Stall policy with m_req_tready low across the abandon deadlines of more gaps than the request queue holds
+void test_abandon_after_request(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("abandon_after_request")) return;
+  bench.note("configuring");
+  if (!bench.standard_setup(0, kStallHold, kStallAbandon)) return;
+  bench.server.settings.enabled = false;
+  bench.server.settings.ready = 0.0;
+
+  // Lose every fourth packet of every feed on both lines, a second feed two packets later
+  std::vector<LostGap> gaps;
+  for (auto &entry : bench.case_formats) {
+    const FeedFormat &format = *bench.feeds.at(entry.first).format;
+    for (unsigned n = 0; n < kGapsPerFeed; ++n) {
+      LostGap gap;
+      gap.feed = entry.first;
+      gap.packet = 3 + 4 * n + 2 * entry.first;
+      const PcapFrame &frame = bench.case_feeds.at(gap.feed).at(gap.packet);
+      ParsedFrame parsed = parse_frame(frame.bytes);
+      std::vector<uint8_t> payload(frame.bytes.begin() + parsed.payload_offset,
+                                   frame.bytes.begin() + parsed.payload_offset + parsed.payload_length);
+      gap.unit = view_payload(format, payload).sequence;
+      gaps.push_back(gap);
+    }
+  }
+  std::map<unsigned, MacSettings> settings;
+  for (auto &line : bench.case_lines) {
+    MacSettings &mac = settings[line.first];
+    mac.gbps = line_gbps(bench);
+    for (auto &gap : gaps)
+      if (gap.feed == line.first / 2) mac.lose.insert(gap.packet);
+  }
+
+  bench.note("sending frames with m_req_tready low");
+  bench.start_lines(settings);
+  RequestWatch watch;
+  if (!bench.run_until([&] { watch.sample(bench); return bench.idle_inputs(); }, 200000, "the lines to finish")) return;
+  const uint64_t lines_done = bench.cycle();
+
+  // Find the window of the decision that opens each gap, from the packet after it on either line
+  uint64_t last_abandon = 0, first_abandon = ~0ull;
+  for (auto &gap : gaps) {
+    gap.opened_first = gap.opened_last = ~0ull;
+    for (auto &frame : bench.log.frames) {
+      if (frame.lost || frame.beat_cycles.empty() || frame.line / 2 != gap.feed || frame.number != gap.packet + 1)
+        continue;
+      size_t beat = std::min(kHeaderBeat, frame.beat_cycles.size() - 1);
+      gap.opened_first = std::min(gap.opened_first, frame.beat_cycles.front());
+      gap.opened_last = std::min(gap.opened_last, frame.beat_cycles[beat] + kDecisionSlack);
+    }
+    if (gap.opened_first == ~0ull) bench.abort_test("no frame after lost packet " + std::to_string(gap.packet));
+    first_abandon = std::min(first_abandon, gap.opened_first + kStallAbandon);
+    last_abandon = std::max(last_abandon, gap.opened_last + kStallAbandon);
+  }
+  printf("  lines finished at cycle %" PRIu64 ", abandon deadlines due from %" PRIu64 " to %" PRIu64 "\n", lines_done,
+         first_abandon, last_abandon);
+  if (lines_done + kDecisionSlack + kDeadlineSlack > first_abandon)
+    bench.abort_test("the lines are still sending at the first abandon deadline, so the case misses its timing");
+
+  // Hold m_req_tready low well past every abandon deadline
+  bench.note("waiting past the abandon deadlines");
+  const uint64_t raise = last_abandon + 3000;
+  if (!bench.run_until([&] { watch.sample(bench); return bench.cycle() >= raise; }, 100000, "the abandon deadlines"))
+    return;
+  if (!bench.top->m_req_tvalid) bench.fail("no request waits at m_req before m_req_tready rises");
+  if (!bench.log.requests.empty()) bench.fail("a request was accepted while m_req_tready was low");
+  unsigned held_records = 0;
+  for (auto &record : bench.records) held_records += record.kind() == PFH_KIND_GAP;
+  printf("  m_req_tready rises at cycle %" PRIu64 " with %u gap records out of %zu\n", raise, held_records,
+         gaps.size());
+
+  bench.note("raising m_req_tready");
+  bench.server.settings.ready = 1.0;
+  if (!bench.run_until([&] { watch.sample(bench); return bench.cycle() >= raise + 5000; }, 10000, "the requests"))
+    return;
+  bench.drain(2000, 100000);
+
+  // Match every request to its gap, in the feed's order
+  if (watch.starts.size() != bench.log.requests.size())
+    bench.fail(std::to_string(bench.log.requests.size()) + " requests left but " +
+               std::to_string(watch.starts.size()) + " first beats were seen");
+  std::map<unsigned, std::vector<size_t>> feed_requests;
+  for (size_t i = 0; i < bench.log.requests.size(); ++i) feed_requests[bench.log.requests[i].feed].push_back(i);
+  for (auto &gap : gaps) {
+    std::vector<size_t> &list = feed_requests[gap.feed];
+    unsigned rank = 0;
+    for (auto &other : gaps) rank += other.feed == gap.feed && other.unit < gap.unit;
+    if (rank < list.size()) {
+      const RecoveryRequest &request = bench.log.requests[list[rank]];
+      if (request.first == gap.unit && request.count == 1) gap.request = long(rank);
+    }
+    if (gap.request < 0)
+      bench.fail("feed " + std::to_string(gap.feed) + ": no request of unit " + std::to_string(gap.unit) +
+                 " in the place of its gap's expiry");
+  }
+  for (auto &entry : feed_requests)
+    if (entry.second.size() != kGapsPerFeed)
+      bench.fail("feed " + std::to_string(entry.first) + ": block sent " + std::to_string(entry.second.size()) +
+                 " requests, expected " + std::to_string(kGapsPerFeed));
+
+  // Check that each request is valid within a deadline's slack once it can be queued and the one before has left
+  uint64_t previous_left = raise;
+  for (size_t i = 0; i < bench.log.requests.size() && i < watch.starts.size(); ++i) {
+    const RecoveryRequest &request = bench.log.requests[i];
+    uint64_t hold_due = 0;
+    for (auto &gap : gaps)
+      if (gap.feed == request.feed && gap.unit == request.first) hold_due = gap.opened_last + kStallHold;
+    uint64_t limit = std::max({raise, previous_left, hold_due}) + kDeadlineSlack;
+    printf("  request feed %u unit %" PRIu64 " valid at %" PRIu64 ", left at %" PRIu64 ", limit %" PRIu64 "\n",
+           request.feed, request.first, watch.starts[i], request.cycle, limit);
+    if (watch.starts[i] > limit)
+      bench.fail("feed " + std::to_string(request.feed) + ": request of unit " + std::to_string(request.first) +
+                 " valid " + std::to_string(watch.starts[i] - limit) + " cycles after its limit");
+    previous_left = request.cycle;
+  }
+
+  // Check each gap record against its request and its deadline
+  std::map<unsigned, const Record *> previous;
+  std::map<std::pair<unsigned, uint64_t>, unsigned> given_up;
+  unsigned ahead_of_request = 0;
+  for (auto &record : bench.records) {
+    unsigned feed = record.feed();
+    const Record *prior = previous[feed];
+    previous[feed] = &record;
+    if (record.kind() != PFH_KIND_GAP) continue;
+    uint64_t unit = record.field64(PFH_REC_BODY);
+    const LostGap *found = nullptr;
+    for (auto &gap : gaps)
+      if (gap.feed == feed && gap.unit == unit) found = &gap;
+    std::string name = "feed " + std::to_string(feed) + ": gap record of unit " + std::to_string(unit);
+    if (!found || record.index() != PFH_CAUSE_ABANDON || record.field64(PFH_REC_BODY + 8) != 1) {
+      bench.fail(name + " is not an abandon of one lost unit: " + record.describe());
+      continue;
+    }
+    given_up[{feed, unit}]++;
+    if (found->request < 0) {
+      bench.fail(name + " accepted at cycle " + std::to_string(record.accept_cycle) + " with no request of its gap");
+      continue;
+    }
+    size_t own_index = feed_requests[feed][size_t(found->request)];
+    const RecoveryRequest &own = bench.log.requests[own_index];
+    unsigned left = 0;
+    for (size_t i : feed_requests[feed]) left += bench.log.requests[i].cycle < record.accept_cycle;
+    uint64_t own_valid = own_index < watch.starts.size() ? watch.starts[own_index] : own.cycle - (PFH_REQ_BEATS - 1);
+    uint64_t start = std::max({found->opened_last + kStallAbandon, own_valid, prior ? prior->accept_cycle : 0});
+    uint64_t limit = start + kDeadlineSlack + kRecordPath;
+    printf("  %s valid at %" PRIu64 ", accepted at %" PRIu64 ", request %ld of the feed left at %" PRIu64
+           ", %u of the feed's requests had left, limit %" PRIu64 "\n",
+           name.c_str(), record.valid_cycle, record.accept_cycle, found->request + 1, own.cycle, left, limit);
+    if (left + kRequestsWaiting < unsigned(found->request + 1))
+      bench.fail(name + " accepted at cycle " + std::to_string(record.accept_cycle) +
+                 " while its request was still owed: it is the feed's request " +
+                 std::to_string(found->request + 1) + " and only " + std::to_string(left) + " had left");
+    if (own.cycle >= record.accept_cycle) ahead_of_request++;
+    if (record.valid_cycle < found->opened_first + kStallAbandon) bench.fail(name + " came before its abandon deadline");
+    if (record.valid_cycle > limit) bench.fail(name + " came late");
+  }
+  for (auto &gap : gaps)
+    if (given_up[{gap.feed, gap.unit}] != 1)
+      bench.fail("feed " + std::to_string(gap.feed) + ": " + std::to_string(given_up[{gap.feed, gap.unit}]) +
+                 " gap records of unit " + std::to_string(gap.unit));
+  printf("  %u gap records accepted before their own request had left\n", ahead_of_request);
+
+  expect_model_reaches(
+      bench, [](const Record &record) { return record.kind() == PFH_KIND_GAP && record.index() == PFH_CAUSE_ABANDON; },
+      "gap record of cause abandon");
+  final_checks(bench);
+}
+
 }  // namespace
 
 const std::vector<TestEntry> &limit_tests() {
@@ -511,6 +701,7 @@ const std::vector<TestEntry> &limit_tests() {
       {"quota_request_recovered", test_quota_request_recovered},
       {"step_limit", test_step_limit},
       {"reset_pulse", test_reset_pulse},
+      {"abandon_after_request", test_abandon_after_request},
   };
   return tests;
 }

@@ -86,3 +86,5 @@ def write_cases(out, seed):
         pair_case(out, build, "reset_pulse", "bin64", base + 3, packets=150,
                   feeds=(0, 1) if build == "large" else (0,))
         reset_empty_case(out, build, base + 4)
+        pair_case(out, build, "abandon_after_request", "bin64", base + 5, packets=40, most=2,
+                  feeds=(0, 1) if build == "large" else (0,))

@@ -1022,6 +1022,28 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        outcome as ``seq64_gap`` for its own second gap. In the other two the
        far packet must count as a duplicate of line A, and no request and no
        gap record may follow
+   * - ``abandon_after_request``
+     - The bin64 pair case of 40 packets on feeds 0 and 1 (feed 0 in the
+       small build), under the stall policy with a hold of 2,500 and an
+       abandon time of 3,000 cycles and no recovery answers. Both lines of
+       feed 0 lose frames 3, 7 and so on up to 31 of the case, and those of
+       feed 1 frames 5 to 33 in the same steps, so each feed has eight gaps
+       of one unit. ``m_req_tready`` is low from the start until 3,000 cycles after
+       the last abandon deadline, and the lines must have finished 128
+       cycles before the first one. Each feed must send one request for each
+       gap, in the order of the units. A gap record (cause abandon) must
+       follow the gap's own request, and at its acceptance at ``m_rec`` the
+       feed's request k must have been able to enter the queue, so at least
+       k - 5 of the feed's requests must have left. That counts the four
+       queue entries and one request waiting at ``m_req``, because the
+       specification does not say whether such a request holds an entry.
+       Once ``m_req_tready`` is high, each request must be valid within 64
+       cycles of the latest of the rise, the departure of the request before
+       it and its own hold deadline. Each gap record must be valid no earlier
+       than its abandon deadline and within 104 cycles of the latest of that
+       deadline, the first beat of its own request and the acceptance of the
+       feed's record before it. Records, requests and counters must agree
+       with the model
 
 Random formats
 --------------
@@ -1231,13 +1253,12 @@ the last byte of its message.
      - Passes, every record agrees with the model
      - Passes, 66 frames without FIFO room, 5 on both lines
 
-The random loss sweep below ran ``loss_random`` on seeds 1 to 40 in both
-builds with ``dv/run_tests.sh``, two tests at a time, from a list with one
-line ``loss_random.N both N`` per seed. Every seed of the sweep is now in
-``tests.list`` in both builds (seed 6 on two lines), so a seed that passed
-must keep passing. Every
-run is compared record for record, request for request and counter for
-counter with the model, as described under Test cases.
+The random loss sweep runs ``loss_random`` on seeds 1 to 40 in both builds.
+Every seed is a line of ``tests.list`` (large seed 6 on two lines), so
+``make test`` runs the whole sweep and a seed that passed must keep passing.
+Every run is compared record for record, request for request and counter for
+counter with the model, as described under Test cases. The table gives the
+result of ``make test`` on the current revision.
 
 .. list-table:: Random loss sweep, seeds 1 to 40
    :header-rows: 1
@@ -1245,176 +1266,58 @@ counter with the model, as described under Test cases.
    * - Build
      - Pass
      - Fail
-     - Passing seeds
+     - Failing seeds
    * - Large
-     - 5
-     - 35
-     - 2, 7, 26, 29, 30
+     - 27
+     - 13
+     - 3, 4, 10, 13, 15, 19, 20, 21, 24, 27, 32, 35, 38
    * - Small
-     - 28
-     - 12
-     - All but 3, 4, 6, 10, 15, 16, 18, 21, 29, 31, 38 and 39
+     - 40
+     - 0
+     -
 
-Every failing seed is in ``tests.list`` and in ``known_issues.txt``. The
-causes were assigned from the first differences of each log, by the pattern
-of the differing records, requests and counters. A seed often shows several.
-Only large seed 3, small seed 10 (quota requests), small seed 4 (header
-order), large seed 4 (session start) and large seed 6 (duplicate or late)
-were followed record by record.
+Every failing seed is in ``known_issues.txt`` with the kinds of failure it
+shows. The causes were assigned from the first differences of each log.
 
 .. list-table:: Causes of the failing seeds
    :header-rows: 1
 
    * - Cause
      - Large seeds
-     - Small seeds
-   * - The block requests a gap as soon as a quota declaration publishes it
-       under publish-through, and the specification sends the request at the
-       hold deadline
-     - 3, 4, 5, 8, 9, 10, 13, 14, 15, 16, 17, 19, 21, 23, 25, 27, 31, 33,
-       34, 35, 36, 38, 40
-     - 6, 10, 16, 21, 31, 38
-   * - Copies whose headers complete one cycle apart on the two lines of a
-       pair are taken out of header order
-     - 9, 11, 12, 13, 14, 16, 18, 19, 22, 25, 27, 28, 34, 37, 38, 39, 40
-     - 4, 39
-   * - Copies of old-session units counted as duplicates in one of block and
-       model and as late in the other, beyond those decided around the end
-       of the session change
-     - 4, 17, 23
-     -
-   * - A gap record of cause quota placed elsewhere than in the model
-     - 5, 17, 21, 25, 27, 31, 38
-     - 38
-   * - A new session started by a recovered packet after a reset begins at
-       ``FIRST_SEQ`` although ``FIRST_SEEN`` is set
-     - 4
-     -
-   * - The lagging line of a feed drops frames for lack of FIFO room, where
-       the test expects none (on seed 21 with the output always ready)
-     - 20, 21, 32
-     -
    * - A recovered out-of-order run and a line packet leave in the other
-       order while four earlier recovered packets still have records inside
-       the block, where the order is free
-     - 24
-     -
+       order while the source of the earlier header may hold four verdicts
+       not carried out, where the specification leaves the order free
+     - 3, 24, 35
+   * - Copies of one unit on the two lines taken in the other order, with the
+       younger copy starting after the older one was decided, which the
+       model does not follow
+     - 19, 38
+   * - A unit emitted in order where the model emits it with the
+       out-of-order flag, not placed
+     - 10, 13, 27
+   * - A recovery request of a new session's gap that the model does not
+       send, where the specification does not say when a pending session's
+       timers run, and on seed 4 a new session started by a recovered packet
+       after a reset at ``FIRST_SEQ`` although ``FIRST_SEEN`` is set
+     - 4, 15, 21
+   * - The lagging line drops frames for lack of FIFO room while its fill of
+       the oldest gap waits behind a drain, which the specification allows,
+       where the test expects no drop (on seed 32 a dropped frame held the
+       only copy of 8 units)
+     - 20, 21, 32
 
-The quota gap records and the recovered runs that leave in another order
-may follow from the early requests, whose answers arrive before the model
-expects them. The duplicate or late swaps of one or two copies fit the
-64-cycle tolerance of an early session end, which the model cannot place,
-while larger ones (34 copies on large seed 6) point to an old session that
-the block keeps open longer.
-
-The model was then changed so that the end of a session change, early or
-at once, waits until the feed's emitted packets have ended, as the
-specification allows under Gaps, timers and policies. Rerun with
-``dv/run_tests.sh``, small seeds 15 and 18 pass, and large seed 6 differs on
-feed 3 by two copies instead of 34. Large seed 1 and small seeds 3 and 29
-still differ by one or two copies, in either direction. The end may act at
-any time from the end of the emitted packets to 64 cycles after their last
-record leaves, so you cannot expect the model to place these copies, and no
-block fault is shown. Small seed 4 was followed against the header-order
-rule of Decision order. The specification leaves the order of the two
-copies free while line 1 holds four verdicts not yet carried out. The
-ports do not show that queue, and the record of the winning copy left 80
-cycles after its first beat, so the queue may well have been full. No block
-fault is shown. Small seeds 1, 2, 5, 7 and 8 and large seeds 2, 7 and 26
-still pass with these changes.
-
-The other large seeds of the old-session cause (4, 8, 10, 12, 17, 18, 21,
-23, 27, 31, 32 and 35) were rerun as well. The old-session difference is
-gone on seeds 10 and 12. On the others a few copies still differ, and on
-seeds 17, 18, 23, 27 and 35 the model now counts more duplicates than the
-block, because it waits for the last record to leave while the block may
-end the session earlier. On large seed 4 the model counts 87 more
-duplicates than the block on feed 2, whose records already differ after
-the reset. Every one of these seeds still fails. With the final model,
-``session_change``, ``session_high_water``, ``feed_disable``,
-``reset_traffic``, ``reset_session``, ``reset_held``, ``ooo_header_order``,
-``recovered_tail_order``, ``loss_skew`` and ``ooo_framing`` pass in both
-builds and ``give_back_fill`` in the small build. The rest of ``make test``
-was not run with these changes.
-
-With the same testbench and model, ``ooo_header_order``,
-``recovered_tail_order`` and ``loss_skew`` pass in both builds, and so do
-28 held-mode, recovery, session, disable, reset and full-rate tests of
-``tests.list`` that use the model most, from ``reset_traffic`` and
-``frame_error_leading`` to ``reset_session`` (55 runs), all run with
-``dv/run_tests.sh``. The rest of ``make test``
-was not run with these changes.
-
-The model was then changed again. The quota gap is declared only when fewer
-than ``HIGH_WATER`` blocks of the quota stay free, a gap of a pending session
-takes its deadlines from the decision that stored its packet, and copies
-decided around the end of a session change and frames without FIFO room are
-compared as described for ``loss_random``. Every ``loss_random`` line of
-``tests.list`` was rerun in its builds with ``dv/run_tests.sh`` (54 runs).
-Large seeds 1 and 6 and small seeds 3 and 29 now pass and are off the
-known-issue list, every seed that passed before still passes, and the other
-seeds fail on the causes in the table above. ``over_quota_stall``,
-``session_high_water``, ``store_envelope``, ``session_change``,
-``reset_session``, ``reset_session_held`` and ``session_copy_trim`` pass in
-both builds. The rest of ``make test`` was not run with these changes.
-
-The model was then changed where it had fixed a choice that the
-specification leaves to the block, and it now follows the block's records
-where they show that choice. A packet that ends short, and the fill of the
-oldest gap, may end as late as the departure of their last record, so a
-packet decided in between still sees them in flight. A quota declaration
-that counts the unread blocks of a drain may come at a later store decision
-than the first one at which the model could make it. An early session end
-need not wait for the records in flight. The model README gives the rule
-for each. The testbench also takes the gap and error records that a disable
-discarded off the model's reads of the feed's counters, because the
-specification counts none of them.
-
-With these changes, every ``loss_random`` line of ``tests.list`` was rerun in
-its builds with ``dv/run_tests.sh``, together with ``frame_error_leading``,
-``framing``, ``drained_framing``, ``ooo_framing``, ``defer_drain``,
-``drained_framing_packet``, ``held_frame_error_stall``,
-``held_frame_error_publish``, ``short_fills``, ``give_back_fill``,
-``session_change``, ``session_high_water``, ``reset_session``,
-``reset_session_held``, ``session_copy_trim``, ``feed_disable``,
-``over_quota_stall``, ``store_envelope``, ``quota_request``,
-``quota_request_recovered``, ``recovery_publish``, ``recovery_stall``,
-``loss_skew``, ``ooo_header_order``, ``recovered_tail_order``,
-``reset_traffic`` and ``reset_empty`` (133 runs). Every test that passed
-before still passes, and every failure is on the known-issue list. Large
-seeds 5, 17, 31 and 33 and small seed 39 now pass and are off the list.
-Large seeds 9 and 18, whose rows name the order of two copies, passed in
-this run as well. Large seeds 3 and 35 still fail where a recovered
-out-of-order run and a line packet of one feed leave in the other order
-while the source of the earlier header may hold four verdicts not carried
-out, an order that the specification leaves free. Large seed 23 still fails
-where a packet decided two cycles after the model's abandon deadline leaves
-ahead of the abandoned-gap record, because the model fixes the deadline at
-its nominal cycle. The other tests of ``tests.list`` were run as well and
-pass in their builds (102 runs), and the model's self-check passes. The
-lint, elab, coverage, formal and mutant targets were not run with these
-changes.
-
-Under publish-through the model sends a hold deadline's request when the
-deadline falls due and holds its gap record while an unpublished gap lies in
-front, and it holds every gap declaration while an in-order packet that will
-end short is in flight. ``publish_give_back_front`` passes in both builds
-with the same timing. The request for 114 to 123 left at cycle 2,436, 16
-cycles after the earliest cycle its hold deadline could fall due and 848
-cycles before line A's last beat. The gap records of 113 and of 114 to 123
-were valid at cycles 4,823 and 4,827, 1,539 and 1,543 cycles after that
-beat. Against the model without these rules the test fails on its records,
-requests and a counter read. With them, ``dv/run_tests.sh`` was run on the
-``tests.list`` lines of ``loss_random`` seeds 1 to 8, ``frame_error_leading``,
-``recovery_stall``, ``recovery_publish``, ``recovery_full``,
-``quota_request``, ``quota_request_recovered``, ``gap_table_stall``,
-``gap_table_publish``, ``drain_deadline``, ``short_fills``,
-``give_back_fill``, the held-mode tests from ``reset_held`` to
-``lag_drain_loss`` and ``publish_give_back_front`` (71 runs). Every test
-that passed before passes, and the three failures (large ``loss_random.3``,
-``loss_random.4`` and ``lag_drain_loss``) are on the known-issue list. The
-model's self-check passes. The rest of ``make test`` and the lint, elab,
-coverage, formal and mutant targets were not run with these changes.
+Where the specification leaves a choice to the block that the ports do not
+show, the model takes the block's choice from its records and requests and
+checks that the choice lies within the specification's bound. This covers
+the order of two copies of one unit while the older one may be deferred or
+wait for room in its source's verdict queue, the cycle within a deadline's
+window at which a gap record is placed against decisions, the moment a short
+end or a gap fill's end reaches the tracker, the store decision at which
+drained blocks cross the quota mark, an early session end that does not wait
+for records in flight, and the stall policy's abandon deadline behind a
+request queue that ``m_req_tready`` keeps full. The model README gives each
+rule and its bound. Outside these windows the model keeps its own order, so
+a block order that no rule allows still fails.
 
 The held-mode corner tests below were run with ``dv/run_tests.sh`` on their
 lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
@@ -1517,6 +1420,9 @@ Requirements and review findings
    * - A publish-through gap record behind units given back in front of a
        requested gap
      - ``publish_give_back_front`` in both builds
+   * - A stall gap record held back behind its request while ``m_req_tready``
+       is low
+     - ``abandon_after_request`` in both builds
    * - Team formats within 3 microwords per 32-byte message
      - ``microcode``
    * - Latency at full load, four feeds on both lines

@@ -295,7 +295,11 @@ A recovery request is four 64-bit beats with ``m_req_tlast`` on the last.
 Requests of different feeds may interleave only at request boundaries and
 in any order. Requests of one feed leave in the order their gaps expired,
 except the request that units given back into a full gap table repeat (see
-`End of an emitted packet`_). A
+`End of an emitted packet`_). Each feed queues up to four requests. The
+request output takes a request from its queue when it starts to offer it,
+so while ``m_req_tready`` is low a feed can hold four requests in its queue
+and one more at ``m_req``. A gap that is filled or given up while its
+request still waits for room sends no request. A
 stalled request output delays recovery. Under publish-through it also
 delays the gap record and the drain of a hold deadline, because that
 deadline falls due only once the request queue has room (see `Gaps, timers

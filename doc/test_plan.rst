@@ -1035,8 +1035,7 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        follow the gap's own request, and at its acceptance at ``m_rec`` the
        feed's request k must have been able to enter the queue, so at least
        k - 5 of the feed's requests must have left. That counts the four
-       queue entries and one request waiting at ``m_req``, because the
-       specification does not say whether such a request holds an entry.
+       queue entries and the one request that can wait at ``m_req``.
        Once ``m_req_tready`` is high, each request must be valid within 64
        cycles of the latest of the rise, the departure of the request before
        it and its own hold deadline. Each gap record must be valid no earlier

@@ -39,6 +39,18 @@ std::vector<uint64_t> case_list(Bench &bench, const std::string &name) {
 
 double line_gbps(const Bench &bench) { return bench.shape.lines == 8 ? 25.0 : 10.0; }
 
+// Line settings at line rate, with line B behind by the case's skew
+std::map<unsigned, MacSettings> skewed_settings(Bench &bench) {
+  std::map<unsigned, MacSettings> settings;
+  for (auto &line : bench.case_lines) {
+    MacSettings mac;
+    mac.gbps = line_gbps(bench);
+    if (line.first == kLineB) mac.skew_cycles = case_param(bench, "b_skew_cycles");
+    settings[line.first] = mac;
+  }
+  return settings;
+}
+
 // Whether a line has sent pcap frame number since the phase began
 bool logged(const Bench &bench, size_t phase_start, unsigned line, unsigned number) {
   for (size_t i = phase_start; i < bench.log.frames.size(); ++i)
@@ -324,13 +336,7 @@ void run_planned(Bench &bench, const std::string &name, uint32_t policy, uint32_
   if (!bench.load_case(name)) bench.abort_test("no case " + name);
   bench.note("configuring");
   if (!bench.standard_setup(policy, hold, abandon)) bench.abort_test("configuration refused");
-  std::map<unsigned, MacSettings> settings;
-  for (auto &line : bench.case_lines) {
-    MacSettings mac;
-    mac.gbps = line_gbps(bench);
-    if (line.first == kLineB) mac.skew_cycles = case_param(bench, "b_skew_cycles");
-    settings[line.first] = mac;
-  }
+  std::map<unsigned, MacSettings> settings = skewed_settings(bench);
   bench.note("sending frames");
   bench.start_lines(settings);
   bench.run_until([&] { return bench.idle_inputs(); }, 400000, "the lines to finish");
@@ -579,13 +585,7 @@ void test_table_give_back(Bench &bench) {
   const uint64_t late_cycle = case_param(bench, "late_cycle");
   const uint64_t broken = case_param(bench, "broken_first");
   const uint64_t gap_first = case_param(bench, "gap_first");
-  std::map<unsigned, MacSettings> settings;
-  for (auto &line : bench.case_lines) {
-    MacSettings mac;
-    mac.gbps = line_gbps(bench);
-    if (line.first == kLineB) mac.skew_cycles = case_param(bench, "b_skew_cycles");
-    settings[line.first] = mac;
-  }
+  std::map<unsigned, MacSettings> settings = skewed_settings(bench);
   bench.note("sending frames");
   const uint64_t start = bench.cycle() + 16;
   bench.start_lines(settings);
@@ -685,13 +685,7 @@ void test_table_give_back_requested(Bench &bench) {
   const uint64_t fill_cycle = case_param(bench, "fill_cycle");
   const uint64_t given_back = case_param(bench, "given_back");
   const uint64_t gap_end = case_param(bench, "gap_end");
-  std::map<unsigned, MacSettings> settings;
-  for (auto &line : bench.case_lines) {
-    MacSettings mac;
-    mac.gbps = line_gbps(bench);
-    if (line.first == kLineB) mac.skew_cycles = case_param(bench, "b_skew_cycles");
-    settings[line.first] = mac;
-  }
+  std::map<unsigned, MacSettings> settings = skewed_settings(bench);
   bench.note("sending frames");
   const uint64_t start = bench.cycle() + 16;
   bench.start_lines(settings);
@@ -784,13 +778,7 @@ void test_defer_drain(Bench &bench) {
   bench.server.settings.enabled = false;
   const uint64_t behind_first = case_param(bench, "behind_first");
   const uint64_t behind_last = case_param(bench, "behind_last");
-  std::map<unsigned, MacSettings> settings;
-  for (auto &line : bench.case_lines) {
-    MacSettings mac;
-    mac.gbps = line_gbps(bench);
-    if (line.first == kLineB) mac.skew_cycles = case_param(bench, "b_skew_cycles");
-    settings[line.first] = mac;
-  }
+  std::map<unsigned, MacSettings> settings = skewed_settings(bench);
   bench.sink_ready = 0.03;
   bench.note("sending frames with m_rec_tready high in 3% of cycles");
   bench.start_lines(settings);

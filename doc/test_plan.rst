@@ -847,6 +847,28 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        after the fill, whose copy on B arrives while the fill waits. The
        skew and loss target wants that copy's units emitted with no gap
        record
+   * - ``skew_drain_stall``
+     - The ``skew_drain`` case: every feed carries ``stopbit`` packets of one
+       to five messages of 8 to 56 bytes (zero bytes after the fields), back
+       to back at line rate on both lines, with B 100 cycles behind A. Every
+       feed has the stall policy, ``FIRST_SEEN``, a hold of 3,000 and an
+       abandon time of 4,500 cycles and ``QUOTA`` at reset. The output is
+       always ready, ``m_req_tready`` is high and no recovered packet is sent.
+       Every line loses 1% of its frames, drawn from its own generator. Feed
+       0 also loses frame 40 on both lines, and again the first frame that
+       starts 3,000 cycles after the first drain begins. After each, A alone
+       loses the frames that start 100, 800 and 1,200 cycles after the drain
+       behind that gap begins (its abandon deadline). The test reads every B
+       line's packets and dropped counters in turn and places each run of
+       drops for the model. No line may count a dropped or malformed frame.
+       Every message a line delivered must leave exactly once, live and in
+       order, no gap or abandoned-gap record may name it, and every unit
+       lost on both lines below the last delivered one must be named by a
+       gap record. B's first fill of each episode must complete its header
+       before the held run has left
+   * - ``skew_drain_publish``
+     - ``skew_drain_stall`` under publish-through, with each episode's A
+       losses timed from the hold deadline, where the drain begins
    * - ``table_give_back``
      - Publish-through with the ``le32`` format, a hold of 1,500 and an
        abandon time of 20,000 cycles, and no recovery answers. Both lines
@@ -1370,6 +1392,22 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        the outcome and the skew and loss target is missed
      - Not run in the small build, whose line FIFO covers the longest
        wait that its quota allows
+   * - ``skew_drain_stall``
+     - Fails and is listed. Line 1 drops frames 263 to 304 and 569 to 614
+       (87 frames). In the first episode B's fill completes its header at
+       cycle 6,780 and the held run leaves by 8,445, and the first drop is
+       B's copy of frame 263 (units 782 to 785, lost on A) at cycle 7,471.
+       Five gap records of cause abandon give up 23 units that B delivered.
+       The model, told which frames were dropped, agrees record for record
+     - Passes with no drop
+   * - ``skew_drain_publish``
+     - Fails and is listed. Line 1 drops frames 203 to 215 and 451 to 464,
+       and each episode's copy of frame 209 or 456 carried a unit that A
+       lost, so units 621 and 1,368 get a gap and an abandoned-gap record
+       each. The model places feed 0's abandoned-gap record of units 120
+       and 121 after B's next fill, which the block decides later because
+       line 1 then holds four verdicts not carried out
+     - Passes with no drop
 
 Requirements and review findings
 --------------------------------
@@ -1409,8 +1447,9 @@ Requirements and review findings
      - ``skew_loss_none``, ``skew_loss_half`` and ``skew_loss_edge`` on every
        feed at line rate, ``loss_skew``, ``frame_error_leading``,
        ``loss_random`` with random skew, loss and policy below line rate, and
-       ``lag_drain_loss`` for a unit whose only copy is dropped while the
-       lagging line's fill waits behind a drain
+       ``lag_drain_loss``, ``skew_drain_stall`` and ``skew_drain_publish``
+       for units whose only copy is dropped while the lagging line's fill
+       waits behind a drain
    * - Gap requests, recovery and both policies
      - ``recovery_stall``, ``recovery_publish``, ``loss_random``,
        ``ooo_header_order``, ``recovered_tail_order``

@@ -25,3 +25,4 @@ const std::vector<TestEntry> &feed_tests();
 const std::vector<TestEntry> &held_tests();
 const std::vector<TestEntry> &limit_tests();
 const std::vector<TestEntry> &header_tests();
+const std::vector<TestEntry> &skew_tests();

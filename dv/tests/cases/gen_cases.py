@@ -792,6 +792,10 @@ def main():
     # Write the header order and 64-bit sequence cases
     from gen_order import write_cases as write_order_cases
     write_order_cases(args.out, args.seed + 60)
+
+    # Write the skewed held-drain case
+    from gen_skew import write_cases as write_skew_cases
+    write_skew_cases(args.out, args.seed + 80)
     return 0
 
 

@@ -1,0 +1,67 @@
+"""Skewed line pairs at line rate with a long held drain."""
+
+import random
+
+from gen_cases import Case, frame, lines_of, stop_bit, stopbit_packet
+from gen_targets import line_times, stopbit_order
+
+SHORTEST = 8
+LONGEST = 56
+
+
+def padded_message(rng):
+    """A stopbit order of 8 to 56 bytes, its fields followed by zero bytes."""
+    length = rng.randint(SHORTEST, LONGEST)
+
+    # Long messages are mostly new orders, of at most 23 bytes before padding
+    if length >= 24 and rng.random() < 0.7:
+        body = bytearray(stopbit_order(rng, False))
+    else:
+        fields = stop_bit(rng.randrange(1, 1 << 14)) + stop_bit(rng.randrange(1, 1 << 28))
+        body = bytearray([0, 0x43]) + fields
+    body += bytes(length - len(body))
+    body[0] = length
+    return bytes(body)
+
+
+def skew_drain_case(out, build, seed, packets):
+    rng = random.Random(seed)
+    case = Case(out, build, "skew_drain")
+    case.nano = True
+    case.params["first_seq"] = 1
+    feeds = range(4) if build == "large" else range(1)
+    gbps = 25.0 if build == "large" else 10.0
+    for feed in feeds:
+        case.feed(feed, "stopbit")
+
+        # One to five messages a packet, back to back at line rate on both lines
+        payloads = []
+        unit = 1
+        for _ in range(packets):
+            messages = [padded_message(rng) for _ in range(rng.randint(1, 5))]
+            payloads.append(stopbit_packet(7, unit, messages))
+            unit += len(messages)
+        line_a, line_b = lines_of(build, feed)
+        frames_a = [frame(feed, "A", p) for p in payloads]
+        frames_b = [frame(feed, "B", p) for p in payloads]
+        line_times(frames_a, gbps)
+        line_times(frames_b, gbps)
+        case.lines[line_a] = frames_a
+        case.lines[line_b] = frames_b
+        case.copies[feed] = [frame(feed, "A", p) for p in payloads]
+
+    # Feed 0 loses a frame on both lines twice. A alone loses the frames that
+    # start at the given cycles after the drain behind each of them begins.
+    case.params["hold"] = 3000
+    case.params["abandon"] = 4500
+    case.params["b_skew_cycles"] = 100
+    case.params["first_lost_both"] = 40
+    case.params["next_lost_both_after"] = 3000
+    case.params["a_lost_after"] = "100,800,1000,1200"
+    case.params["tail_cycles"] = 3000
+    case.write()
+
+
+def write_cases(out, seed):
+    for build in ("large", "small"):
+        skew_drain_case(out, build, seed + (0 if build == "large" else 1000), 800 if build == "large" else 340)

@@ -173,9 +173,9 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-Thirteen seeds of `loss_random` (all of the large build) and
-`lag_drain_loss` are the only tests on the known-issue list of the
-top-level suite. Each row names the kinds of failure it excuses
+Thirteen seeds of `loss_random`, `lag_drain_loss`, `skew_drain_stall`
+and `skew_drain_publish`, all of the large build, are the only tests on
+the known-issue list of the top-level suite. Each row names the kinds of failure it excuses
 (records or requests of a named feed, register reads, an assertion, an
 abort), and a listed test that fails in any other way fails the run. The
 known-issue lists of both unit testbenches are empty.
@@ -202,7 +202,9 @@ Faults and gaps that the `loss_random` seeds show:
   lagging line then drops frames once its FIFO holds 31 packets (large
   seeds 20, 21 and 32, and `lag_drain`). A dropped frame that held the only
   copy of some units turns them into a gap, against the skew and loss
-  target (`lag_drain_loss`, large seed 32). Storing such a fill like any
+  target (`lag_drain_loss`, large seed 32, and `skew_drain_stall` and
+  `skew_drain_publish`, where all four feeds run at line rate with a hold
+  of 3,000 and an abandon time of 4,500 cycles). Storing such a fill like any
   in-order packet behind a drain would let its FIFO empty, but that is a
   change of the specification and the RTL that has not been made.
 - After a reset with `FIRST_SEEN` set, a recovered packet of an earlier

@@ -1398,7 +1398,9 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        cycle 6,780 and the held run leaves by 8,445, and the first drop is
        B's copy of frame 263 (units 782 to 785, lost on A) at cycle 7,471.
        Five gap records of cause abandon give up 23 units that B delivered.
-       The model, told which frames were dropped, agrees record for record
+       The model, told which frames were dropped, agrees record for record.
+       ``tests.list`` also runs seed 4, which fails in the same way with 15
+       units given up
      - Passes with no drop
    * - ``skew_drain_publish``
      - Fails and is listed. Line 1 drops frames 203 to 215 and 451 to 464,

@@ -857,8 +857,9 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        Every line loses 1% of its frames, drawn from its own generator. Feed
        0 also loses frame 40 on both lines, and again the first frame that
        starts 3,000 cycles after the first drain begins. After each, A alone
-       loses the frames that start 100, 800 and 1,200 cycles after the drain
-       behind that gap begins (its abandon deadline). The test reads every B
+       loses the frames that start 100, 800, 1,000 and 1,200 cycles after
+       the drain behind that gap begins (its abandon deadline). The test
+       reads every B
        line's packets and dropped counters in turn and places each run of
        drops for the model. No line may count a dropped or malformed frame.
        Every message a line delivered must leave exactly once, live and in

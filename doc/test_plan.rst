@@ -859,9 +859,8 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        starts 3,000 cycles after the first drain begins. After each, A alone
        loses the frames that start 100, 800, 1,000 and 1,200 cycles after
        the drain behind that gap begins (its abandon deadline). The test
-       reads every B
-       line's packets and dropped counters in turn and places each run of
-       drops for the model. No line may count a dropped or malformed frame.
+       reads every B line's packets and dropped counters in turn and places
+       each run of drops for the model. No line may count a dropped or malformed frame.
        Every message a line delivered must leave exactly once, live and in
        order, no gap or abandoned-gap record may name it, and every unit
        lost on both lines below the last delivered one must be named by a

@@ -847,6 +847,65 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        after the fill, whose copy on B arrives while the fill waits. The
        skew and loss target wants that copy's units emitted with no gap
        record
+   * - ``wait_line_stall``
+     - Stall policy with the ``le32`` format, both lines at full line rate,
+       B lagging by 100 cycles and no recovery answers. Both lines lose
+       frame 40, whose gap is given up at its abandon deadline of 4,500
+       cycles (6,000 in the small build). A alone loses the frames that
+       start 100, 800 and 1,200 cycles after that deadline and two frames in
+       a row at 1,600, so B's copies fill the oldest gap while the held run
+       drains, the last two one after the other. Neither line may drop a
+       frame, every message a line delivered must leave exactly once, live
+       and in order, and the one gap record must give up frame 40
+   * - ``wait_line_publish``
+     - As ``wait_line_stall`` under publish-through with a hold of 3,000
+       cycles, where both lines also lose frame 30 and the losses on A
+       follow the hold deadline of frame 40. B sends its copy of frame 30
+       300 cycles after that deadline, while the held run drains. Its units
+       must leave once with the out-of-order flag, and the only gap records
+       are the hold expiry records of frames 30 and 40 and the
+       abandoned-gap record of frame 40
+   * - ``wait_recovered``
+     - Large build, stall policy, a hold of 1,000 and an abandon time of
+       5,000 cycles, recovery answers after 300. Feed 0 runs at line rate,
+       both lines lose frame 40, which the host cannot answer, and then the
+       frame that starts 100 cycles after its abandon deadline, which the
+       host answers while the held run drains. Feeds 1 to 3 send a packet
+       every 200 cycles and each loses one on both lines, so their
+       recovered packets come right behind feed 0's. Their records must
+       leave before feed 0's held run has drained. No frame may be dropped,
+       every delivered or recovered message must leave once, recovered
+       ones with the recovered flag, and feed 0 gives up frame 40 only
+   * - ``wait_slow_fill``
+     - Stall policy with a hold of 1,000 and an abandon time of 2,000
+       cycles, ``DRAIN_THRESHOLD`` 8. Both lines lose frame 20, and the
+       record output stalls once the gap record has left, so the drain of
+       frames 21 to 43 stays under way and ``HELD`` stays still. A sends
+       frame 45, and B sends its copy of frame 44, a frame of 29 messages,
+       with 400 idle cycles before its last beat. ``HELD`` must rise by
+       the blocks of frame 45 and then of the fill, which is stored once
+       its last byte has arrived. The output is then released, and every
+       message must leave once and in order
+   * - ``wait_slow_fill_few``
+     - ``wait_slow_fill`` with ``DRAIN_THRESHOLD`` 4,095, so fewer blocks
+       are held. The fill is emitted behind the drain and ``HELD`` must not
+       rise by its blocks
+   * - ``wait_arrived``
+     - As ``wait_slow_fill`` with ``DRAIN_THRESHOLD`` 4,095. A sends frame
+       45 of 29 messages with a long wait before its last beat, and B's
+       copy of frame 44 arrives whole behind A's header, so the fill has
+       fully arrived when it is decided. ``HELD`` must rise by the blocks
+       of both frames
+   * - ``wait_split``
+     - As ``wait_slow_fill`` with the reset ``DRAIN_THRESHOLD``. A loses
+       frames 44 and 45 and sends 46, then B fills the start of the gap
+       with frame 44 and the rest with 45. ``HELD`` must rise by the blocks
+       of each fill
+   * - ``wait_quota``
+     - As ``wait_slow_fill`` with ``HIGH_WATER`` 1 and ``QUOTA`` one block
+       above the held run and frame 45, so B's copy of frame 44 does not
+       fit. ``HELD`` must not rise by its blocks, the feed must count no
+       dropped packet, and its messages must leave once and in order
    * - ``table_give_back``
      - Publish-through with the ``le32`` format, a hold of 1,500 and an
        abandon time of 20,000 cycles, and no recovery answers. Both lines

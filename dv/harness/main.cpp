@@ -25,6 +25,7 @@ int main(int argc, char **argv) {
   tests.insert(tests.end(), held_tests().begin(), held_tests().end());
   tests.insert(tests.end(), limit_tests().begin(), limit_tests().end());
   tests.insert(tests.end(), header_tests().begin(), header_tests().end());
+  tests.insert(tests.end(), drain_wait_tests().begin(), drain_wait_tests().end());
 
   // List the tests
   if (test.empty() || test == "list") {

@@ -792,6 +792,10 @@ def main():
     # Write the header order and 64-bit sequence cases
     from gen_order import write_cases as write_order_cases
     write_order_cases(args.out, args.seed + 60)
+
+    # Write the cases of packets that could wait behind a drain
+    from gen_drain_wait import write_cases as write_drain_wait_cases
+    write_drain_wait_cases(args.out, args.seed + 80)
     return 0
 
 

@@ -1,0 +1,652 @@
+// Packets that could wait behind a drain
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <set>
+#include <sstream>
+#include <utility>
+
+#include "Vpfh_top.h"
+#include "frame_parse.h"
+#include "tests.h"
+
+extern "C" {
+#include "pfh_regs.h"
+}
+
+namespace {
+
+constexpr unsigned kFeed = 0;
+
+uint64_t value_of(Bench &bench, const std::string &name) {
+  auto found = bench.case_params.find(name);
+  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
+  return strtoull(found->second.c_str(), nullptr, 0);
+}
+
+std::vector<uint64_t> list_of(Bench &bench, const std::string &name) {
+  auto found = bench.case_params.find(name);
+  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
+  std::vector<uint64_t> values;
+  std::istringstream stream(found->second);
+  std::string item;
+  while (std::getline(stream, item, ',')) values.push_back(strtoull(item.c_str(), nullptr, 0));
+  return values;
+}
+
+double line_gbps(const Bench &bench) { return bench.shape.lines == 8 ? 25.0 : 10.0; }
+
+unsigned line_a_of(unsigned feed) { return 2 * feed; }
+unsigned line_b_of(unsigned feed) { return 2 * feed + 1; }
+
+uint32_t payload_length(const std::vector<uint8_t> &bytes) { return parse_frame(bytes).payload_length; }
+
+std::vector<uint64_t> units_of(const FeedFormat &format, const std::vector<uint8_t> &bytes) {
+  ParsedFrame parsed = parse_frame(bytes);
+  std::vector<uint8_t> payload(bytes.begin() + parsed.payload_offset,
+                               bytes.begin() + parsed.payload_offset + parsed.payload_length);
+  PayloadView view = view_payload(format, payload);
+  std::vector<uint64_t> units;
+  for (unsigned i = 0; i < view.message_offset.size(); ++i) units.push_back(view.sequence + i);
+  return units;
+}
+
+// Store blocks that a packet takes when it is stored as one run
+unsigned blocks_of(const std::vector<uint8_t> &bytes) { return (32 + payload_length(bytes) + 63) / 64; }
+
+// Cycle at which a logged frame's header completed at the port
+uint64_t header_cycle(const FeedFormat &format, const LineFrame &frame) {
+  size_t byte = parse_frame(frame.bytes).payload_offset + format.hdr_len - 1;
+  return frame.beat_cycles.at(byte / 8);
+}
+
+const LineFrame *logged_frame(const Bench &bench, const FeedFormat &format, unsigned line, uint64_t unit) {
+  for (auto &frame : bench.log.frames)
+    if (frame.line == line && !frame.beat_cycles.empty() && units_of(format, frame.bytes).front() == unit)
+      return &frame;
+  return nullptr;
+}
+
+// Load the case's programs and feeds, write the extra feed registers, then enable
+bool setup_feeds(Bench &bench, uint32_t ctrl, uint32_t hold, uint32_t abandon,
+                 const std::vector<std::pair<uint32_t, uint32_t>> &extra) {
+  bool good = true;
+  for (auto &entry : bench.case_formats) {
+    const FeedFormat *format = find_format(entry.second);
+    if (!bench.programs.count(format->name)) {
+      MicroProgram program;
+      std::string error;
+      if (!assemble_microcode(bench.source_root + "/dv/tests/cases/" + format->microcode, program, error)) {
+        bench.fail(error);
+        return false;
+      }
+      bench.programs[format->name] = program;
+    }
+    good &= bench.load_microcode(entry.first, bench.programs[format->name]);
+    good &= bench.configure_feed(entry.first, *format, ctrl, value_of(bench, "first_seq"), hold, abandon);
+  }
+  for (auto &write : extra) {
+    if (bench.write(write.first, write.second) == PFH_RESP_OKAY) continue;
+    bench.fail("write of " + std::to_string(write.second) + " to feed register " + std::to_string(write.first) +
+               " refused");
+    good = false;
+  }
+  good &= bench.program_match(bench.case_match);
+  for (auto &entry : bench.case_formats) good &= bench.enable_feed(entry.first, true);
+
+  // Give the recovery server its copies
+  for (auto &entry : bench.case_feeds) {
+    std::vector<std::vector<uint8_t>> payloads;
+    for (auto &frame : entry.second) {
+      ParsedFrame parsed = parse_frame(frame.bytes);
+      if (parsed.udp)
+        payloads.emplace_back(frame.bytes.begin() + parsed.payload_offset,
+                              frame.bytes.begin() + parsed.payload_offset + parsed.payload_length);
+    }
+    bench.server.add_feed(entry.first, *find_format(bench.case_formats[entry.first]), payloads);
+  }
+  printf("  feeds enabled at cycle %" PRIu64 ", hold %u, abandon %u, %zu extra register writes\n", bench.cycle(),
+         hold, abandon, extra.size());
+  return good;
+}
+
+bool lines_idle(const Bench &bench) {
+  for (auto &mac : bench.macs)
+    if (!mac->idle()) return false;
+  return true;
+}
+
+// Poll line B's packets and dropped counters in turn until every line is idle
+std::vector<CounterPoll> poll_until_idle(Bench &bench, unsigned line, uint64_t limit) {
+  bench.axil.settings = AxilSettings{0, 0, 0};
+  std::vector<CounterPoll> polls;
+  uint32_t dropped = 0;
+  const uint64_t start = bench.cycle();
+  while (!lines_idle(bench)) {
+    if (bench.cycle() > start + limit) bench.abort_test("the lines did not finish");
+    bool drops = polls.size() % 2;
+    uint32_t value = bench.read(PFH_REG_SRC_CNT_LO(line, drops ? PFH_CNT_DROPPED : PFH_CNT_PACKETS));
+    polls.push_back({bench.log.accesses.back().address_cycle, drops, value});
+    if (drops && value != dropped) {
+      printf("  cycle %" PRIu64 ": line %u dropped %u frames, %u admitted\n", polls.back().cycle, line, value,
+             polls[polls.size() - 2].value);
+      dropped = value;
+    }
+  }
+  bench.axil.settings = AxilSettings();
+  return polls;
+}
+
+// Fail for every frame a line dropped for lack of FIFO room
+void expect_no_line_drop(Bench &bench, unsigned feed, unsigned line) {
+  uint64_t dropped = bench.read64(PFH_REG_SRC_CNT_LO(line, PFH_CNT_DROPPED));
+  uint64_t malformed = bench.read64(PFH_REG_SRC_CNT_LO(line, PFH_CNT_MALFORMED));
+  printf("  line %u: %" PRIu64 " dropped, %" PRIu64 " malformed, %" PRIu64 " overrun cycles\n", line, dropped,
+         malformed, bench.macs[line]->overrun_cycles);
+  if (dropped)
+    bench.fail("feed " + std::to_string(feed) + " line " + std::to_string(line) + " dropped " +
+               std::to_string(dropped) + " frames for lack of FIFO room");
+  if (malformed) bench.fail("line " + std::to_string(line) + " counted malformed frames");
+  if (bench.macs[line]->overrun_cycles)
+    bench.fail("s_line_tready was low with a beat waiting on line " + std::to_string(line));
+}
+
+struct GapRecord {
+  unsigned kind, cause;
+  uint64_t first, count;
+};
+
+// What a feed must emit, worked out from the stimulus
+struct Expected {
+  std::set<uint64_t> delivered;     // units some line or the host delivered
+  std::set<uint64_t> out_of_order;  // units that must carry the out-of-order flag
+  std::set<uint64_t> recovered;     // units that must carry the recovered flag
+  std::vector<GapRecord> gaps;      // every gap and abandoned-gap record, in order
+};
+
+// Every delivered unit leaves exactly once, live units in order, with the
+// flags and gap records the stimulus calls for
+void check_units(Bench &bench, unsigned feed, const Expected &expected) {
+  const std::string name = "feed " + std::to_string(feed) + " ";
+  std::map<uint64_t, unsigned> seen;
+  uint64_t last_unit = 0;
+  bool have = false;
+  unsigned reports = 0;
+  size_t next_gap = 0;
+  auto report = [&](const std::string &text) {
+    if (reports++ < 6) bench.fail(text);
+  };
+  for (auto &record : bench.records) {
+    if (record.feed() != feed) continue;
+    if (record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON) {
+      uint64_t first = record.field64(PFH_REC_BODY), count = record.field64(PFH_REC_BODY + 8);
+      bool wanted = next_gap < expected.gaps.size() && expected.gaps[next_gap].kind == record.kind() &&
+                    expected.gaps[next_gap].cause == record.index() && expected.gaps[next_gap].first == first &&
+                    expected.gaps[next_gap].count == count;
+      if (wanted) {
+        ++next_gap;
+        continue;
+      }
+      bool names_delivered = false;
+      for (uint64_t unit = first; unit < first + count; ++unit) names_delivered |= expected.delivered.count(unit) > 0;
+      report(name + (names_delivered ? "gap record covers units that a line delivered: "
+                                     : "issued a gap record the stimulus does not call for: ") +
+             record.describe());
+      continue;
+    }
+    if (record.kind() != PFH_KIND_MESSAGE) {
+      report(name + "emitted a record other than a message or gap record: " + record.describe());
+      continue;
+    }
+    uint64_t unit = record.sequence();
+    ++seen[unit];
+    bool out_of_order = record.flags() & PFH_FLAG_OUT_OF_ORDER;
+    bool recovered = record.flags() & PFH_FLAG_RECOVERED;
+    if (out_of_order != (expected.out_of_order.count(unit) > 0))
+      report(name + "out-of-order flag " + (out_of_order ? "set" : "clear") + " on unit " + std::to_string(unit) +
+             ": " + record.describe());
+    if (recovered != (expected.recovered.count(unit) > 0))
+      report(name + "recovered flag " + (recovered ? "set" : "clear") + " on unit " + std::to_string(unit) + ": " +
+             record.describe());
+    if (out_of_order) continue;
+    if (have && unit <= last_unit) report(name + "emitted a live unit out of order: " + record.describe());
+    last_unit = unit;
+    have = true;
+  }
+  if (next_gap != expected.gaps.size())
+    report(name + "issued " + std::to_string(next_gap) + " of the " + std::to_string(expected.gaps.size()) +
+           " gap records the stimulus calls for");
+  size_t missing = 0, repeated = 0, extra = 0;
+  for (uint64_t unit : expected.delivered) {
+    auto found = seen.find(unit);
+    missing += found == seen.end();
+    repeated += found != seen.end() && found->second > 1;
+  }
+  for (auto &entry : seen) extra += expected.delivered.count(entry.first) == 0;
+  printf("  %s%zu units delivered, %zu missing, %zu repeated, %zu not delivered, %zu of %zu gap records\n",
+         name.c_str(), expected.delivered.size(), missing, repeated, extra, next_gap, expected.gaps.size());
+  if (missing) report(name + std::to_string(missing) + " messages a line delivered were never emitted");
+  if (repeated) report(name + "emitted " + std::to_string(repeated) + " messages more than once");
+  if (extra) report(name + "emitted " + std::to_string(extra) + " units that no line delivered");
+}
+
+// Units of every frame the lines of a feed sent
+void add_line_units(Bench &bench, unsigned feed, const FeedFormat &format, Expected &expected) {
+  for (auto &frame : bench.log.frames)
+    if (frame.line == line_a_of(feed) || frame.line == line_b_of(feed))
+      for (uint64_t unit : units_of(format, frame.bytes)) expected.delivered.insert(unit);
+}
+
+// First and last cycle at which message records of a unit range were valid and accepted
+std::pair<uint64_t, uint64_t> record_span(const Bench &bench, unsigned feed, uint64_t first, uint64_t end) {
+  uint64_t from = UINT64_MAX, to = 0;
+  for (auto &record : bench.records) {
+    if (record.feed() != feed || record.kind() != PFH_KIND_MESSAGE || record.sequence() < first ||
+        record.sequence() >= end)
+      continue;
+    from = std::min(from, record.valid_cycle);
+    to = std::max(to, record.accept_cycle);
+  }
+  return {from, to};
+}
+
+// Lagging line at full line rate behind a long drain
+void run_line(Bench &bench, bool publish) {
+  bench.reset();
+  if (!bench.load_case(publish ? "wait_line_publish" : "wait_line_stall")) return;
+  const uint32_t hold = uint32_t(value_of(bench, "hold"));
+  const uint32_t abandon = uint32_t(value_of(bench, "abandon"));
+  const uint64_t both_first = value_of(bench, "both_first"), both_count = value_of(bench, "both_count");
+  const std::vector<uint64_t> fills = list_of(bench, "fills");
+  const unsigned line_a = line_a_of(kFeed), line_b = line_b_of(kFeed);
+  bench.note(publish ? "configuring, publish-through" : "configuring, stall policy");
+  if (!setup_feeds(bench, publish ? PFH_FEED_CTRL_PUBLISH : 0, hold, abandon, {})) return;
+  bench.server.settings.enabled = false;
+  const FeedFormat &format = *bench.feeds.at(kFeed).format;
+
+  // Send both lines at line rate and poll line B's counters
+  std::map<unsigned, MacSettings> settings;
+  for (unsigned line : {line_a, line_b}) {
+    settings[line].gbps = line_gbps(bench);
+    if (line == line_b) settings[line].skew_cycles = value_of(bench, "b_skew_cycles");
+  }
+  const uint64_t start = bench.cycle() + 16;
+  bench.note("sending frames and polling line B's packets and dropped counters");
+  bench.start_lines(settings);
+  std::vector<CounterPoll> polls = poll_until_idle(bench, line_b, 400000);
+  const uint64_t last_deadline = start + value_of(bench, "opened_cycle") + abandon + 1000;
+  if (bench.cycle() < last_deadline)
+    bench.run_until([&] { return bench.cycle() >= last_deadline; }, uint64_t(abandon) + 2000, "the abandon deadline");
+  bench.drain(2000, 400000);
+
+  // Count the drops and hand them to the model
+  expect_no_line_drop(bench, kFeed, line_a);
+  expect_no_line_drop(bench, kFeed, line_b);
+  uint32_t dropped = uint32_t(bench.read64(PFH_REG_SRC_CNT_LO(line_b, PFH_CNT_DROPPED)));
+  place_drops(bench, line_b, polls, dropped);
+
+  // Check that each fill on line B came while the held run drained
+  const uint64_t both_end = both_first + both_count;
+  auto run = record_span(bench, kFeed, both_end, fills.front());
+  printf("  held run behind units %" PRIu64 " to %" PRIu64 " drained from cycle %" PRIu64 " to %" PRIu64 "\n",
+         both_first, both_end - 1, run.first, run.second);
+  const LineFrame *first_fill = logged_frame(bench, format, line_b, fills.front());
+  if (!first_fill) bench.abort_test("line B never sent its copy of unit " + std::to_string(fills.front()));
+  for (uint64_t unit : fills) {
+    const LineFrame *fill = logged_frame(bench, format, line_b, unit);
+    if (!fill) continue;
+    std::vector<uint64_t> units = units_of(format, fill->bytes);
+    auto left = record_span(bench, kFeed, units.front(), units.back() + 1);
+    printf("  B's fill of units %" PRIu64 " to %" PRIu64 ": header at cycle %" PRIu64 ", last beat at %" PRIu64
+           ", records from %" PRIu64 " to %" PRIu64 "%s\n",
+           units.front(), units.back(), header_cycle(format, *fill), fill->beat_cycles.back(), left.first,
+           left.second, fill->no_fifo_room ? ", found no FIFO room" : "");
+  }
+  if (run.second <= header_cycle(format, *first_fill))
+    bench.fail("the held run had drained when B's first fill completed its header, so the case misses its scenario");
+
+  // Work out the records from the stimulus
+  Expected expected;
+  add_line_units(bench, kFeed, format, expected);
+  if (publish) {
+    const uint64_t older = value_of(bench, "older_lost"), older_count = value_of(bench, "older_count");
+    const LineFrame *late = logged_frame(bench, format, line_b, older);
+    if (!late) bench.abort_test("line B never sent its late copy of unit " + std::to_string(older));
+    printf("  B's late copy of the published units %" PRIu64 " to %" PRIu64 ": header at cycle %" PRIu64 "\n", older,
+           older + older_count - 1, header_cycle(format, *late));
+    if (run.second <= header_cycle(format, *late))
+      bench.fail("the held run had drained when B's late copy arrived, so the case misses its scenario");
+    for (uint64_t unit = older; unit < older + older_count; ++unit) expected.out_of_order.insert(unit);
+    expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, older, older_count});
+    expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, both_first, both_count});
+    expected.gaps.push_back({PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, both_first, both_count});
+  } else {
+    expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_ABANDON, both_first, both_count});
+  }
+  check_units(bench, kFeed, expected);
+  final_checks(bench);
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.kind() == PFH_KIND_MESSAGE && r.sequence() == fills.front() && r.source() == line_b;
+      },
+      "record of B's first fill");
+}
+
+void test_wait_line_stall(Bench &bench) { run_line(bench, false); }
+void test_wait_line_publish(Bench &bench) { run_line(bench, true); }
+
+// A recovered fill of feed 0's oldest gap during a long drain, with other feeds' recovered packets behind it
+void test_wait_recovered(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("wait_recovered")) return;
+  const uint32_t hold = uint32_t(value_of(bench, "hold"));
+  const uint32_t abandon = uint32_t(value_of(bench, "abandon"));
+  const uint64_t both_first = value_of(bench, "both_first"), both_count = value_of(bench, "both_count");
+  const uint64_t fill_first = value_of(bench, "fill_first"), fill_count = value_of(bench, "fill_count");
+  bench.note("configuring four feeds, stall policy, recovery answers after 300 cycles");
+  if (!setup_feeds(bench, 0, hold, abandon, {})) return;
+  bench.server.settings.delay_cycles = 300;
+  std::map<unsigned, MacSettings> settings;
+  for (auto &line : bench.case_lines) {
+    settings[line.first].gbps = line_gbps(bench);
+    if (line.first % 2) settings[line.first].skew_cycles = value_of(bench, "b_skew_cycles");
+  }
+  bench.note("sending frames");
+  bench.start_lines(settings);
+  bench.run_until([&] { return lines_idle(bench) && bench.server.idle(); }, 400000, "the lines and the host");
+  bench.drain(2000, 400000);
+  for (unsigned feed = 0; feed < bench.shape.feeds; ++feed) {
+    expect_no_line_drop(bench, feed, line_a_of(feed));
+    expect_no_line_drop(bench, feed, line_b_of(feed));
+  }
+
+  // Find feed 0's drain and its recovered fill
+  auto run = record_span(bench, 0, both_first + both_count, fill_first);
+  auto fill_left = record_span(bench, 0, fill_first, fill_first + fill_count);
+  printf("  feed 0: held run drained from cycle %" PRIu64 " to %" PRIu64 ", recovered fill records from %" PRIu64
+         " to %" PRIu64 "\n",
+         run.first, run.second, fill_left.first, fill_left.second);
+  std::map<unsigned, const RcvPacket *> packet_of;
+  for (auto &packet : bench.log.recovered)
+    if (!packet_of.count(packet.feed)) packet_of[packet.feed] = &packet;
+  if (!packet_of.count(0)) bench.abort_test("feed 0 got no recovered packet");
+  printf("  feed 0: recovered fill taken from cycle %" PRIu64 " to %" PRIu64 "\n", packet_of[0]->prefix_cycle,
+         packet_of[0]->beat_cycles.back());
+  if (packet_of[0]->beat_cycles.back() >= run.second)
+    bench.fail("feed 0's recovered fill arrived after its held run had drained, so the case misses its scenario");
+
+  // Check that the other feeds' recovered packets did not wait for feed 0's drain
+  for (unsigned feed = 1; feed < bench.shape.feeds; ++feed) {
+    if (!packet_of.count(feed)) {
+      bench.fail("feed " + std::to_string(feed) + " got no recovered packet, so the case misses its scenario");
+      continue;
+    }
+    const RcvPacket &packet = *packet_of[feed];
+    uint64_t first_record = UINT64_MAX;
+    for (auto &record : bench.records)
+      if (record.feed() == feed && record.source() == PFH_SOURCE_RECOVERY)
+        first_record = std::min(first_record, record.valid_cycle);
+    printf("  feed %u: recovered packet taken from cycle %" PRIu64 " to %" PRIu64 ", first record at %" PRIu64
+           " (%" PRId64 " cycles before feed 0's drain ended)\n",
+           feed, packet.prefix_cycle, packet.beat_cycles.back(), first_record,
+           int64_t(run.second) - int64_t(first_record));
+    if (packet.beat_cycles.back() + 1000 > run.second)
+      bench.fail("feed " + std::to_string(feed) +
+                 "'s recovered packet arrived less than 1,000 cycles before feed 0's drain ended, so the case misses "
+                 "its scenario");
+    else if (first_record >= run.second)
+      bench.fail("feed " + std::to_string(feed) + " record of its recovered packet waited for feed 0's drain, from cycle " +
+                 std::to_string(packet.beat_cycles.back()) + " to " + std::to_string(first_record));
+  }
+
+  // Check every feed's units from the stimulus
+  for (unsigned feed = 0; feed < bench.shape.feeds; ++feed) {
+    const FeedFormat &format = *bench.feeds.at(feed).format;
+    Expected expected;
+    add_line_units(bench, feed, format, expected);
+    for (auto &packet : bench.log.recovered) {
+      if (packet.feed != feed) continue;
+      PayloadView view = view_payload(format, packet.payload);
+      for (unsigned i = 0; i < view.message_offset.size(); ++i) {
+        expected.delivered.insert(view.sequence + i);
+        expected.recovered.insert(view.sequence + i);
+      }
+    }
+    if (feed == 0) expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_ABANDON, both_first, both_count});
+    check_units(bench, feed, expected);
+  }
+  final_checks(bench);
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.feed() == 0 && r.kind() == PFH_KIND_MESSAGE && r.sequence() == fill_first &&
+               r.source() == PFH_SOURCE_RECOVERY;
+      },
+      "record of feed 0's recovered fill");
+}
+
+enum class Probe { SlowFill, SlowFillFew, Arrived, Split, Quota };
+
+uint32_t read_held(Bench &bench, const std::string &when) {
+  uint32_t held = bench.read(PFH_REG_HELD(kFeed)) & 0x1FFF;
+  printf("  HELD reads %u blocks %s at cycle %" PRIu64 "\n", held, when.c_str(), bench.cycle());
+  return held;
+}
+
+void expect_held(Bench &bench, uint32_t seen, uint32_t expected, const std::string &what) {
+  if (seen != expected)
+    bench.fail("HELD reads " + std::to_string(seen) + " blocks " + what + ", expected " + std::to_string(expected));
+}
+
+// Send pcap frames [first, end) of one line, at line rate from the next cycles
+void send_frames(Bench &bench, unsigned line, unsigned first, unsigned end, const std::set<unsigned> &lose = {}) {
+  MacSettings mac;
+  mac.gbps = line_gbps(bench);
+  mac.lose = lose;
+  bench.macs[line]->load(bench.case_lines.at(line), mac, bench.cycle() + 16, first, end);
+}
+
+void wait_idle(Bench &bench, uint64_t extra) {
+  bench.run_until([&] { return lines_idle(bench); }, 100000, "the lines to finish");
+  bench.run(extra);
+}
+
+// Fills of the oldest gap during a drain, seen through HELD while the record
+// output is stalled. The drain then stays under way and nothing leaves the store.
+void run_probe(Bench &bench, Probe probe) {
+  bench.reset();
+  if (!bench.load_case("wait_probe")) return;
+  const unsigned line_a = line_a_of(kFeed), line_b = line_b_of(kFeed);
+  const unsigned lost = unsigned(value_of(bench, "lost_both"));
+  const unsigned fill = unsigned(value_of(bench, "fill"));
+  const uint32_t hold = uint32_t(value_of(bench, "hold")), abandon = uint32_t(value_of(bench, "abandon"));
+  const auto &frames_a = bench.case_lines.at(line_a);
+  const auto &frames_b = bench.case_lines.at(line_b);
+  const FeedFormat &format = *find_format(bench.case_formats.at(kFeed));
+
+  // Blocks of the held run behind the frame lost on both lines
+  uint32_t held_run = 0;
+  for (unsigned n = lost + 1; n < fill; ++n) held_run += blocks_of(frames_a[n].bytes);
+  const uint32_t fill_blocks = blocks_of(frames_a[fill].bytes), next_blocks = blocks_of(frames_a[fill + 1].bytes);
+
+  // Place DRAIN_THRESHOLD or the quota against the stalled drain
+  std::vector<std::pair<uint32_t, uint32_t>> extra;
+  uint32_t threshold = PFH_DRAIN_THRESHOLD_RESET;
+  if (probe == Probe::SlowFill) threshold = 8;
+  if (probe == Probe::SlowFillFew || probe == Probe::Arrived) threshold = 4095;
+  extra.push_back({PFH_REG_DRAIN_THRESHOLD(kFeed), threshold});
+  uint32_t quota = 0;
+  if (probe == Probe::Quota) {
+    quota = held_run + next_blocks + 1;
+    extra.push_back({PFH_REG_QUOTA(kFeed), quota});
+    extra.push_back({PFH_REG_HIGH_WATER(kFeed), 1});
+  }
+  printf("  held run of frames %u to %u takes %u blocks, fill frame %u takes %u, frame %u takes %u, "
+         "DRAIN_THRESHOLD %u%s\n",
+         lost + 1, fill - 1, held_run, fill, fill_blocks, fill + 1, next_blocks, threshold,
+         probe == Probe::Quota ? (", QUOTA " + std::to_string(quota) + ", HIGH_WATER 1").c_str() : "");
+  bench.note("configuring, stall policy, no recovery answers");
+  if (!setup_feeds(bench, 0, hold, abandon, extra)) return;
+  bench.server.settings.enabled = false;
+
+  // Hold a run behind a frame lost on both lines
+  bench.note("sending frames 0 to " + std::to_string(fill - 1) + " on both lines, both losing frame " +
+             std::to_string(lost));
+  send_frames(bench, line_a, 0, fill, {lost});
+  MacSettings lagging;
+  lagging.gbps = line_gbps(bench);
+  lagging.lose = {lost};
+  lagging.skew_cycles = value_of(bench, "b_skew_cycles");
+  bench.macs[line_b]->load(frames_b, lagging, bench.cycle() + 16, 0, fill);
+  wait_idle(bench, 200);
+  expect_held(bench, read_held(bench, "behind the gap"), held_run, "behind the gap");
+
+  // Stall the output once the gap record has left, so the drain stays under way
+  bench.note("stalling the record output after the gap record");
+  bench.run_until(
+      [&] {
+        for (auto &record : bench.records)
+          if (record.kind() == PFH_KIND_GAP) {
+            bench.sink_ready = 0.0;
+            return true;
+          }
+        return false;
+      },
+      uint64_t(abandon) + 2000, "the gap record");
+  bench.run(500);
+  const uint32_t stalled = read_held(bench, "with the output stalled");
+  bench.run(300);
+  const uint32_t still = read_held(bench, "300 cycles later");
+  if (stalled != still) bench.fail("HELD still moves with the record output stalled, so the case misses its scenario");
+  if (stalled == 0) bench.abort_test("the held run left the store before the output stalled, so the case misses its "
+                                     "scenario");
+
+  // Send the packets behind the fill, then the fill itself
+  uint32_t before_fill = stalled;
+  unsigned next_a = fill + 2, next_b = fill + 1;
+  const size_t fill_beats = (frames_b[fill].bytes.size() + 7) / 8;
+  if (probe == Probe::SlowFill || probe == Probe::SlowFillFew || probe == Probe::Quota) {
+    bench.note("A sends frame " + std::to_string(fill + 1) + ", which opens a gap for frame " + std::to_string(fill));
+    send_frames(bench, line_a, fill + 1, fill + 2);
+    wait_idle(bench, 300);
+    before_fill = read_held(bench, "after A's frame " + std::to_string(fill + 1));
+    if (before_fill != stalled + next_blocks)
+      bench.fail("A's frame " + std::to_string(fill + 1) + " was not stored, so the case misses its scenario");
+    if (probe == Probe::Quota && before_fill + fill_blocks <= quota)
+      bench.fail("the fill fits in the quota, so the case misses its scenario");
+  }
+  if (probe == Probe::SlowFill || probe == Probe::SlowFillFew) {
+    bench.note("B sends its copy of frame " + std::to_string(fill) + " with 400 idle cycles before its last beat");
+    if (probe == Probe::SlowFill && before_fill < threshold)
+      bench.fail("fewer than DRAIN_THRESHOLD blocks are held, so the case misses its scenario");
+    if (probe == Probe::SlowFillFew && before_fill >= threshold)
+      bench.fail("DRAIN_THRESHOLD blocks are held, so the case misses its scenario");
+    bench.macs[line_b]->append(frames_b[fill].bytes, bench.cycle() + 16, false, {{fill_beats - 1, 400}});
+    bench.run(250);
+    read_held(bench, "while the fill waits for its last beat");
+    wait_idle(bench, 300);
+    uint32_t after = read_held(bench, "after the fill's last beat");
+    if (probe == Probe::SlowFill)
+      expect_held(bench, after, before_fill + fill_blocks, "after the fill's last beat, so the fill was not stored");
+    else
+      expect_held(bench, after, before_fill, "after the fill's last beat, so the fill was stored");
+  } else if (probe == Probe::Quota) {
+    bench.note("B sends its copy of frame " + std::to_string(fill) + ", which does not fit in the quota");
+    send_frames(bench, line_b, fill, fill + 1);
+    wait_idle(bench, 300);
+    expect_held(bench, read_held(bench, "after the fill"), before_fill, "after the fill, so the fill was stored");
+  } else if (probe == Probe::Arrived) {
+    bench.note("A sends frame " + std::to_string(fill + 1) + " with a long wait before its last beat, and B's copy of " +
+               "frame " + std::to_string(fill) + " arrives whole meanwhile");
+    const size_t next_beats = (frames_a[fill + 1].bytes.size() + 7) / 8;
+    const uint64_t wait = bench.shape.lines == 8 ? 600 : 1200;
+    bench.macs[line_a]->append(frames_a[fill + 1].bytes, bench.cycle() + 16, false, {{next_beats - 1, wait}});
+    bench.macs[line_b]->append(frames_b[fill].bytes, bench.cycle() + 116, false);
+    wait_idle(bench, 300);
+    const LineFrame *slow = nullptr, *whole = nullptr;
+    for (auto &frame : bench.log.frames) {
+      if (frame.line == line_a && frame.bytes == frames_a[fill + 1].bytes) slow = &frame;
+      if (frame.line == line_b && frame.bytes == frames_b[fill].bytes) whole = &frame;
+    }
+    if (!slow || !whole) bench.abort_test("the probe frames were not sent");
+    printf("  A's frame %u: header at cycle %" PRIu64 ", last beat at %" PRIu64 "; B's fill: header at %" PRIu64
+           ", last beat at %" PRIu64 "\n",
+           fill + 1, header_cycle(format, *slow), slow->beat_cycles.back(), header_cycle(format, *whole),
+           whole->beat_cycles.back());
+    if (header_cycle(format, *whole) <= header_cycle(format, *slow) ||
+        whole->beat_cycles.back() >= slow->beat_cycles.back())
+      bench.fail("B's fill did not arrive whole behind A's header, so the case misses its scenario");
+    expect_held(bench, read_held(bench, "after both"), stalled + next_blocks + fill_blocks,
+                "after both, so the fill that had arrived whole was not stored");
+  } else {
+    bench.note("A sends frame " + std::to_string(fill + 2) + ", then B fills the start of the gap and then the rest");
+    send_frames(bench, line_a, fill + 2, fill + 3);
+    wait_idle(bench, 300);
+    before_fill = read_held(bench, "after A's frame " + std::to_string(fill + 2));
+    if (before_fill != stalled + blocks_of(frames_a[fill + 2].bytes))
+      bench.fail("A's frame " + std::to_string(fill + 2) + " was not stored, so the case misses its scenario");
+    send_frames(bench, line_b, fill, fill + 1);
+    wait_idle(bench, 300);
+    uint32_t start_filled = read_held(bench, "after B's fill of the gap's start");
+    expect_held(bench, start_filled, before_fill + fill_blocks, "after the fill of the gap's start, so it was not stored");
+    send_frames(bench, line_b, fill + 1, fill + 2);
+    wait_idle(bench, 300);
+    expect_held(bench, read_held(bench, "after B's fill of the rest"), start_filled + next_blocks,
+                "after the fill of the rest, so it was not stored");
+    next_a = fill + 3;
+    next_b = fill + 2;
+  }
+  uint64_t store_dropped = bench.read64(PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_DROPPED));
+  if (store_dropped)
+    bench.fail("feed 0 counted " + std::to_string(store_dropped) + " packets dropped for lack of store room");
+
+  // Release the output and send the rest
+  bench.note("releasing the record output and sending the rest");
+  bench.sink_ready = 1.0;
+  if (probe == Probe::Arrived) next_b = fill + 1;
+  send_frames(bench, line_a, next_a, unsigned(frames_a.size()));
+  bench.macs[line_b]->load(frames_b, lagging, bench.cycle() + 16, next_b, unsigned(frames_b.size()));
+  wait_idle(bench, 0);
+  bench.drain(2000, 400000);
+  expect_no_line_drop(bench, kFeed, line_a);
+  expect_no_line_drop(bench, kFeed, line_b);
+
+  // Check the records from the stimulus
+  Expected expected;
+  add_line_units(bench, kFeed, format, expected);
+  std::vector<uint64_t> given_up = units_of(format, frames_a[lost].bytes);
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_ABANDON, given_up.front(), given_up.size()});
+  check_units(bench, kFeed, expected);
+  final_checks(bench);
+  const uint64_t fill_unit = units_of(format, frames_a[fill].bytes).front();
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) { return r.kind() == PFH_KIND_MESSAGE && r.sequence() == fill_unit && r.source() == line_b; },
+      "record of B's fill");
+}
+
+void test_wait_slow_fill(Bench &bench) { run_probe(bench, Probe::SlowFill); }
+void test_wait_slow_fill_few(Bench &bench) { run_probe(bench, Probe::SlowFillFew); }
+void test_wait_arrived(Bench &bench) { run_probe(bench, Probe::Arrived); }
+void test_wait_split(Bench &bench) { run_probe(bench, Probe::Split); }
+void test_wait_quota(Bench &bench) { run_probe(bench, Probe::Quota); }
+
+}  // namespace
+
+const std::vector<TestEntry> &drain_wait_tests() {
+  static const std::vector<TestEntry> tests = {
+      {"wait_line_stall", test_wait_line_stall},
+      {"wait_line_publish", test_wait_line_publish},
+      {"wait_recovered", test_wait_recovered},
+      {"wait_slow_fill", test_wait_slow_fill},
+      {"wait_slow_fill_few", test_wait_slow_fill_few},
+      {"wait_arrived", test_wait_arrived},
+      {"wait_split", test_wait_split},
+      {"wait_quota", test_wait_quota},
+  };
+  return tests;
+}

@@ -399,8 +399,8 @@ void test_wait_recovered(Bench &bench) {
                  "'s recovered packet arrived less than 1,000 cycles before feed 0's drain ended, so the case misses "
                  "its scenario");
     else if (first_record >= run.second)
-      bench.fail("feed " + std::to_string(feed) + " record of its recovered packet waited for feed 0's drain, from cycle " +
-                 std::to_string(packet.beat_cycles.back()) + " to " + std::to_string(first_record));
+      bench.fail("feed " + std::to_string(feed) + ": the records of its recovered packet waited for feed 0's drain, from "
+                 "cycle " + std::to_string(packet.beat_cycles.back()) + " to " + std::to_string(first_record));
   }
 
   // Check every feed's units from the stimulus

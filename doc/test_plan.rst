@@ -854,9 +854,12 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        cycles (6,000 in the small build). A alone loses the frames that
        start 100, 800 and 1,200 cycles after that deadline and two frames in
        a row at 1,600, so B's copies fill the oldest gap while the held run
-       drains, the last two one after the other. Neither line may drop a
-       frame, every message a line delivered must leave exactly once, live
-       and in order, and the one gap record must give up frame 40
+       drains, the last two one after the other. The test reads B's
+       packets and dropped counters in turn while the lines run and hands
+       the frames that found no FIFO room to the model. Neither line may
+       drop a frame, every message a line delivered must leave exactly
+       once, live and in order, and the one gap record must give up frame
+       40
    * - ``wait_line_publish``
      - As ``wait_line_stall`` under publish-through with a hold of 3,000
        cycles, where both lines also lose frame 30 and the losses on A
@@ -866,8 +869,8 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        are the hold expiry records of frames 30 and 40 and the
        abandoned-gap record of frame 40
    * - ``wait_recovered``
-     - Large build, stall policy, a hold of 1,000 and an abandon time of
-       5,000 cycles, recovery answers after 300. Feed 0 runs at line rate,
+     - Large build, stall policy, a hold of 425 and an abandon time of
+       6,500 cycles, recovery answers after 100. Feed 0 runs at line rate,
        both lines lose frame 40, which the host cannot answer, and then the
        frame that starts 100 cycles after its abandon deadline, which the
        host answers while the held run drains. Feeds 1 to 3 send a packet
@@ -902,10 +905,13 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        with frame 44 and the rest with 45. ``HELD`` must rise by the blocks
        of each fill
    * - ``wait_quota``
-     - As ``wait_slow_fill`` with ``HIGH_WATER`` 1 and ``QUOTA`` one block
-       above the held run and frame 45, so B's copy of frame 44 does not
-       fit. ``HELD`` must not rise by its blocks, the feed must count no
-       dropped packet, and its messages must leave once and in order
+     - As ``wait_slow_fill`` with the reset ``DRAIN_THRESHOLD``, run twice.
+       The first pass reads how many blocks a stalled drain leaves held,
+       and the second, after a reset, sets ``HIGH_WATER`` to 1 and
+       ``QUOTA`` one block above those blocks and frame 45 (at least one
+       above the held run), so B's copy of frame 44 does not fit. ``HELD``
+       must not rise by its blocks, the feed must count no dropped packet,
+       and its messages must leave once and in order
    * - ``table_give_back``
      - Publish-through with the ``le32`` format, a hold of 1,500 and an
        abandon time of 20,000 cycles, and no recovery answers. Both lines

@@ -26,14 +26,3 @@ const std::vector<TestEntry> &held_tests();
 const std::vector<TestEntry> &limit_tests();
 const std::vector<TestEntry> &header_tests();
 const std::vector<TestEntry> &drain_wait_tests();
-
-// A read of a line's packets or dropped counter
-struct CounterPoll {
-  uint64_t cycle;
-  bool dropped;  // the dropped counter, else the packets counter
-  uint32_t value;
-};
-
-// Mark the frames of a line that found no FIFO room, placed as one unbroken
-// run by the polls of its counters
-bool place_drops(Bench &bench, unsigned line, const std::vector<CounterPoll> &polls, uint32_t total);

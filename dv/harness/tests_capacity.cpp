@@ -404,7 +404,11 @@ std::vector<uint64_t> frame_units(const FeedFormat &format, const PcapFrame &fra
   return units;
 }
 
-}  // namespace
+struct CounterPoll {
+  uint64_t cycle;
+  bool dropped;  // the dropped counter, else the packets counter
+  uint32_t value;
+};
 
 // Mark the frames of a line that found no FIFO room. Every frame adds one to
 // the line's packets or dropped counter, in the order the frames arrive, so
@@ -448,6 +452,8 @@ bool place_drops(Bench &bench, unsigned line, const std::vector<CounterPoll> &po
          numbers.back(), total, before);
   return true;
 }
+
+}  // namespace
 
 // Lagging line of a held feed at full line rate, output always ready. A frame
 // lost on both lines holds the feed until its abandon deadline, and line A

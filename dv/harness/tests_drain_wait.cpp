@@ -119,7 +119,13 @@ bool lines_idle(const Bench &bench) {
   return true;
 }
 
-// Poll line B's packets and dropped counters in turn until every line is idle
+struct CounterPoll {
+  uint64_t cycle;
+  bool dropped;  // the dropped counter, else the packets counter
+  uint32_t value;
+};
+
+// Poll a line's packets and dropped counters in turn until every line is idle
 std::vector<CounterPoll> poll_until_idle(Bench &bench, unsigned line, uint64_t limit) {
   bench.axil.settings = AxilSettings{0, 0, 0};
   std::vector<CounterPoll> polls;
@@ -138,6 +144,51 @@ std::vector<CounterPoll> poll_until_idle(Bench &bench, unsigned line, uint64_t l
   }
   bench.axil.settings = AxilSettings();
   return polls;
+}
+
+// Mark the frames of a line that found no FIFO room. Each frame adds one to
+// the packets or the dropped counter, in the order the frames arrive. While
+// the polls come closer together than the frames' headers, no two frames
+// are counted between two neighbouring polls, so the frames counted by a
+// poll all come after those counted by the poll before it.
+void place_line_drops(Bench &bench, unsigned line, const std::vector<CounterPoll> &polls, uint64_t total) {
+  if (!total) return;
+  std::vector<LineFrame *> frames;
+  for (auto &frame : bench.log.frames)
+    if (frame.line == line) frames.push_back(&frame);
+  uint64_t closest = UINT64_MAX, widest = 0;
+  for (size_t i = 1; i < frames.size(); ++i)
+    closest = std::min(closest, frames[i]->beat_cycles.front() - frames[i - 1]->beat_cycles.front());
+  for (size_t i = 1; i < polls.size(); ++i) widest = std::max(widest, polls[i].cycle - polls[i - 1].cycle);
+  std::vector<bool> dropped;
+  uint32_t last[2] = {0, 0};
+  for (auto &poll : polls) {
+    for (uint32_t n = last[poll.dropped]; n < poll.value; ++n) dropped.push_back(poll.dropped);
+    last[poll.dropped] = poll.value;
+  }
+  printf("  line %u: frames at least %" PRIu64 " cycles apart, polls at most %" PRIu64 " apart, %zu frames "
+         "counted while polling, %u of them dropped of %" PRIu64 "\n",
+         line, closest, widest, dropped.size(), last[1], total);
+  if (widest >= closest || last[1] != total || dropped.size() > frames.size()) {
+    bench.fail("line " + std::to_string(line) + " dropped " + std::to_string(total) +
+               " frames that the counter polls cannot place");
+    return;
+  }
+  std::vector<unsigned> numbers;
+  for (size_t i = 0; i < dropped.size(); ++i)
+    if (dropped[i]) {
+      frames[i]->no_fifo_room = true;
+      numbers.push_back(frames[i]->number);
+    }
+  std::string text;
+  for (size_t i = 0; i < numbers.size(); ++i) {
+    size_t end = i;
+    while (end + 1 < numbers.size() && numbers[end + 1] == numbers[end] + 1) ++end;
+    text += (text.empty() ? "" : ", ") + std::to_string(numbers[i]);
+    if (end > i) text += " to " + std::to_string(numbers[end]);
+    i = end;
+  }
+  printf("  line %u frames without FIFO room: %s\n", line, text.c_str());
 }
 
 // Fail for every frame a line dropped for lack of FIFO room
@@ -179,8 +230,9 @@ void check_units(Bench &bench, unsigned feed, const Expected &expected) {
   auto report = [&](const std::string &text) {
     if (reports++ < 6) bench.fail(text);
   };
+  const unsigned epoch = unsigned(bench.log.reset_low_cycles.size());
   for (auto &record : bench.records) {
-    if (record.feed() != feed) continue;
+    if (record.feed() != feed || record.epoch != epoch) continue;
     if (record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON) {
       uint64_t first = record.field64(PFH_REC_BODY), count = record.field64(PFH_REC_BODY + 8);
       bool wanted = next_gap < expected.gaps.size() && expected.gaps[next_gap].kind == record.kind() &&
@@ -233,10 +285,11 @@ void check_units(Bench &bench, unsigned feed, const Expected &expected) {
   if (extra) report(name + "emitted " + std::to_string(extra) + " units that no line delivered");
 }
 
-// Units of every frame the lines of a feed sent
+// Units of every frame the lines of a feed sent since the last reset
 void add_line_units(Bench &bench, unsigned feed, const FeedFormat &format, Expected &expected) {
+  const uint64_t since = bench.log.reset_high_cycles.empty() ? 0 : bench.log.reset_high_cycles.back();
   for (auto &frame : bench.log.frames)
-    if (frame.line == line_a_of(feed) || frame.line == line_b_of(feed))
+    if ((frame.line == line_a_of(feed) || frame.line == line_b_of(feed)) && frame.beat_cycles.front() >= since)
       for (uint64_t unit : units_of(format, frame.bytes)) expected.delivered.insert(unit);
 }
 
@@ -285,8 +338,7 @@ void run_line(Bench &bench, bool publish) {
   // Count the drops and hand them to the model
   expect_no_line_drop(bench, kFeed, line_a);
   expect_no_line_drop(bench, kFeed, line_b);
-  uint32_t dropped = uint32_t(bench.read64(PFH_REG_SRC_CNT_LO(line_b, PFH_CNT_DROPPED)));
-  place_drops(bench, line_b, polls, dropped);
+  place_line_drops(bench, line_b, polls, bench.read64(PFH_REG_SRC_CNT_LO(line_b, PFH_CNT_DROPPED)));
 
   // Check that each fill on line B came while the held run drained
   const uint64_t both_end = both_first + both_count;
@@ -299,11 +351,16 @@ void run_line(Bench &bench, bool publish) {
     const LineFrame *fill = logged_frame(bench, format, line_b, unit);
     if (!fill) continue;
     std::vector<uint64_t> units = units_of(format, fill->bytes);
+    if (fill->no_fifo_room) {
+      printf("  B's fill of units %" PRIu64 " to %" PRIu64 ": header at cycle %" PRIu64 ", found no FIFO room\n",
+             units.front(), units.back(), header_cycle(format, *fill));
+      continue;
+    }
     auto left = record_span(bench, kFeed, units.front(), units.back() + 1);
     printf("  B's fill of units %" PRIu64 " to %" PRIu64 ": header at cycle %" PRIu64 ", last beat at %" PRIu64
-           ", records from %" PRIu64 " to %" PRIu64 "%s\n",
+           ", records from %" PRIu64 " to %" PRIu64 "\n",
            units.front(), units.back(), header_cycle(format, *fill), fill->beat_cycles.back(), left.first,
-           left.second, fill->no_fifo_room ? ", found no FIFO room" : "");
+           left.second);
   }
   if (run.second <= header_cycle(format, *first_fill))
     bench.fail("the held run had drained when B's first fill completed its header, so the case misses its scenario");
@@ -347,9 +404,9 @@ void test_wait_recovered(Bench &bench) {
   const uint32_t abandon = uint32_t(value_of(bench, "abandon"));
   const uint64_t both_first = value_of(bench, "both_first"), both_count = value_of(bench, "both_count");
   const uint64_t fill_first = value_of(bench, "fill_first"), fill_count = value_of(bench, "fill_count");
-  bench.note("configuring four feeds, stall policy, recovery answers after 300 cycles");
+  bench.note("configuring four feeds, stall policy, recovery answers after 100 cycles");
   if (!setup_feeds(bench, 0, hold, abandon, {})) return;
-  bench.server.settings.delay_cycles = 300;
+  bench.server.settings.delay_cycles = 100;
   std::map<unsigned, MacSettings> settings;
   for (auto &line : bench.case_lines) {
     settings[line.first].gbps = line_gbps(bench);
@@ -473,57 +530,68 @@ void run_probe(Bench &bench, Probe probe) {
   for (unsigned n = lost + 1; n < fill; ++n) held_run += blocks_of(frames_a[n].bytes);
   const uint32_t fill_blocks = blocks_of(frames_a[fill].bytes), next_blocks = blocks_of(frames_a[fill + 1].bytes);
 
-  // Place DRAIN_THRESHOLD or the quota against the stalled drain
+  // Place DRAIN_THRESHOLD against the held blocks
   std::vector<std::pair<uint32_t, uint32_t>> extra;
   uint32_t threshold = PFH_DRAIN_THRESHOLD_RESET;
   if (probe == Probe::SlowFill) threshold = 8;
   if (probe == Probe::SlowFillFew || probe == Probe::Arrived) threshold = 4095;
   extra.push_back({PFH_REG_DRAIN_THRESHOLD(kFeed), threshold});
-  uint32_t quota = 0;
-  if (probe == Probe::Quota) {
-    quota = held_run + next_blocks + 1;
-    extra.push_back({PFH_REG_QUOTA(kFeed), quota});
-    extra.push_back({PFH_REG_HIGH_WATER(kFeed), 1});
-  }
   printf("  held run of frames %u to %u takes %u blocks, fill frame %u takes %u, frame %u takes %u, "
-         "DRAIN_THRESHOLD %u%s\n",
-         lost + 1, fill - 1, held_run, fill, fill_blocks, fill + 1, next_blocks, threshold,
-         probe == Probe::Quota ? (", QUOTA " + std::to_string(quota) + ", HIGH_WATER 1").c_str() : "");
-  bench.note("configuring, stall policy, no recovery answers");
-  if (!setup_feeds(bench, 0, hold, abandon, extra)) return;
-  bench.server.settings.enabled = false;
-
-  // Hold a run behind a frame lost on both lines
-  bench.note("sending frames 0 to " + std::to_string(fill - 1) + " on both lines, both losing frame " +
-             std::to_string(lost));
-  send_frames(bench, line_a, 0, fill, {lost});
+         "DRAIN_THRESHOLD %u\n",
+         lost + 1, fill - 1, held_run, fill, fill_blocks, fill + 1, next_blocks, threshold);
   MacSettings lagging;
   lagging.gbps = line_gbps(bench);
   lagging.lose = {lost};
   lagging.skew_cycles = value_of(bench, "b_skew_cycles");
-  bench.macs[line_b]->load(frames_b, lagging, bench.cycle() + 16, 0, fill);
-  wait_idle(bench, 200);
-  expect_held(bench, read_held(bench, "behind the gap"), held_run, "behind the gap");
 
-  // Stall the output once the gap record has left, so the drain stays under way
-  bench.note("stalling the record output after the gap record");
-  bench.run_until(
-      [&] {
-        for (auto &record : bench.records)
-          if (record.kind() == PFH_KIND_GAP) {
-            bench.sink_ready = 0.0;
-            return true;
-          }
-        return false;
-      },
-      uint64_t(abandon) + 2000, "the gap record");
-  bench.run(500);
-  const uint32_t stalled = read_held(bench, "with the output stalled");
-  bench.run(300);
-  const uint32_t still = read_held(bench, "300 cycles later");
-  if (stalled != still) bench.fail("HELD still moves with the record output stalled, so the case misses its scenario");
-  if (stalled == 0) bench.abort_test("the held run left the store before the output stalled, so the case misses its "
-                                     "scenario");
+  // Hold a run behind a frame lost on both lines, start its drain and stall the output
+  auto stall_drain = [&]() -> uint32_t {
+    bench.note("configuring, stall policy, no recovery answers");
+    if (!setup_feeds(bench, 0, hold, abandon, extra)) bench.abort_test("configuration refused");
+    bench.server.settings.enabled = false;
+    bench.note("sending frames 0 to " + std::to_string(fill - 1) + " on both lines, both losing frame " +
+               std::to_string(lost));
+    send_frames(bench, line_a, 0, fill, {lost});
+    bench.macs[line_b]->load(frames_b, lagging, bench.cycle() + 16, 0, fill);
+    wait_idle(bench, 200);
+    expect_held(bench, read_held(bench, "behind the gap"), held_run, "behind the gap");
+
+    // Stall once the gap record has left, so the drain stays under way
+    bench.note("stalling the record output after the gap record");
+    const unsigned epoch = unsigned(bench.log.reset_low_cycles.size());
+    bench.run_until(
+        [&] {
+          for (auto &record : bench.records)
+            if (record.kind() == PFH_KIND_GAP && record.epoch == epoch) {
+              bench.sink_ready = 0.0;
+              return true;
+            }
+          return false;
+        },
+        uint64_t(abandon) + 2000, "the gap record");
+    bench.run(500);
+    const uint32_t held = read_held(bench, "with the output stalled");
+    bench.run(300);
+    if (read_held(bench, "300 cycles later") != held)
+      bench.fail("HELD still moves with the record output stalled, so the case misses its scenario");
+    if (held == 0)
+      bench.abort_test("the held run left the store before the output stalled, so the case misses its scenario");
+    return held;
+  };
+
+  // Measure what a stalled drain leaves held, then place the quota so that the fill does not fit
+  uint32_t quota = 0;
+  if (probe == Probe::Quota) {
+    bench.note("first pass: measuring the blocks left held in a stalled drain");
+    const uint32_t measured = stall_drain();
+    bench.sink_ready = 1.0;
+    bench.reset();
+    quota = std::max(held_run + 1, measured + next_blocks + 1);
+    extra.push_back({PFH_REG_QUOTA(kFeed), quota});
+    extra.push_back({PFH_REG_HIGH_WATER(kFeed), 1});
+    printf("  second pass with QUOTA %u and HIGH_WATER 1\n", quota);
+  }
+  const uint32_t stalled = stall_drain();
 
   // Send the packets behind the fill, then the fill itself
   uint32_t before_fill = stalled;

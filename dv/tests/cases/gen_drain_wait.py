@@ -112,7 +112,7 @@ def recovered_case(out, build, seed, packets=800):
     case.params["first_seq"] = 100
     case.nano = True
     gbps = gbps_of(build)
-    hold, abandon, skew = 1000, 5000, 100
+    hold, abandon, skew = 425, 6500, 100
 
     # Feed 0 at line rate, losing frame 40 on both lines with no copy for the host
     case.feed(0, "le32")

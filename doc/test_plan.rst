@@ -900,7 +900,7 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        fully arrived when it is decided. ``HELD`` must rise by the blocks
        of both frames
    * - ``wait_split``
-     - As ``wait_slow_fill`` with the reset ``DRAIN_THRESHOLD``. A loses
+     - As ``wait_slow_fill``. A loses
        frames 44 and 45 and sends 46, then B fills the start of the gap
        with frame 44 and the rest with 45. ``HELD`` must rise by the blocks
        of each fill

@@ -533,7 +533,7 @@ void run_probe(Bench &bench, Probe probe) {
   // Place DRAIN_THRESHOLD against the held blocks
   std::vector<std::pair<uint32_t, uint32_t>> extra;
   uint32_t threshold = PFH_DRAIN_THRESHOLD_RESET;
-  if (probe == Probe::SlowFill) threshold = 8;
+  if (probe == Probe::SlowFill || probe == Probe::Split) threshold = 8;
   if (probe == Probe::SlowFillFew || probe == Probe::Arrived) threshold = 4095;
   extra.push_back({PFH_REG_DRAIN_THRESHOLD(kFeed), threshold});
   printf("  held run of frames %u to %u takes %u blocks, fill frame %u takes %u, frame %u takes %u, "
@@ -657,6 +657,8 @@ void run_probe(Bench &bench, Probe probe) {
     before_fill = read_held(bench, "after A's frame " + std::to_string(fill + 2));
     if (before_fill != stalled + blocks_of(frames_a[fill + 2].bytes))
       bench.fail("A's frame " + std::to_string(fill + 2) + " was not stored, so the case misses its scenario");
+    if (before_fill < threshold)
+      bench.fail("fewer than DRAIN_THRESHOLD blocks are held, so the case misses its scenario");
     send_frames(bench, line_b, fill, fill + 1);
     wait_idle(bench, 300);
     uint32_t start_filled = read_held(bench, "after B's fill of the gap's start");

@@ -880,7 +880,7 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        every delivered or recovered message must leave once, recovered
        ones with the recovered flag, and feed 0 gives up frame 40 only
    * - ``wait_slow_fill``
-     - Stall policy with a hold of 1,000 and an abandon time of 2,000
+     - Stall policy with a hold of 3,000 and an abandon time of 4,000
        cycles, ``DRAIN_THRESHOLD`` 8. Both lines lose frame 20, and the
        record output stalls once the gap record has left, so the drain of
        frames 21 to 43 stays under way and ``HELD`` stays still. A sends
@@ -893,6 +893,13 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
      - ``wait_slow_fill`` with ``DRAIN_THRESHOLD`` 4,095, so fewer blocks
        are held. The fill is emitted behind the drain and ``HELD`` must not
        rise by its blocks
+   * - ``wait_fill_deadline``
+     - ``wait_slow_fill`` with a hold of 1,000 and an abandon time of 2,000
+       cycles and 1,000 idle cycles before the fill's last beat, so the
+       hold deadline of the fill's gap falls at least 128 cycles after the
+       fill's header and before its last beat. The gap is not yet filled,
+       so exactly one request for its units must leave in that wait, and
+       ``HELD`` must then rise by the fill's blocks
    * - ``wait_arrived``
      - As ``wait_slow_fill`` with ``DRAIN_THRESHOLD`` 4,095. A sends frame
        45 of 29 messages with a long wait before its last beat, and B's

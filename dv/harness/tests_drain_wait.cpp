@@ -486,7 +486,7 @@ void test_wait_recovered(Bench &bench) {
       "record of feed 0's recovered fill");
 }
 
-enum class Probe { SlowFill, SlowFillFew, Arrived, Split, Quota };
+enum class Probe { SlowFill, SlowFillFew, FillDeadline, Arrived, Split, Quota };
 
 uint32_t read_held(Bench &bench, const std::string &when) {
   uint32_t held = bench.read(PFH_REG_HELD(kFeed)) & 0x1FFF;
@@ -520,7 +520,9 @@ void run_probe(Bench &bench, Probe probe) {
   const unsigned line_a = line_a_of(kFeed), line_b = line_b_of(kFeed);
   const unsigned lost = unsigned(value_of(bench, "lost_both"));
   const unsigned fill = unsigned(value_of(bench, "fill"));
-  const uint32_t hold = uint32_t(value_of(bench, "hold")), abandon = uint32_t(value_of(bench, "abandon"));
+  const bool short_hold = probe == Probe::FillDeadline;
+  const uint32_t hold = uint32_t(value_of(bench, short_hold ? "short_hold" : "hold"));
+  const uint32_t abandon = uint32_t(value_of(bench, short_hold ? "short_abandon" : "abandon"));
   const auto &frames_a = bench.case_lines.at(line_a);
   const auto &frames_b = bench.case_lines.at(line_b);
   const FeedFormat &format = *find_format(bench.case_formats.at(kFeed));
@@ -533,7 +535,7 @@ void run_probe(Bench &bench, Probe probe) {
   // Place DRAIN_THRESHOLD against the held blocks
   std::vector<std::pair<uint32_t, uint32_t>> extra;
   uint32_t threshold = PFH_DRAIN_THRESHOLD_RESET;
-  if (probe == Probe::SlowFill || probe == Probe::Split) threshold = 8;
+  if (probe == Probe::SlowFill || probe == Probe::FillDeadline || probe == Probe::Split) threshold = 8;
   if (probe == Probe::SlowFillFew || probe == Probe::Arrived) threshold = 4095;
   extra.push_back({PFH_REG_DRAIN_THRESHOLD(kFeed), threshold});
   printf("  held run of frames %u to %u takes %u blocks, fill frame %u takes %u, frame %u takes %u, "
@@ -597,32 +599,66 @@ void run_probe(Bench &bench, Probe probe) {
   uint32_t before_fill = stalled;
   unsigned next_a = fill + 2, next_b = fill + 1;
   const size_t fill_beats = (frames_b[fill].bytes.size() + 7) / 8;
-  if (probe == Probe::SlowFill || probe == Probe::SlowFillFew || probe == Probe::Quota) {
+  const bool slow = probe == Probe::SlowFill || probe == Probe::SlowFillFew || probe == Probe::FillDeadline;
+  uint64_t opened = 0;
+  if (slow || probe == Probe::Quota) {
     bench.note("A sends frame " + std::to_string(fill + 1) + ", which opens a gap for frame " + std::to_string(fill));
     send_frames(bench, line_a, fill + 1, fill + 2);
     wait_idle(bench, 300);
+    opened = bench.log.frames.back().beat_cycles.back();
     before_fill = read_held(bench, "after A's frame " + std::to_string(fill + 1));
     if (before_fill != stalled + next_blocks)
       bench.fail("A's frame " + std::to_string(fill + 1) + " was not stored, so the case misses its scenario");
     if (probe == Probe::Quota && before_fill + fill_blocks <= quota)
       bench.fail("the fill fits in the quota, so the case misses its scenario");
   }
-  if (probe == Probe::SlowFill || probe == Probe::SlowFillFew) {
-    bench.note("B sends its copy of frame " + std::to_string(fill) + " with 400 idle cycles before its last beat");
-    if (probe == Probe::SlowFill && before_fill < threshold)
+  if (slow) {
+    const uint64_t pause = probe == Probe::FillDeadline ? 1000 : 400;
+    bench.note("B sends its copy of frame " + std::to_string(fill) + " with " + std::to_string(pause) +
+               " idle cycles before its last beat");
+    if (probe != Probe::SlowFillFew && before_fill < threshold)
       bench.fail("fewer than DRAIN_THRESHOLD blocks are held, so the case misses its scenario");
     if (probe == Probe::SlowFillFew && before_fill >= threshold)
       bench.fail("DRAIN_THRESHOLD blocks are held, so the case misses its scenario");
-    bench.macs[line_b]->append(frames_b[fill].bytes, bench.cycle() + 16, false, {{fill_beats - 1, 400}});
+    bench.macs[line_b]->append(frames_b[fill].bytes, bench.cycle() + 16, false, {{fill_beats - 1, pause}});
     bench.run(250);
     read_held(bench, "while the fill waits for its last beat");
     wait_idle(bench, 300);
     uint32_t after = read_held(bench, "after the fill's last beat");
-    if (probe == Probe::SlowFill)
-      expect_held(bench, after, before_fill + fill_blocks, "after the fill's last beat, so the fill was not stored");
-    else
+    if (probe == Probe::SlowFillFew)
       expect_held(bench, after, before_fill, "after the fill's last beat, so the fill was stored");
-  } else if (probe == Probe::Quota) {
+    else
+      expect_held(bench, after, before_fill + fill_blocks, "after the fill's last beat, so the fill was not stored");
+  }
+
+  // The gap's hold deadline falls while its fill waits for its last byte, so the gap is requested
+  if (probe == Probe::FillDeadline) {
+    const LineFrame &waiting = bench.log.frames.back();
+    const uint64_t header = header_cycle(format, waiting), last = waiting.beat_cycles.back();
+    const uint64_t due_first = opened + hold, due_last = opened + 64 + hold + 64;
+    printf("  gap of frame %u opened by A's frame %u, whose last beat was at cycle %" PRIu64 ", so its hold deadline "
+           "acts from %" PRIu64 " to %" PRIu64 "; the fill's header at %" PRIu64 ", its last beat at %" PRIu64 "\n",
+           fill, fill + 1, opened, due_first, due_last, header, last);
+    if (due_first < header + 128 || due_last + 128 > last)
+      bench.fail("the hold deadline is not 128 cycles clear of the fill's header and last beat, so the case misses "
+                 "its scenario");
+    const std::vector<uint64_t> units = units_of(format, frames_b[fill].bytes);
+    unsigned requests = 0;
+    for (auto &request : bench.log.requests) {
+      if (request.first != units.front()) continue;
+      ++requests;
+      printf("  request for units %" PRIu64 " to %" PRIu64 " at cycle %" PRIu64 "\n", request.first,
+             request.first + request.count - 1, request.cycle);
+      if (request.count != units.size() || request.cycle < header || request.cycle > last)
+        bench.fail("feed 0 request for the fill's gap names units " + std::to_string(request.first) + " to " +
+                   std::to_string(request.first + request.count - 1) + " at cycle " + std::to_string(request.cycle) +
+                   ", not the gap's units while the fill waits");
+    }
+    if (requests != 1)
+      bench.fail("feed 0 request for the fill's gap was sent " + std::to_string(requests) +
+                 " times while the fill waited for its last byte, expected once");
+  }
+  if (probe == Probe::Quota) {
     bench.note("B sends its copy of frame " + std::to_string(fill) + ", which does not fit in the quota");
     send_frames(bench, line_b, fill, fill + 1);
     wait_idle(bench, 300);
@@ -650,7 +686,7 @@ void run_probe(Bench &bench, Probe probe) {
       bench.fail("B's fill did not arrive whole behind A's header, so the case misses its scenario");
     expect_held(bench, read_held(bench, "after both"), stalled + next_blocks + fill_blocks,
                 "after both, so the fill that had arrived whole was not stored");
-  } else {
+  } else if (probe == Probe::Split) {
     bench.note("A sends frame " + std::to_string(fill + 2) + ", then B fills the start of the gap and then the rest");
     send_frames(bench, line_a, fill + 2, fill + 3);
     wait_idle(bench, 300);
@@ -701,6 +737,7 @@ void run_probe(Bench &bench, Probe probe) {
 
 void test_wait_slow_fill(Bench &bench) { run_probe(bench, Probe::SlowFill); }
 void test_wait_slow_fill_few(Bench &bench) { run_probe(bench, Probe::SlowFillFew); }
+void test_wait_fill_deadline(Bench &bench) { run_probe(bench, Probe::FillDeadline); }
 void test_wait_arrived(Bench &bench) { run_probe(bench, Probe::Arrived); }
 void test_wait_split(Bench &bench) { run_probe(bench, Probe::Split); }
 void test_wait_quota(Bench &bench) { run_probe(bench, Probe::Quota); }
@@ -714,6 +751,7 @@ const std::vector<TestEntry> &drain_wait_tests() {
       {"wait_recovered", test_wait_recovered},
       {"wait_slow_fill", test_wait_slow_fill},
       {"wait_slow_fill_few", test_wait_slow_fill_few},
+      {"wait_fill_deadline", test_wait_fill_deadline},
       {"wait_arrived", test_wait_arrived},
       {"wait_split", test_wait_split},
       {"wait_quota", test_wait_quota},

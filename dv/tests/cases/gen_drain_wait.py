@@ -182,8 +182,10 @@ def probe_case(out, build, seed, packets=70):
     case.copies[0] = [frame(0, "A", p) for p in payloads]
     case.params["lost_both"] = 20
     case.params["fill"] = long_frames[0]
-    case.params["hold"] = 1000
-    case.params["abandon"] = 2000
+    case.params["hold"] = 3000
+    case.params["abandon"] = 4000
+    case.params["short_hold"] = 1000
+    case.params["short_abandon"] = 2000
     case.params["b_skew_cycles"] = 100
     case.write()
 

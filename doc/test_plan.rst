@@ -919,6 +919,12 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        above the held run), so B's copy of frame 44 does not fit. ``HELD``
        must not rise by its blocks, the feed must count no dropped packet,
        and its messages must leave once and in order
+   * - ``wait_published``
+     - As ``wait_slow_fill`` under publish-through with an abandon time of
+       20,000 cycles, so the gap record of frame 20 publishes its gap and
+       starts the drain. B then sends its copy of frame 20, a fill of the
+       published gap. ``HELD`` must rise by its blocks, and its messages
+       must leave once with the out-of-order flag
    * - ``table_give_back``
      - Publish-through with the ``le32`` format, a hold of 1,500 and an
        abandon time of 20,000 cycles, and no recovery answers. Both lines

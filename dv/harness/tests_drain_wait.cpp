@@ -456,8 +456,9 @@ void test_wait_recovered(Bench &bench) {
                  "'s recovered packet arrived less than 1,000 cycles before feed 0's drain ended, so the case misses "
                  "its scenario");
     else if (first_record >= run.second)
-      bench.fail("feed " + std::to_string(feed) + ": the records of its recovered packet waited for feed 0's drain, from "
-                 "cycle " + std::to_string(packet.beat_cycles.back()) + " to " + std::to_string(first_record));
+      bench.fail("feed " + std::to_string(feed) +
+                 ": the records of its recovered packet waited for feed 0's drain, from cycle " +
+                 std::to_string(packet.beat_cycles.back()) + " to " + std::to_string(first_record));
   }
 
   // Check every feed's units from the stimulus
@@ -486,7 +487,7 @@ void test_wait_recovered(Bench &bench) {
       "record of feed 0's recovered fill");
 }
 
-enum class Probe { SlowFill, SlowFillFew, FillDeadline, Arrived, Split, Quota };
+enum class Probe { SlowFill, SlowFillFew, FillDeadline, Arrived, Split, Quota, Published };
 
 uint32_t read_held(Bench &bench, const std::string &when) {
   uint32_t held = bench.read(PFH_REG_HELD(kFeed)) & 0x1FFF;
@@ -520,9 +521,11 @@ void run_probe(Bench &bench, Probe probe) {
   const unsigned line_a = line_a_of(kFeed), line_b = line_b_of(kFeed);
   const unsigned lost = unsigned(value_of(bench, "lost_both"));
   const unsigned fill = unsigned(value_of(bench, "fill"));
+  const bool publish = probe == Probe::Published;
   const bool short_hold = probe == Probe::FillDeadline;
   const uint32_t hold = uint32_t(value_of(bench, short_hold ? "short_hold" : "hold"));
-  const uint32_t abandon = uint32_t(value_of(bench, short_hold ? "short_abandon" : "abandon"));
+  const std::string abandon_name = publish ? "long_abandon" : short_hold ? "short_abandon" : "abandon";
+  const uint32_t abandon = uint32_t(value_of(bench, abandon_name));
   const auto &frames_a = bench.case_lines.at(line_a);
   const auto &frames_b = bench.case_lines.at(line_b);
   const FeedFormat &format = *find_format(bench.case_formats.at(kFeed));
@@ -548,8 +551,9 @@ void run_probe(Bench &bench, Probe probe) {
 
   // Hold a run behind a frame lost on both lines, start its drain and stall the output
   auto stall_drain = [&]() -> uint32_t {
-    bench.note("configuring, stall policy, no recovery answers");
-    if (!setup_feeds(bench, 0, hold, abandon, extra)) bench.abort_test("configuration refused");
+    bench.note(std::string("configuring, ") + (publish ? "publish-through" : "stall policy") + ", no recovery answers");
+    if (!setup_feeds(bench, publish ? PFH_FEED_CTRL_PUBLISH : 0, hold, abandon, extra))
+      bench.abort_test("configuration refused");
     bench.server.settings.enabled = false;
     bench.note("sending frames 0 to " + std::to_string(fill - 1) + " on both lines, both losing frame " +
                std::to_string(lost));
@@ -664,8 +668,8 @@ void run_probe(Bench &bench, Probe probe) {
     wait_idle(bench, 300);
     expect_held(bench, read_held(bench, "after the fill"), before_fill, "after the fill, so the fill was stored");
   } else if (probe == Probe::Arrived) {
-    bench.note("A sends frame " + std::to_string(fill + 1) + " with a long wait before its last beat, and B's copy of " +
-               "frame " + std::to_string(fill) + " arrives whole meanwhile");
+    bench.note("A sends frame " + std::to_string(fill + 1) + " with a long wait before its last beat, and B's copy " +
+               "of frame " + std::to_string(fill) + " arrives whole meanwhile");
     const size_t next_beats = (frames_a[fill + 1].bytes.size() + 7) / 8;
     const uint64_t wait = bench.shape.lines == 8 ? 600 : 1200;
     bench.macs[line_a]->append(frames_a[fill + 1].bytes, bench.cycle() + 16, false, {{next_beats - 1, wait}});
@@ -686,6 +690,14 @@ void run_probe(Bench &bench, Probe probe) {
       bench.fail("B's fill did not arrive whole behind A's header, so the case misses its scenario");
     expect_held(bench, read_held(bench, "after both"), stalled + next_blocks + fill_blocks,
                 "after both, so the fill that had arrived whole was not stored");
+  } else if (probe == Probe::Published) {
+    bench.note("B sends its copy of frame " + std::to_string(lost) + ", a fill of the published gap");
+    send_frames(bench, line_b, lost, lost + 1);
+    wait_idle(bench, 300);
+    expect_held(bench, read_held(bench, "after the fill of the published gap"),
+                stalled + blocks_of(frames_b[lost].bytes), "after the fill of the published gap, so it was not stored");
+    next_a = fill;
+    next_b = fill;
   } else if (probe == Probe::Split) {
     bench.note("A sends frame " + std::to_string(fill + 2) + ", then B fills the start of the gap and then the rest");
     send_frames(bench, line_a, fill + 2, fill + 3);
@@ -698,7 +710,8 @@ void run_probe(Bench &bench, Probe probe) {
     send_frames(bench, line_b, fill, fill + 1);
     wait_idle(bench, 300);
     uint32_t start_filled = read_held(bench, "after B's fill of the gap's start");
-    expect_held(bench, start_filled, before_fill + fill_blocks, "after the fill of the gap's start, so it was not stored");
+    expect_held(bench, start_filled, before_fill + fill_blocks,
+                "after the fill of the gap's start, so it was not stored");
     send_frames(bench, line_b, fill + 1, fill + 2);
     wait_idle(bench, 300);
     expect_held(bench, read_held(bench, "after B's fill of the rest"), start_filled + next_blocks,
@@ -725,13 +738,17 @@ void run_probe(Bench &bench, Probe probe) {
   Expected expected;
   add_line_units(bench, kFeed, format, expected);
   std::vector<uint64_t> given_up = units_of(format, frames_a[lost].bytes);
-  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_ABANDON, given_up.front(), given_up.size()});
+  expected.gaps.push_back(
+      {PFH_KIND_GAP, publish ? PFH_CAUSE_HOLD_EXPIRY : PFH_CAUSE_ABANDON, given_up.front(), given_up.size()});
+  if (publish) expected.out_of_order.insert(given_up.begin(), given_up.end());
   check_units(bench, kFeed, expected);
   final_checks(bench);
-  const uint64_t fill_unit = units_of(format, frames_a[fill].bytes).front();
+  const uint64_t fill_unit = units_of(format, frames_a[publish ? lost : fill].bytes).front();
   expect_model_reaches(
       bench,
-      [&](const Record &r) { return r.kind() == PFH_KIND_MESSAGE && r.sequence() == fill_unit && r.source() == line_b; },
+      [&](const Record &r) {
+        return r.kind() == PFH_KIND_MESSAGE && r.sequence() == fill_unit && r.source() == line_b;
+      },
       "record of B's fill");
 }
 
@@ -741,6 +758,7 @@ void test_wait_fill_deadline(Bench &bench) { run_probe(bench, Probe::FillDeadlin
 void test_wait_arrived(Bench &bench) { run_probe(bench, Probe::Arrived); }
 void test_wait_split(Bench &bench) { run_probe(bench, Probe::Split); }
 void test_wait_quota(Bench &bench) { run_probe(bench, Probe::Quota); }
+void test_wait_published(Bench &bench) { run_probe(bench, Probe::Published); }
 
 }  // namespace
 
@@ -755,6 +773,7 @@ const std::vector<TestEntry> &drain_wait_tests() {
       {"wait_arrived", test_wait_arrived},
       {"wait_split", test_wait_split},
       {"wait_quota", test_wait_quota},
+      {"wait_published", test_wait_published},
   };
   return tests;
 }

@@ -186,6 +186,7 @@ def probe_case(out, build, seed, packets=70):
     case.params["abandon"] = 4000
     case.params["short_hold"] = 1000
     case.params["short_abandon"] = 2000
+    case.params["long_abandon"] = 20000
     case.params["b_skew_cycles"] = 100
     case.write()
 

@@ -176,12 +176,12 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 Thirteen seeds of `loss_random` (all of the large build),
 `lag_drain_loss`, and the tests of fills of the oldest gap during a
 drain (`wait_line_stall`, `wait_line_publish` and `wait_recovered` in the
-large build, `wait_slow_fill`, `wait_arrived` and `wait_split` in both)
-are the only tests on the known-issue list of the top-level suite. Each
-row names the kinds of failure it excuses (records or requests of a named
-feed, register reads, an assertion, an abort), and a listed test that
-fails in any other way fails the run. The known-issue lists of both unit
-testbenches are empty.
+large build, `wait_slow_fill`, `wait_fill_deadline`, `wait_arrived`,
+`wait_split` and `wait_published` in both) are the only tests on the
+known-issue list of the top-level suite. Each row names the kinds of
+failure it excuses (records or requests of a named feed, register reads,
+an assertion, an abort), and a listed test that fails in any other way
+fails the run. The known-issue lists of both unit testbenches are empty.
 
 Faults and gaps that the `loss_random` seeds show:
 

@@ -9,7 +9,6 @@
 #include <sstream>
 #include <utility>
 
-#include "Vpfh_top.h"
 #include "frame_parse.h"
 #include "tests.h"
 

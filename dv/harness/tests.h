@@ -26,3 +26,4 @@ const std::vector<TestEntry> &held_tests();
 const std::vector<TestEntry> &limit_tests();
 const std::vector<TestEntry> &header_tests();
 const std::vector<TestEntry> &skew_tests();
+const std::vector<TestEntry> &drain_wait_tests();

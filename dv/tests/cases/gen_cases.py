@@ -796,6 +796,9 @@ def main():
     # Write the skewed held-drain case
     from gen_skew import write_cases as write_skew_cases
     write_skew_cases(args.out, args.seed + 80)
+    # Write the cases of packets that could wait behind a drain
+    from gen_drain_wait import write_cases as write_drain_wait_cases
+    write_drain_wait_cases(args.out, args.seed + 80)
     return 0
 
 

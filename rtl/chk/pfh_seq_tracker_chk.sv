@@ -87,7 +87,11 @@ module pfh_seq_tracker_chk
     input cyc_t                    next_stamp      [NUM_SRC],
     input seq_t                    cut_top,
     input logic                    cut_busy,
-    input logic                    window_duplicate
+    input logic                    window_duplicate,
+    input seq_t                    drain_top,
+    input logic      [        4:0] stored_count,
+    input logic                    stored_add,
+    input logic                    stored_remove
 );
 
   // A drain extension takes the store's one link port only in a cycle with no other link
@@ -307,6 +311,15 @@ module pfh_seq_tracker_chk
   a_cut_top_emitted :
   assert property (@(posedge clk) disable iff (!rst_n) enable |-> !seq_before(next_seq, cut_top));
 
+  // The newest in-order drain ends inside the emitted range
+  a_drain_top_emitted :
+  assert property (@(posedge clk) disable iff (!rst_n) enable |-> !seq_before(next_seq, drain_top));
+
+  // Stored out-of-order fills are counted off only by their own ends, and the count never wraps
+  a_stored_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable |-> !(stored_add && (stored_count == '1)) && !(stored_remove && (stored_count == '0)));
+
   // A copy overlapping emitted units in flight is dropped only while no in-order cut-through
   // packet is in flight that could still give units back
   a_duplicate_drained_only :
@@ -384,5 +397,9 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
     .cut_top(cut_top),
     .cut_busy(cut_busy),
     .window_duplicate(packet_commit && same_session && window_hit && (outcome == OUT_DROP) &&
-                      (drop_kind == DROP_DUPLICATE))
+                      (drop_kind == DROP_DUPLICATE)),
+    .drain_top(drain_top),
+    .stored_count(stored_out_of_order),
+    .stored_add(packet_commit && (outcome == OUT_STORE) && (run == RUN_PUBLISHED)),
+    .stored_remove(end_commit && rep.from_store && rep.out_of_order && !rep.fence)
 );

@@ -413,15 +413,16 @@ module pfh_msg_framer
 
   // End report
   always_comb begin
-    end_next             = '0;
-    end_next.fence       = act_fence;
-    end_next.from_store  = ctx.from_store;
-    end_next.src         = ctx.src;
-    end_next.handle      = ctx.handle;
-    end_next.seq         = ctx.seq;
-    end_next.first_idx   = ctx.first_idx;
-    end_next.last_idx    = ctx.last_idx;
-    end_next.frame_error = old_error && !act_fence;
+    end_next              = '0;
+    end_next.fence        = act_fence;
+    end_next.from_store   = ctx.from_store;
+    end_next.out_of_order = ctx.flags[FLAG_OUT_OF_ORDER];
+    end_next.src          = ctx.src;
+    end_next.handle       = ctx.handle;
+    end_next.seq          = ctx.seq;
+    end_next.first_idx    = ctx.first_idx;
+    end_next.last_idx     = ctx.last_idx;
+    end_next.frame_error  = old_error && !act_fence;
     if (act_fence) begin
       end_next.next_idx = ctx.first_idx;
     end else if (discard) begin

@@ -331,6 +331,7 @@ package pfh_pkg;
   typedef struct packed {
     logic fence;
     logic from_store;
+    logic out_of_order;
     src_t src;
     blk_t handle;
     logic short_end;

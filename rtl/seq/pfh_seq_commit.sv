@@ -165,6 +165,8 @@ module pfh_seq_commit
       .cur_room(cur_room),
       .fill_start(fill_start),
       .fill_stop(fill_stop),
+      .head2_index(head2_index),
+      .head2_valid(head2_valid),
       .head_index(head_index),
       .head_valid(head_valid),
       .hit_index(hit_index),

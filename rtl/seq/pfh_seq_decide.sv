@@ -31,6 +31,7 @@ module pfh_seq_decide
     input logic [QUOTA_W-1:0] held_blocks,
     input logic in_abandoned,
     input logic in_flight,
+    input logic drain_busy,
     input logic new_lt_a,
     input logic new_lt_b,
     input seq_t new_next,
@@ -136,13 +137,17 @@ module pfh_seq_decide
     end else if (in_flight) begin
       outcome = OUT_DEFER;
     end else if (hit_any) begin
+      // Store a fill that would otherwise wait behind a drain, as an in-order packet is stored.
+      // Behind the drain it would hold its line FIFO space until the drain ended. A fill that
+      // does not fit is still emitted, so that no fill is dropped for want of room.
       if (gap_state[hit_index] == GAP_PUBLISHED) begin
-        outcome     = OUT_EMIT;
+        outcome     = (drain_busy && fits) ? OUT_STORE : OUT_EMIT;
         run         = RUN_PUBLISHED;
         need_insert = !fill_start && !fill_stop;
       end else if (head_valid && (hit_index == head_index) && fill_start) begin
-        outcome = OUT_EMIT;
-        run     = RUN_HEAD_FILL;
+        outcome = (drain_busy && fits && (cur_tail_done || (held_blocks >= fcfg.drain_threshold))) ?
+            OUT_STORE : OUT_EMIT;
+        run = RUN_HEAD_FILL;
       end else begin
         outcome     = OUT_STORE;
         run         = RUN_FILL;

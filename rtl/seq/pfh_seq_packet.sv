@@ -21,6 +21,8 @@ module pfh_seq_packet
     input logic cur_room,
     input logic fill_start,
     input logic fill_stop,
+    input logic [3:0] head2_index,
+    input logic head2_valid,
     input logic [3:0] head_index,
     input logic head_valid,
     input logic [3:0] hit_index,
@@ -214,8 +216,10 @@ module pfh_seq_packet
             verdict_d.handle = store_handle;
             verdict_d.blocks = cur_blocks;
             take_handle = 1'b1;
+            // A stored fill that closes the last unpublished gap leaves nothing to declare
             if (over_high_water) begin
-              if (head_valid) quota_pending_d = 1'b1;
+              if (head_valid && !((run == RUN_HEAD_FILL) && fill_stop && !head2_valid))
+                quota_pending_d = 1'b1;
               else if (new_session_hit) session_ending_d = 1'b1;
             end
           end
@@ -237,9 +241,38 @@ module pfh_seq_packet
               gap.wr_prev = gap.prev[k];
               gap.wr_next_valid = gap.next_valid[k];
               gap.wr_next = gap.next[k];
+
+              // Drain a stored fill in its place. A fill that reaches the end of the gap closes it
+              // at once, and the held run behind the gap drains right behind the fill.
+              if (outcome == OUT_STORE) begin
+                push0 = 1'b1;
+                push0_cmd = drain_command(store_handle, store_handle);
+                if (fill_stop) begin
+                  gap.wr_valid = 1'b0;
+                  gap.rm_valid = 1'b1;
+                  gap.rm_index = k;
+                  next_seq_d   = head2_valid ? gap.first[head2_index] : top_seq;
+                  if (!head2_valid) list_valid_d = 1'b0;
+                  if (gap.next_valid[k] && (head2_valid ? gap.prev_valid[head2_index] : list_valid))
+                  begin
+                    link1_valid = 1'b1;
+                    link1_from = store_handle;
+                    link1_to = gap.next[k];
+                    push0_cmd.tail = head2_valid ? gap.prev[head2_index] : list_tail;
+                  end
+                end
+              end
             end
 
             RUN_PUBLISHED, RUN_FILL: begin
+              // Drain a stored fill of a published gap on its own, marked so that no in-order
+              // store is appended to it. An out-of-order short end is then reported only after
+              // its command has left the queues, as for an out-of-order emit.
+              if ((run == RUN_PUBLISHED) && (outcome == OUT_STORE)) begin
+                push0 = 1'b1;
+                push0_cmd = drain_command(store_handle, store_handle);
+                push0_cmd.flags = run_flags;
+              end
               // Link the new packet at the gap position
               if (run == RUN_FILL) begin
                 // Without a packet behind the gap the new one closes the run

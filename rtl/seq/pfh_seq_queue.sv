@@ -141,9 +141,10 @@ module pfh_seq_queue
   // Append an in-order store to the newest queued drain instead of queueing a drain of its own.
   // Behind a long drain one command per packet fills the queue and stops every decision of the
   // feed until the drain ends, so its line FIFOs overflow. An entry behind the head never leaves
-  // in this cycle, so its tail can still change.
+  // in this cycle, so its tail can still change. The drain of a stored out-of-order fill is
+  // marked and stays alone.
   assign queue_extend = extend_request && (queue_count >= QUEUE_CNT_W'(2)) &&
-      (queue[queue_last].kind == CMD_DRAIN);
+      (queue[queue_last].kind == CMD_DRAIN) && !queue[queue_last].flags[FLAG_OUT_OF_ORDER];
 
   // Held runs handed to the drain reader on a disable, one run a cycle
   logic enable_q;

@@ -65,6 +65,8 @@ module pfh_seq_tracker
   seq_t top_seq;
   seq_t flight_lo;
   seq_t cut_top;
+  seq_t drain_top;
+  logic [4:0] stored_out_of_order;
   session_t session;
   logic session_valid;
   session_t prev_session;
@@ -294,8 +296,8 @@ module pfh_seq_tracker
   // queued. The framer popped that packet's command, so the record always finds an entry.
   logic end_blocked;
 
-  assign end_blocked = lost_valid && end_rep.report.short_end && !end_rep.report.from_store &&
-      !end_rep.report.fence;
+  assign end_blocked = lost_valid && end_rep.report.short_end && !end_rep.report.fence &&
+      (!end_rep.report.from_store || end_rep.report.out_of_order);
 
   // Job selection in the load stage
   logic start_end;
@@ -414,6 +416,7 @@ module pfh_seq_tracker
   logic top_lt_b;
   logic window_hit;
   logic cut_busy;
+  logic drain_busy;
   logic in_flight;
   logic in_abandoned;
   logic a_lt_new;
@@ -551,6 +554,7 @@ module pfh_seq_tracker
           flight_lo, cur_b
       ) && (flight_lo != next_seq);
       cut_busy <= seq_before(flight_lo, cut_top);
+      drain_busy <= seq_before(flight_lo, drain_top) || (stored_out_of_order != '0);
       a_lt_new <= seq_before(cur_a, new_next);
       new_lt_a <= seq_before(new_next, cur_a);
       new_lt_b <= seq_before(new_next, cur_b);
@@ -630,6 +634,7 @@ module pfh_seq_tracker
       .held_blocks(held_blocks),
       .in_abandoned(in_abandoned),
       .in_flight(in_flight),
+      .drain_busy(drain_busy),
       .new_lt_a(new_lt_a),
       .new_lt_b(new_lt_b),
       .new_next(new_next),
@@ -826,6 +831,8 @@ module pfh_seq_tracker
       top_seq <= '0;
       flight_lo <= '0;
       cut_top <= '0;
+      drain_top <= '0;
+      stored_out_of_order <= '0;
       session <= '0;
       session_valid <= 1'b0;
       prev_session <= '0;
@@ -858,6 +865,21 @@ module pfh_seq_tracker
         cut_top <= run_stop;
       end else if (session_open || session_switch || (event_commit && (cur_ev == EV_GIVE_BACK))) begin
         cut_top <= flight_lo_d;
+      end
+
+      // Track the end of the newest drain of held packets in order
+      if (push1 || (packet_commit && (outcome == OUT_STORE) &&
+                    ((run == RUN_IN_ORDER) || (run == RUN_HEAD_FILL)))) begin
+        drain_top <= next_seq_d;
+      end else if (session_open || session_switch || (event_commit && (cur_ev == EV_GIVE_BACK))) begin
+        drain_top <= flight_lo_d;
+      end
+
+      // Count stored out-of-order fills until they end, as they drain outside the flight window
+      if (packet_commit && (outcome == OUT_STORE) && (run == RUN_PUBLISHED)) begin
+        stored_out_of_order <= stored_out_of_order + 1'b1;
+      end else if (end_commit && rep.from_store && rep.out_of_order && !rep.fence) begin
+        stored_out_of_order <= stored_out_of_order - 1'b1;
       end
 
       list_tail <= list_tail_d;

@@ -9,6 +9,8 @@ module pfh_seq_tracker_cover
     input logic                    packet_commit,
     input numbering_e              numbering,
     input outcome_e                outcome,
+    input run_e                    run,
+    input logic                    fill_stop,
     input idx_t                    run_first_idx,
     input logic                    new_valid,
     input logic                    list_valid,
@@ -33,6 +35,15 @@ module pfh_seq_tracker_cover
       (pointer_top_next[SEQ_W-1:32] != pointer_top[SEQ_W-1:32]) &&
       (pointer_top[31:28] == 4'hF) && (pointer_top_next[31:28] == 4'h0));
 
+  // Store a fill of the oldest gap behind a drain and close the gap with it
+  c_stored_fill_closes :
+  cover property (@(posedge clk) rst_n && packet_commit && (outcome == OUT_STORE) &&
+      (run == RUN_HEAD_FILL) && fill_stop);
+
+  // Store a fill of a published gap behind a drain
+  c_stored_published_fill :
+  cover property (@(posedge clk) rst_n && packet_commit && (outcome == OUT_STORE) &&
+      (run == RUN_PUBLISHED));
 
   // Give up an out-of-order emit's units at a full gap table
   c_table_full_give_up :
@@ -46,6 +57,8 @@ bind pfh_seq_tracker pfh_seq_tracker_cover u_cover (
     .packet_commit   (packet_commit),
     .numbering       (fcfg.numbering),
     .outcome         (outcome),
+    .run             (run),
+    .fill_stop       (fill_stop),
     .run_first_idx   (run_first_idx),
     .new_valid       (new_valid),
     .list_valid      (list_valid),

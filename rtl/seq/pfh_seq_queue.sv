@@ -18,7 +18,7 @@ module pfh_seq_queue
     input cmd_t push0_cmd,
     input cmd_t push1_cmd,
     input logic extend_request,
-    input blk_t handle,
+    input blk_t extend_tail,
     input logic end_may_push,
     input logic load_stage,
     input logic start_end,
@@ -135,14 +135,14 @@ module pfh_seq_queue
   always_ff @(posedge clk) begin
     if (queue_push0) queue[queue_wr] <= pack(queue_cmd0);
     if (queue_push1) queue[queue_push0?queue_wr+1'b1 : queue_wr] <= pack(queue_cmd1);
-    if (queue_extend) queue[queue_last].tail <= handle;
+    if (queue_extend) queue[queue_last].tail <= extend_tail;
   end
 
-  // Append an in-order store to the newest queued drain instead of queueing a drain of its own.
-  // Behind a long drain one command per packet fills the queue and stops every decision of the
-  // feed until the drain ends, so its line FIFOs overflow. An entry behind the head never leaves
-  // in this cycle, so its tail can still change. The drain of a stored out-of-order fill is
-  // marked and stays alone.
+  // Append an in-order store, or a stored fill with the run behind it, to the newest queued drain
+  // instead of queueing a drain of its own. Behind a long drain one command per packet fills the
+  // queue and stops every decision of the feed until the drain ends, so its line FIFOs overflow.
+  // An entry behind the head never leaves in this cycle, so its tail can still change. The drain
+  // of a stored out-of-order fill is marked and stays alone.
   assign queue_extend = extend_request && (queue_count >= QUEUE_CNT_W'(2)) &&
       (queue[queue_last].kind == CMD_DRAIN) && !queue[queue_last].flags[FLAG_OUT_OF_ORDER];
 

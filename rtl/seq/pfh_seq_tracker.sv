@@ -947,6 +947,12 @@ module pfh_seq_tracker
       .hit         (in_abandoned)
   );
 
+  // Append in-order stores and stored fills of the oldest gap to the newest queued drain
+  logic extend_request;
+
+  assign extend_request = packet_commit && (outcome == OUT_STORE) &&
+      ((run == RUN_IN_ORDER) || (run == RUN_HEAD_FILL));
+
   pfh_seq_queue #(
       .QUEUE_DEPTH (QUEUE_DEPTH),
       .DECIDE_LEVEL(DECIDE_LEVEL)
@@ -959,8 +965,8 @@ module pfh_seq_tracker
       .push1         (push1),
       .push0_cmd     (push0_cmd),
       .push1_cmd     (push1_cmd),
-      .extend_request(packet_commit && (outcome == OUT_STORE) && (run == RUN_IN_ORDER)),
-      .handle        (store.handle),
+      .extend_request(extend_request),
+      .extend_tail   (push0_cmd.tail),
       .end_may_push  (end_may_push),
       .load_stage    (stage == STAGE_LOAD),
       .start_end     (start_end),

@@ -169,6 +169,7 @@ struct OutItem {
   uint64_t end = 0;
   bool out_of_order = false;
   bool drained = false;
+  bool stored = false;  // the block may have stored it behind a drain and taken it from the store
   unsigned slot = 0;
   unsigned bank = 0;
   uint64_t ready = 0;
@@ -267,9 +268,9 @@ struct Departure {
   bool uses_bank = false;
   unsigned slot = 0;
   unsigned bank = 0;
-  bool drained = false;
+  bool drained = false;  // drained, or possibly stored behind a drain
   uint64_t packet = 0;
-  unsigned blocks = 0;  // store blocks of a drained packet, freed by the time its last record leaves
+  unsigned blocks = 0;  // store blocks of such a packet, freed by the time its last record leaves
 };
 
 struct MatchEntry {
@@ -542,32 +543,62 @@ struct Model::Impl {
     return redecision_open[f] || now() < redecision_settled[f];
   }
 
-  // Blocks of drained packets that the block may not have read out yet. A
-  // drained packet's blocks are free at the latest when its last record leaves.
+  // Blocks of drained packets, and of packets the block may have stored behind
+  // a drain, that the block may not have read out yet. Such a packet's blocks
+  // are free at the latest when its last record leaves.
   unsigned draining_blocks(unsigned f) const {
     std::set<uint64_t> packets;
     unsigned blocks = 0;
+    for (const OutItem& item : feeds[f].out) {
+      if (item.is_packet && (item.drained || item.stored) && packets.insert(item.packet->id).second)
+        blocks += item.packet->blocks;
+    }
     for (const Departure& departure : departing[f]) {
       if (departure.drained && packets.insert(departure.packet).second) blocks += departure.blocks;
     }
     return blocks;
   }
 
-  // The block stores an in-order packet while any block of a drain is held,
-  // unless it is decided before its last byte with fewer than DRAIN_THRESHOLD
-  // blocks left, and then emits it behind the drain. How far the drain has
-  // got is not seen at the ports, and the two differ only for a packet with a
-  // frame error, which is lost when stored. For such a packet the model takes
-  // the block's choice from whether any record of the packet left.
+  // A drain of the feed may be under way from the action that queues stored
+  // packets until the last of them has ended, and it has ended at the latest
+  // when its last record leaves. A packet stored behind the drain, or a stored
+  // fill of a published gap, extends it until its own end. The ports show
+  // neither point, so the model takes a drain as possible while a drained or
+  // possibly stored packet of the feed is in flight or has records out.
+  bool drain_may_be_under_way(unsigned f) const {
+    if (!follow_output) return false;
+    for (const OutItem& item : feeds[f].out) {
+      if (item.is_packet && (item.drained || item.stored)) return true;
+    }
+    for (const Departure& departure : departing[f]) {
+      if (departure.drained) return true;
+    }
+    return false;
+  }
+
+  // Whether the block may store a packet of its run behind a drain. It must
+  // fit in the quota with the blocks certainly held, and it must have fully
+  // arrived at the block's decision, which follows the model's by up to
+  // kDecisionSlack cycles, or find at least DRAIN_THRESHOLD blocks of the
+  // feed held, counting every block the drain may not have read out.
+  bool may_store_behind_drain(unsigned f, const Packet& packet) const {
+    if (!drain_may_be_under_way(f)) return false;
+    const FeedRegs& r = regs[f];
+    unsigned held = this->held(f);
+    if (held + packet.blocks > r.quota) return false;
+    bool arrived = packet.last_cycle <= now() + kDecisionSlack;
+    return arrived || held + draining_blocks(f) >= r.drain_threshold;
+  }
+
+  // A packet with a frame error that the block may store behind a drain is
+  // lost when stored and releases its first messages when emitted. The model
+  // takes the block's choice from whether any record of the packet left.
   bool stored_behind_drain(unsigned f, Packet& packet) {
     if (packet.stored_in_drain) return true;
-    if (!packet.frame_error || !follow_output) return false;
-    unsigned blocks = draining_blocks(f);
-    if (blocks == 0) return false;
+    if (!packet.frame_error || !may_store_behind_drain(f, packet)) return false;
     if (!seen_known) {
       warn("feed " + std::to_string(f) + " packet " + std::to_string(packet.id) +
-           " with a frame error decided in order while " + std::to_string(blocks) +
-           " drained blocks may be held, taken as emitted");
+           " with a frame error decided while a drain may be under way, taken as emitted");
       return false;
     }
     packet.stored_in_drain = !seen_packets.count({packet.source, packet.tod});
@@ -1645,16 +1676,27 @@ struct Model::Impl {
           return;
         }
         if (packet.frame_error) return;
+        bool stored = may_store_behind_drain(f, packet);
         split_gap(f, run.gap_index, run.start, run.end);
         emit_item(f, pointer, run.start, run.end, true, packet.last_cycle);
+        fs.out.back().stored = stored;
         accept(f, packet);
         packet.resume = run.end;
+        if (stored) declare_after_fill(f, fs.out.size() - 1);
         continue;
       }
 
       // Emit at P in direct mode or at the oldest open gap
       bool in_order = run.start == fs.next && (run.gap_index >= 0 || direct_mode(f));
-      if (in_order && run.gap_index < 0 && stored_behind_drain(f, packet)) in_order = false;
+      if (in_order && stored_behind_drain(f, packet)) {
+        // A fill stored with a frame error is lost like any packet to be stored
+        if (run.gap_index < 0) {
+          in_order = false;
+        } else {
+          if (!last_byte && before(now(), packet.last_cycle)) schedule(pointer, packet.last_cycle, true);
+          return;
+        }
+      }
       if (in_order) {
         // A fill that reaches the end of its gap marks the gap as being filled
         Gap filled;
@@ -1664,11 +1706,16 @@ struct Model::Impl {
           whole = !before(run.end, filled.end);
           split_gap(f, run.gap_index, run.start, run.end);
         }
+        bool stored = may_store_behind_drain(f, packet);
+        if (stored && run.gap_index >= 0) warn_if_fill_waits(f, packet, filled);
         emit_item(f, pointer, run.start, run.end, false, packet.last_cycle, whole ? &filled : nullptr);
+        fs.out.back().stored = stored;
+        size_t item = fs.out.size() - 1;
         accept(f, packet);
         fs.next = run.end;
         packet.resume = run.end;
         settle(f);
+        if (stored && run.gap_index >= 0) declare_after_fill(f, item);
         continue;
       }
 
@@ -1710,6 +1757,49 @@ struct Model::Impl {
       packet.resume = run.end;
       settle(f);
     }
+  }
+
+  // A fill stored behind a drain leaves fewer than HIGH_WATER blocks free and
+  // declares the oldest unpublished gap left after its decision. The block
+  // closes a gap that the fill reaches the end of at once, so the held run
+  // behind it drains ahead of the declaration. Whether the fill was stored is
+  // not seen at the ports, so the model declares only where the block's
+  // records hold that declaration.
+  void declare_after_fill(unsigned f, size_t item) {
+    FeedState& fs = feeds[f];
+    if (!within_high_water(f, held(f) + draining_blocks(f))) return;
+    const Gap* declared = nullptr;
+    for (const Gap& gap : fs.gaps) {
+      if (gap.published || fs.held.lower_bound(gap.end) == fs.held.end()) continue;
+      declared = &gap;
+      break;
+    }
+    if (!declared) return;
+    if (!seen_known) {
+      warn("feed " + std::to_string(f) + " fill that may be stored behind a drain met the high-water mark, "
+           "taken as emitted");
+      return;
+    }
+    if (!seen_quota.count({f, declared->start})) return;
+
+    // Close the filled gap now, as the block did when it stored the fill
+    if (item < fs.out.size() && fs.out[item].is_packet && fs.out[item].fills_gap) {
+      fs.out[item].fills_gap = false;
+      settle(f);
+    }
+    if (quota_record_seen(f)) declare_for_quota(f);
+  }
+
+  // A fill of the oldest gap that may be stored waits in the block for its
+  // last byte, and a deadline of its gap that falls due meanwhile can act
+  // first, which the model cannot tell from the fill emitted at its header
+  void warn_if_fill_waits(unsigned f, const Packet& packet, const Gap& gap) {
+    if (!before(now(), packet.last_cycle)) return;
+    uint64_t until = packet.last_cycle + kDecisionSlack;
+    bool hold = !gap.requested && gap.hold_at <= until;
+    if (hold || abandon_due(f, gap) <= until)
+      warn("feed " + std::to_string(f) + " fill packet " + std::to_string(packet.id) +
+           " may wait for its last byte behind a drain while a deadline of its gap falls due");
   }
 
   void redecide_deferred(unsigned f) {
@@ -1764,9 +1854,9 @@ struct Model::Impl {
     FrameResult result;
     uint64_t released = 0;
     Departure departure;
-    departure.drained = item.drained;
+    departure.drained = item.drained || item.stored;
     departure.packet = packet.id;
-    departure.blocks = item.drained ? packet.blocks : 0;
+    departure.blocks = departure.drained ? packet.blocks : 0;
     Departure engine_use = departure;
     engine_use.uses_bank = true;
     engine_use.slot = item.slot;

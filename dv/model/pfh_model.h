@@ -291,8 +291,9 @@ class Model {
   // packet whose record comes last before it in the feed's output, and the
   // feed and position of each packet's first record in the block's output. How
   // far a drain has got decides whether the block stores an in-order packet
-  // with a frame error or emits it behind the drain, and whether the drain's
-  // blocks still count against HIGH_WATER and QUOTA. Given these sets before
+  // or a fill with a frame error or emits it behind the drain, and whether
+  // the blocks of the drain and of the packets stored behind it still count
+  // against HIGH_WATER and QUOTA. Given these sets before
   // the replay, the model follows the block's choice there. Needs
   // follow_record_output.
   void packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,

@@ -2706,7 +2706,7 @@ void run_fill_end(bool fill_first) {
   send(model, 0, 100, 1, 1000);
   send(model, 0, 102, 1, 1100);
   model.advance_to(1650);
-  send(model, 0, 103, 1, 1700);
+  send(model, 0, 103, 1, 1800);
   send(model, 0, 105, 1, 1800);
   send(model, 1, 104, 1, 1900);
   recover(model, 101, 1, 1915);
@@ -2756,6 +2756,152 @@ void test_session_during_fill() {
   check(kinds == expected, "old session drains behind the fill before the session record");
   check_value(model.session(0), 2, "new session current");
   check_value(model.held_blocks(0), 0, "nothing held");
+}
+
+// A fill of the oldest gap with a frame error while a drain may be under way
+
+// Line 1 fills 101 and the run behind it drains with its records still out,
+// then line 1's copy of 106 carries a frame error. Variants: 0 the block
+// stored it (no record), 1 it emitted it, 2 no drain was under way, 3 it was
+// decided long before its last byte with fewer than DRAIN_THRESHOLD blocks
+// held, 4 the same with DRAIN_THRESHOLD 2.
+void run_fill_frame_error(int variant) {
+  const char* names[] = {"stored by the block", "emitted by the block", "without a drain",
+                         "below DRAIN_THRESHOLD", "at DRAIN_THRESHOLD 2"};
+  std::string name = std::string("fill frame error, ") + names[variant];
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  std::set<std::pair<unsigned, uint64_t>> seen = {{1, 0x1000 + 1400}, {pfh::kSourceRecovery, 0x1000 + 2600}};
+  for (uint64_t start : {1000, 1100, 1200, 1300, 1500, 2000}) seen.insert({0, 0x1000 + start});
+  if (variant == 1) seen.insert({1, 0x1000 + 2300});
+  model.packets_seen(seen);
+  if (variant == 4) model.write_reg(PFH_REG_DRAIN_THRESHOLD(0), 2);
+  configure(model, 0, 100000, 200000);
+
+  send(model, 0, 100, 1, 1000);
+  for (unsigned k = 0; k < 4; ++k) send(model, 0, 102 + k, 1, 1100 + 100 * k);
+  send(model, 1, 101, 1, 1400);
+  model.advance_to(1490);
+  size_t left = 0;
+  if (variant == 2)
+    for (; left < model.records(0).size(); ++left) model.record_left(0);
+  send(model, 0, 107, 1, 2000);
+
+  // The last beat of the slow copy comes 200 cycles after its header
+  std::vector<uint8_t> bytes = frame(payload(106, messages(106, 1)));
+  std::vector<uint64_t> cycles = beats(bytes.size(), 2300);
+  if (variant >= 3) cycles.back() += 200;
+  model.line_frame(1, bytes, cycles, true, 0x1000 + 2300);
+
+  // The records out leave before the recovered copy of 106 arrives
+  model.advance_to(2550);
+  for (; left < model.records(0).size(); ++left) model.record_left(0);
+  recover(model, 106, 1, 2600);
+  model.advance_to(3000);
+
+  bool lost = variant == 0 || variant == 4;
+  unsigned errors = 0;
+  std::vector<uint64_t> units;
+  for (const pfh::Record& record : model.records(0)) {
+    errors += record.kind() == PFH_KIND_ERROR;
+    if (record.kind() == PFH_KIND_MESSAGE) units.push_back(record.sequence());
+  }
+  check_value(errors, lost ? 0 : 1, name + ": frame error records");
+  check(units == std::vector<uint64_t>({100, 101, 102, 103, 104, 105, 106, 107}), name + ": units in order");
+  bool recovered_fill = !model.records(0).empty() && model.records(0).size() >= 2 &&
+                        model.records(0)[model.records(0).size() - 2].source() == PFH_SOURCE_RECOVERY &&
+                        model.records(0)[model.records(0).size() - 2].flags() == PFH_FLAG_RECOVERED;
+  check(recovered_fill, name + ": recovered copy fills 106 with the recovered flag");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, name + ": no gap record");
+  check_value(model.warnings().size(), 0, name + ": no warning");
+}
+
+void test_fill_frame_error() {
+  std::printf("fill frame error behind a drain\n");
+  for (int variant = 0; variant < 5; ++variant) run_fill_frame_error(variant);
+}
+
+// A fill stored behind a drain that crosses HIGH_WATER declares the next gap
+
+void test_fill_quota() {
+  std::printf("fill behind a drain crosses the high-water mark\n");
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  std::set<std::pair<unsigned, uint64_t>> seen = {{1, 0x1000 + 1400}, {1, 0x1000 + 2000}};
+  for (uint64_t start : {1000, 1100, 1200, 1300, 1500, 1600, 1700, 1800, 1900}) seen.insert({0, 0x1000 + start});
+  model.packets_seen(seen, {{0, 110}}, {{{0, 110}, {0, 0x1000 + 1800}}});
+  Options options;
+  options.quota = 12;
+  options.high_water = 4;
+  configure(model, 0, 100000, 200000, options);
+
+  // Line 0 loses 101, 105 and 110. Line 1 fills 101, whose held run drains
+  // with its records still out, then fills 105 while 106 to 109 and 111 are held.
+  send(model, 0, 100, 1, 1000);
+  for (unsigned k = 0; k < 3; ++k) send(model, 0, 102 + k, 1, 1100 + 100 * k);
+  send(model, 1, 101, 1, 1400);
+  for (unsigned k = 0; k < 4; ++k) send(model, 0, 106 + k, 1, 1500 + 100 * k);
+  send(model, 0, 111, 1, 1900);
+  send(model, 1, 105, 1, 2000);
+  send(model, 1, 110, 1, 2200);
+  model.advance_to(3000);
+
+  std::vector<pfh::Record> expected = {expected_message(0, 100, 0, 1000), expected_message(1, 101, 0, 1400)};
+  for (unsigned k = 0; k < 3; ++k) expected.push_back(expected_message(0, 102 + k, 0, 1100 + 100 * k));
+  expected.push_back(expected_message(1, 105, 0, 2000));
+  for (unsigned k = 0; k < 4; ++k) expected.push_back(expected_message(0, 106 + k, 0, 1500 + 100 * k));
+  expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_QUOTA, 110, 1));
+  expected.push_back(expected_message(0, 111, 0, 1900));
+  expect_records(model, expected, "stored fill drains its run, then the quota gap record");
+  check_value(model.source_counters(1)[PFH_CNT_LATE], 1, "line 1's copy of the given-up unit is late");
+  check_value(model.warnings().size(), 0, "fill quota: no warning");
+}
+
+// The blocks of a stored out-of-order fill count at a later store decision
+
+void test_fill_blocks_counted() {
+  std::printf("stored out-of-order fill blocks\n");
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  std::set<std::pair<unsigned, uint64_t>> seen = {{1, 0x1000 + 1900}};
+  for (uint64_t start : {1000, 1100, 1800, 2000, 2100}) seen.insert({0, 0x1000 + start});
+  model.packets_seen(seen, {{0, 104}}, {{{0, 104}, {1, 0x1000 + 1900}}});
+  Options options;
+  options.quota = 20;
+  options.high_water = 4;
+  configure(model, PFH_FEED_CTRL_PUBLISH, 500, 100000, options);
+
+  // Unit 101 is published at its hold deadline and 102 drains with its record out
+  send(model, 0, 100, 1, 1000);
+  send(model, 0, 102, 1, 1100);
+  model.advance_to(1650);
+  send(model, 0, 103, 1, 1800);
+
+  // Line 1's copy of 92 to 101 carries ten 120-byte messages and takes 20 blocks
+  std::vector<std::vector<uint8_t>> large;
+  for (unsigned k = 0; k < 10; ++k) {
+    std::vector<uint8_t> body(120, 0);
+    body[0] = 120;
+    body[1] = 0x41;
+    for (unsigned b = 0; b < 4; ++b) body[2 + b] = uint8_t((92 + k) >> (8 * b));
+    large.push_back(body);
+  }
+  std::vector<uint8_t> bytes = frame(payload(92, large));
+  model.line_frame(1, bytes, beats(bytes.size(), 1900), false, 0x1000 + 1900);
+
+  // Line 0 loses 104, and the store of 106 meets the mark only with the fill's blocks
+  send(model, 0, 105, 1, 2000);
+  send(model, 0, 106, 1, 2100);
+  model.advance_to(2450);
+
+  std::vector<pfh::Record> expected = {
+      expected_message(0, 100, 0, 1000), expected_inserted(PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, 101, 1),
+      expected_message(0, 102, 0, 1100), expected_message(0, 103, 0, 1800),
+      expected_message(1, 101, 9, 1900, PFH_FLAG_OUT_OF_ORDER),
+      expected_inserted(PFH_KIND_GAP, PFH_CAUSE_QUOTA, 104, 1), expected_message(0, 105, 0, 2000),
+      expected_message(0, 106, 0, 2100)};
+  expect_records(model, expected, "fill blocks count against the quota until its records leave");
+  check_value(model.warnings().size(), 0, "fill blocks: no warning");
 }
 
 int main() {
@@ -2815,6 +2961,9 @@ int main() {
   test_quota_after();
   test_early_end_in_block();
   test_fill_end();
+  test_fill_frame_error();
+  test_fill_quota();
+  test_fill_blocks_counted();
   for (uint32_t seed = 1; seed <= 3; ++seed) {
     test_random(seed, 0);
     test_random(seed, PFH_FEED_CTRL_PUBLISH);

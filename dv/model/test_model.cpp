@@ -2857,6 +2857,52 @@ void test_fill_quota() {
   check_value(model.warnings().size(), 0, "fill quota: no warning");
 }
 
+// Frame of ten 120-byte messages from first, 20 store blocks
+std::vector<uint8_t> large_frame(uint64_t first) {
+  std::vector<std::vector<uint8_t>> large;
+  for (unsigned k = 0; k < 10; ++k) {
+    std::vector<uint8_t> body(120, 0);
+    body[0] = 120;
+    body[1] = 0x41;
+    for (unsigned b = 0; b < 4; ++b) body[2 + b] = uint8_t((first + k) >> (8 * b));
+    large.push_back(body);
+  }
+  return frame(payload(first, large));
+}
+
+// A fill behind a drain that does not fit in the quota is emitted, never dropped
+
+void test_fill_over_quota() {
+  std::printf("fill behind a drain over the quota\n");
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  std::set<std::pair<unsigned, uint64_t>> seen = {{1, 0x1000 + 1300}, {1, 0x1000 + 1600}};
+  for (uint64_t start : {1000, 1100, 1500}) seen.insert({0, 0x1000 + start});
+  model.packets_seen(seen);
+  Options options;
+  options.quota = 4;
+  options.high_water = 0;
+  configure(model, 0, 100000, 200000, options);
+
+  // Line 1 fills 101 and 102 drains with its record out, then line 1's copy
+  // of 94 to 103 fills 103 with more blocks than the quota
+  send(model, 0, 100, 1, 1000);
+  send(model, 0, 102, 1, 1100);
+  send(model, 1, 101, 1, 1300);
+  send(model, 0, 104, 1, 1500);
+  std::vector<uint8_t> bytes = large_frame(94);
+  model.line_frame(1, bytes, beats(bytes.size(), 1600), false, 0x1000 + 1600);
+  model.advance_to(2200);
+
+  expect_records(model,
+                 {expected_message(0, 100, 0, 1000), expected_message(1, 101, 0, 1300),
+                  expected_message(0, 102, 0, 1100), expected_message(1, 103, 9, 1600),
+                  expected_message(0, 104, 0, 1500)},
+                 "fill over the quota emitted behind the drain");
+  check_value(model.feed_counters(0)[PFH_CNT_DROPPED], 0, "fill over the quota not dropped");
+  check_value(model.warnings().size(), 0, "fill over the quota: no warning");
+}
+
 // The blocks of a stored out-of-order fill count at a later store decision
 
 void test_fill_blocks_counted() {
@@ -2877,16 +2923,8 @@ void test_fill_blocks_counted() {
   model.advance_to(1650);
   send(model, 0, 103, 1, 1800);
 
-  // Line 1's copy of 92 to 101 carries ten 120-byte messages and takes 20 blocks
-  std::vector<std::vector<uint8_t>> large;
-  for (unsigned k = 0; k < 10; ++k) {
-    std::vector<uint8_t> body(120, 0);
-    body[0] = 120;
-    body[1] = 0x41;
-    for (unsigned b = 0; b < 4; ++b) body[2 + b] = uint8_t((92 + k) >> (8 * b));
-    large.push_back(body);
-  }
-  std::vector<uint8_t> bytes = frame(payload(92, large));
+  // Line 1's copy of 92 to 101 takes 20 blocks
+  std::vector<uint8_t> bytes = large_frame(92);
   model.line_frame(1, bytes, beats(bytes.size(), 1900), false, 0x1000 + 1900);
 
   // Line 0 loses 104, and the store of 106 meets the mark only with the fill's blocks
@@ -2964,6 +3002,7 @@ int main() {
   test_fill_frame_error();
   test_fill_quota();
   test_fill_blocks_counted();
+  test_fill_over_quota();
   for (uint32_t seed = 1; seed <= 3; ++seed) {
     test_random(seed, 0);
     test_random(seed, PFH_FEED_CTRL_PUBLISH);

@@ -1697,6 +1697,10 @@ struct Model::Impl {
           return;
         }
       }
+      if (in_order && run.gap_index >= 0 && fill_waits(f, packet, run)) {
+        schedule(pointer, packet.last_cycle, true);
+        return;
+      }
       if (in_order) {
         // A fill that reaches the end of its gap marks the gap as being filled
         Gap filled;
@@ -1707,7 +1711,6 @@ struct Model::Impl {
           split_gap(f, run.gap_index, run.start, run.end);
         }
         bool stored = may_store_behind_drain(f, packet);
-        if (stored && run.gap_index >= 0) warn_if_fill_waits(f, packet, filled);
         emit_item(f, pointer, run.start, run.end, false, packet.last_cycle, whole ? &filled : nullptr);
         fs.out.back().stored = stored;
         size_t item = fs.out.size() - 1;
@@ -1791,15 +1794,36 @@ struct Model::Impl {
   }
 
   // A fill of the oldest gap that may be stored waits in the block for its
-  // last byte, and a deadline of its gap that falls due meanwhile can act
-  // first, which the model cannot tell from the fill emitted at its header
-  void warn_if_fill_waits(unsigned f, const Packet& packet, const Gap& gap) {
-    if (!before(now(), packet.last_cycle)) return;
+  // last byte, and a deadline of its gap that falls due meanwhile acts first.
+  // The model emits the fill at its header, which marks the gap as being
+  // filled, unless the block's requests or records show such a deadline
+  // acting on the fill's first unit. It then waits for the last byte too.
+  bool fill_waits(unsigned f, const Packet& packet, const Run& run) {
+    if (!before(now(), packet.last_cycle) || !may_store_behind_drain(f, packet)) return false;
+    const Gap& gap = feeds[f].gaps[size_t(run.gap_index)];
     uint64_t until = packet.last_cycle + kDecisionSlack;
     bool hold = !gap.requested && gap.hold_at <= until;
-    if (hold || abandon_due(f, gap) <= until)
-      warn("feed " + std::to_string(f) + " fill packet " + std::to_string(packet.id) +
-           " may wait for its last byte behind a drain while a deadline of its gap falls due");
+    if (!hold && abandon_due(f, gap) > until) return false;
+
+    auto covers = [&run](uint64_t first, uint64_t count) {
+      return !before(run.start, first) && before(run.start, first + count);
+    };
+    if (f < seen_order.size()) {
+      const SeenOrder& seen = seen_order[f];
+      for (const SeenRequest& request : seen.requests) {
+        if (hold && request.epoch == epoch && request.last_cycle >= gap.hold_at + PFH_REQ_BEATS - 1 &&
+            covers(request.first, request.count))
+          return true;
+      }
+      for (const SeenInserted& record : seen.inserted) {
+        bool deadline = record.cause == PFH_CAUSE_HOLD_EXPIRY || record.cause == PFH_CAUSE_ABANDON;
+        if (!record.claimed && record.epoch == epoch && deadline && covers(record.first, record.count))
+          return true;
+      }
+    }
+    warn("feed " + std::to_string(f) + " fill packet " + std::to_string(packet.id) +
+         " may wait for its last byte behind a drain while a deadline of its gap falls due, taken as emitted");
+    return false;
   }
 
   void redecide_deferred(unsigned f) {

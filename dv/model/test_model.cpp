@@ -2857,6 +2857,47 @@ void test_fill_quota() {
   check_value(model.warnings().size(), 0, "fill quota: no warning");
 }
 
+// A fill that waits for its last byte behind a drain while its hold deadline falls due
+
+void run_fill_wait_deadline(bool requested) {
+  std::string name = std::string("fill wait across the hold deadline, ") +
+                     (requested ? "request seen" : "no request seen");
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  std::set<std::pair<unsigned, uint64_t>> seen = {{1, 0x1000 + 1400}, {1, 0x1000 + 2300}};
+  for (uint64_t start : {1000, 1100, 1180, 1260, 1340, 1500}) seen.insert({0, 0x1000 + start});
+  model.packets_seen(seen);
+  if (requested) model.requests_seen(0, {{0, 106, 1, 1507 + 1000 + 10}});
+  model.write_reg(PFH_REG_DRAIN_THRESHOLD(0), 2);
+  configure(model, 0, 1000, 100000);
+
+  // Line 1 fills 101 and the run behind it drains with its records out, then
+  // line 0 loses 106 and line 1's copy of it ends 400 cycles after its header
+  send(model, 0, 100, 1, 1000);
+  for (unsigned k = 0; k < 4; ++k) send(model, 0, 102 + k, 1, 1100 + 80 * k);
+  send(model, 1, 101, 1, 1400);
+  send(model, 0, 107, 1, 1500);
+  std::vector<uint8_t> bytes = frame(payload(106, messages(106, 1)));
+  std::vector<uint64_t> cycles = beats(bytes.size(), 2300);
+  cycles.back() += 400;
+  model.line_frame(1, bytes, cycles, false, 0x1000 + 2300);
+  model.advance_to(3200);
+
+  std::vector<uint64_t> units;
+  for (const pfh::Record& record : model.records(0))
+    if (record.kind() == PFH_KIND_MESSAGE) units.push_back(record.sequence());
+  check(units == std::vector<uint64_t>({100, 101, 102, 103, 104, 105, 106, 107}), name + ": units in order");
+  bool request = model.requests(0).size() == 1 && model.requests(0).front() == pfh::Request{0, 0, 106, 1};
+  check(request == requested, name + ": request of 106 only while the fill waits");
+  check_value(model.warnings().size(), requested ? 0 : 1, name + ": warnings");
+}
+
+void test_fill_wait_deadline() {
+  std::printf("fill wait across a deadline\n");
+  run_fill_wait_deadline(true);
+  run_fill_wait_deadline(false);
+}
+
 // Frame of ten 120-byte messages from first, 20 store blocks
 std::vector<uint8_t> large_frame(uint64_t first) {
   std::vector<std::vector<uint8_t>> large;
@@ -3003,6 +3044,7 @@ int main() {
   test_fill_quota();
   test_fill_blocks_counted();
   test_fill_over_quota();
+  test_fill_wait_deadline();
   for (uint32_t seed = 1; seed <= 3; ++seed) {
     test_random(seed, 0);
     test_random(seed, PFH_FEED_CTRL_PUBLISH);

@@ -742,3 +742,55 @@ after it was built by working cases through the RTL, with these findings.
      - The specification states the first outcome. The abandon deadline
        of an open gap now waits until its request has been queued.
      - Not covered. Worked through the RTL only.
+
+Fills behind a drain
+--------------------
+
+A fill of the oldest gap, or of a published gap, that would wait behind a
+drain of its feed is now stored and drained in its place, as an in-order
+packet is. The rule was reviewed before it was built by working cases
+through the specification, and the change was reviewed again after it was
+built by working cases through the RTL, with these findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Stall policy, the record output held low during a drain, a fill of
+       the oldest gap stored behind it crosses ``HIGH_WATER``. If the filled
+       gap stayed in the table as being filled, the quota declaration would
+       pick it and issue a gap record for units that the stored fill then
+       emits.
+     - Major
+     - A stored fill that reaches the end of the oldest gap closes the gap
+       at its decision, and the held run behind it drains right behind the
+       fill. A stored fill that closes the last unpublished gap declares
+       nothing. The specification says both.
+     - ``wait_split`` and ``wait_arrived`` in both builds check the closing
+       fill. The crossing of ``HIGH_WATER`` was worked through the RTL
+       only.
+   * - A fill stored during a drain ends short through a framing error at
+       its drain. The gap it filled is gone, so the given-back units and
+       the held run discarded behind the fill form a gap of their own with
+       fresh deadlines, where an emitted fill would have kept the run held
+       behind the gap.
+     - Minor
+     - None. This is the outcome the specification already gives for a
+       drained packet that ends short, and it now states the case.
+     - Not covered. Worked through the RTL only.
+   * - A fill that does not fit in the quota is still emitted behind the
+       drain, so a copy deferred behind it can wait for the whole drain.
+     - Minor
+     - None. A fill is never dropped for want of room. The specification
+       states the longer wait.
+     - ``wait_quota`` in both builds checks that the fill is emitted.
+   * - A new gap sentence said that a stored fill's given-back units always
+       form a gap with fresh deadlines. With 16 entries in the table they
+       join a gap instead.
+     - Minor
+     - The specification refers to the full-table rule.
+     - Not covered. Worked through the RTL only.

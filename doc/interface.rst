@@ -375,8 +375,9 @@ yet been carried out. A head whose source already holds four is decided only
 once one of them has been carried out, and until then it holds back only the
 later packets of its own source, as a deferred packet does. The recovery
 input keeps one such queue for all feeds, so a recovered packet can wait
-behind the verdict of another feed's packet for as long as that feed drains,
-and the lines of its own feed must not wait with it. While a head waits for
+behind the verdict of another feed's packet that is emitted behind a drain,
+for as long as that drain lasts, and the lines of its own feed must not wait
+with it. While a head waits for
 room in this way, the order between it and packets of other sources whose
 headers completed later is free. A test that checks the order of two copies
 of one unit must therefore keep the verdict queue of the earlier copy's
@@ -403,13 +404,13 @@ several ranges. Messages outside every accepted range are dropped.
      - Dropped, late counted
    * - Emit
      - In direct mode the run starts at ``P``, or in any mode it starts at the start of the oldest gap that is not published
-     - Emitted in cut-through, ``P`` or the gap advances
+     - Emitted in cut-through, ``P`` or the gap advances. During a drain a fill of the oldest gap can be stored instead (see `Held mode and the reorder store`_)
    * - Store
      - The run is ahead of ``P``, the feed is held, or the run fills a gap that is not the oldest
      - Held until its run can be emitted in order
    * - Out-of-order emit
      - The run fills part of a published gap
-     - Emitted with the out-of-order flag once its last byte has arrived
+     - Emitted with the out-of-order flag once its last byte has arrived, or stored and drained with that flag during a drain
    * - Defer
      - The run overlaps units of an emitted or drained packet that has not yet ended, and an in-order packet of the feed emitted in cut-through has not yet ended
      - Decided again when that packet ends
@@ -430,10 +431,12 @@ Outside the deadline and last-byte waits described under `Gaps, timers and
 policies`_, a deferred copy is decided again at most 64 cycles after the
 packet it waits for has ended. A packet emitted behind a drain starts only
 when the drain ahead of it has ended, and fewer than ``DRAIN_THRESHOLD``
-blocks were left to drain when it was decided (see `Held mode and the
-reorder store`_). A copy deferred behind it therefore waits at most until
-the records of those blocks and of the packets in flight that hold its units
-have left, and then for at most 64 cycles.
+blocks were left to drain when it was decided, unless it is a fill that did
+not fit in the quota (see `Held mode and the reorder store`_). A copy
+deferred behind it therefore waits at most until the records of those
+blocks and of the packets in flight that hold its units have left, and then
+for at most 64 cycles. Behind a fill that did not fit, the wait can last
+for the whole drain.
 
 A packet to be stored or emitted out of order is decided when its last byte
 has arrived. If it carries the frame-error flag, it is treated as lost: it
@@ -474,15 +477,44 @@ block of the feed is held, unless it does not fit in the quota. This is the
 case for a packet that first waited for its last byte to be stored. The
 store writer empties it from the line FIFO at 16 bytes a cycle, whereas
 behind the drain it would keep its FIFO space until the drain ended, and the
-next frames of its line would find no room. A fill of the oldest gap that is
-not published is not covered by these rules and is emitted, as the verdict
-table says.
+next frames of its line would find no room.
+
+A fill of the oldest gap that is not published, and a fill of a published
+gap, follow the same rule while a drain of the feed is under way. A drain
+is under way from the step that queues held packets for emission (a store
+of an in-order packet or of such a fill, a gap that closes or is declared
+with a held run behind it, or the end of a session change) until the last
+packet queued by the newest such step has ended, and also while a fill of
+a published gap stored by this rule has not yet ended. A packet has ended
+by the cycle in which its last record is accepted at ``m_rec_tdata``, so a
+fill decided while the last records of a drain are still leaving can find
+the drain under way or not. During a drain such a fill is handled as
+follows:
+
+- A fill that has fully arrived when it is decided and fits in the quota is
+  stored and drained in the place where it would have been emitted, with
+  the same records and flags. A fill of a published gap is drained alone,
+  with the out-of-order flag. A fill to be stored that carries the
+  frame-error flag is dropped as lost, as any packet to be stored is.
+- A fill that reaches the end of the oldest gap closes that gap at its
+  decision, and the held run behind the gap drains right behind the fill.
+  A fill that covers only the start of the gap moves the gap's start, as
+  an emitted fill does.
+- A fill of the oldest gap that is decided before its last byte has
+  arrived waits for that byte and is then stored, unless fewer than
+  ``DRAIN_THRESHOLD`` blocks of the feed are held, in which case it is
+  emitted behind the drain.
+- A fill that does not fit in the quota is emitted behind the drain, as the
+  verdict table says, and is never dropped for want of room.
+
+Without a drain under way, a fill is emitted as the verdict table says.
 
 When a store decision leaves fewer than ``HIGH_WATER`` blocks of the
 feed's quota free, the oldest gap that has held data
 behind it is declared at once with a gap record of cause quota, and the
 held run behind it drains, including the packet whose decision triggered
-it. Under the stall policy the declared gap is given up, as at its abandon
+it when that packet lies behind the gap. A stored fill that closes the last
+unpublished gap of the session leaves no gap to declare. Under the stall policy the declared gap is given up, as at its abandon
 deadline, and under publish-through it becomes published. A packet that still does not fit
 is dropped and counted as dropped on its feed, and its units stay missing as
 if the packet had been lost.
@@ -541,8 +573,8 @@ What follows depends on the feed's policy.
      - Request sent, the feed keeps holding
      - Request sent, gap record (cause hold expiry) emitted, the held run behind the gap drains
    * - Fill before the abandon deadline
-     - Emitted in order, the held run drains when the oldest gap closes
-     - Emitted with the out-of-order flag once its last byte has arrived
+     - Emitted in order, or stored during a drain, and the held run drains when the oldest gap closes
+     - Emitted with the out-of-order flag once its last byte has arrived, or stored and drained with that flag during a drain
    * - Abandon deadline
      - Gap record (cause abandon) for the units still missing, the held run drains
      - Abandoned-gap record (cause abandon) for each part still missing
@@ -613,8 +645,15 @@ units are duplicates from the moment the packet is stored. Both lines
 normally carry the same payload, so the other line's copy of a packet with a
 framing error fails in the same way.
 
+A fill of the oldest gap that was stored during a drain closed its gap at
+its decision, so when it ends short at its drain there is no gap being
+filled for the given-back units to join. They, and the units of the held
+run discarded behind the fill, form a gap of their own, or join a gap as
+described above when the table already holds 16 entries.
+
 Units that an out-of-order emit gives back, and those of an out-of-order
-emit discarded behind it, return to their published gap with fresh
+emit discarded behind it (a fill of a published gap stored during a drain
+counts as an out-of-order emit here), return to their published gap with fresh
 deadlines. The gap sends its recovery request at the new hold deadline and
 its abandoned-gap record at the new abandon deadline, and no second gap
 record is issued.

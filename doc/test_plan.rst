@@ -1782,6 +1782,13 @@ test reads and compares with the model, but they are not cover points.
        entries, and its units are given up
      - ``c_table_full_give_up``
      - Not reached yet
+   * - A fill of the oldest gap stored during a drain that reaches the
+       gap's end and closes it
+     - ``c_stored_fill_closes``
+     - ``wait_arrived``, ``skew_drain_stall``
+   * - A fill of a published gap stored during a drain
+     - ``c_stored_published_fill``
+     - ``wait_published``
    * - Held mode under loss: a feed under each policy, a feed whose skew is
        the hold less 256 cycles, and a stalled record output
      - ``loss_stall_feed``, ``loss_publish_feed``, ``loss_skew_edge``,

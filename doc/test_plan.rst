@@ -834,11 +834,10 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        (9,000 in the small build), and the held run behind it drains. A
        loses the first frame that starts 200 cycles after that deadline, so
        B's copy fills the oldest gap while the run still drains and is
-       emitted behind it. The test reads B's packets and dropped counters
-       in turn while the lines run, places the frames that found no FIFO
-       room as one unbroken run and hands them to the model frame by frame.
-       A drop is allowed only on B, by a frame that begins between the
-       fill's header and its last record. Every message a line delivered
+       stored. The test reads B's packets and dropped counters in turn
+       while the lines run, places any frames that found no FIFO room as
+       one unbroken run and hands them to the model frame by frame. No line
+       may drop a frame. Every message a line delivered
        must leave exactly once, live and in order, the one gap record must
        give up frame 20, and the run must still drain when the fill
        completes its header
@@ -1452,41 +1451,30 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        after it
      - As in the large build
    * - ``lag_drain``
-     - Passes. The held run drained from cycle 4,842 to 6,438, and B's fill
-       completed its header at 5,100 and left from 6,439. B's packets counter
-       stopped at 229 at cycle 5,868, with the fill and the 30 frames behind
-       it admitted, the FIFO's limit of 31 packets. B dropped frames 230 to
-       254, all within the fill's wait. The model, told which frames were
-       dropped, agrees record for record. With the case's parameters changed
-       one at a time, B drops frames at skews of 0 to 600 cycles but not at
-       800, and at a skew of 0 with abandon times of 2,350 cycles or more but
-       not at 2,200
-     - Passes with no drop. The fill waited 1,159 cycles, which line B's
-       FIFO covers at 10 Gb/s
+     - Passes with no drop. The held run drained from cycle 4,842 to 6,438,
+       and B's fill completed its header at 5,100, was stored, and its
+       records left from 6,439, right behind the run
+     - Passes with no drop. The fill's records left 1,159 cycles after its
+       header
    * - ``lag_drain_loss``
-     - Fails and is listed. B's copy of frame 241 is one of the 25 dropped
-       frames, so its 5 messages form a gap with a request and a gap
-       record. The model agrees with the block, so the specification allows
-       the outcome and the skew and loss target is missed
+     - Passes with no drop. B's copy of frame 241 began at cycle 6,115,
+       while the stored fill waited to drain, and was admitted, so all
+       1,078 delivered messages leave once and in order with the one gap
+       record of the frame lost on both lines
      - Not run in the small build, whose line FIFO covers the longest
        wait that its quota allows
    * - ``skew_drain_stall``
-     - Fails and is listed. Line 1 drops frames 263 to 304 and 569 to 614
-       (87 frames). In the first episode B's fill completes its header at
-       cycle 6,780 and the held run leaves by 8,445, and the first drop is
-       B's copy of frame 263 (units 782 to 785, lost on A) at cycle 7,471.
-       Five gap records of cause abandon give up 23 units that B delivered.
-       The model, told which frames were dropped, agrees record for record.
-       ``tests.list`` also runs seed 4, which fails in the same way with 15
-       units given up
+     - Passes with no drop on any line. In both episodes B's copies of the
+       frames that A alone lost were admitted while the held run drained
+       (the first fill's header at cycle 6,780, the run gone by 8,447).
+       Feed 0's 2,147 delivered messages leave once and in order, and its 3
+       units lost on both lines get the 2 gap records. ``tests.list`` also
+       runs seed 4, which passes in the same way
      - Passes with no drop
    * - ``skew_drain_publish``
-     - Fails and is listed. Line 1 drops frames 203 to 215 and 451 to 464,
-       and each episode's copy of frame 209 or 456 carried a unit that A
-       lost, so units 621 and 1,368 get a gap and an abandoned-gap record
-       each. The model places feed 0's abandoned-gap record of units 120
-       and 121 after B's next fill, which the block decides later because
-       line 1 then holds four verdicts not carried out
+     - Passes with no drop on any line. B's copies of frames 201, 209 and
+       217 were admitted during the first drain, and feed 0's 1,750
+       delivered messages leave once and in order
      - Passes with no drop
 
 Requirements and review findings
@@ -1528,8 +1516,8 @@ Requirements and review findings
        feed at line rate, ``loss_skew``, ``frame_error_leading``,
        ``loss_random`` with random skew, loss and policy below line rate, and
        ``lag_drain_loss``, ``skew_drain_stall`` and ``skew_drain_publish``
-       for units whose only copy is dropped while the lagging line's fill
-       waits behind a drain
+       for a lagging line whose fills arrive during a long drain at line
+       rate
    * - Gap requests, recovery and both policies
      - ``recovery_stall``, ``recovery_publish``, ``loss_random``,
        ``ooo_header_order``, ``recovered_tail_order``
@@ -1566,7 +1554,8 @@ Requirements and review findings
    * - Copies of a held run that drains for a long time
      - ``drain_copies``, ``drain_copies_stall``, and ``defer_drain`` for a
        copy deferred behind a packet emitted behind the drain, and
-       ``lag_drain`` for a fill emitted behind the drain
+       ``lag_drain`` and the ``wait_`` tests for fills stored during the
+       drain
    * - Feed disable with packets held, gaps open and a drain under way
      - ``feed_disable`` in both builds
    * - Reset while the store holds data, in a drain, with a recovered packet

@@ -567,13 +567,13 @@ void run_lag_drain(Bench &bench, bool lose_dropped_copy) {
   if (run_last <= fill_header)
     bench.fail("the held run had drained when B's fill completed its header, so the case misses its scenario");
 
-  // Allow drops only on line B while its fill waits behind the drain
-  unsigned outside = 0;
+  // Check that line B drops no frame, because the fill is stored rather than held in its FIFO
+  unsigned reported_drops = 0;
   for (auto &frame : bench.log.frames) {
     if (!frame.no_fifo_room) continue;
-    if ((frame.beat_cycles.front() < fill_header || frame.beat_cycles.front() > fill_last) && outside++ < 5)
+    if (reported_drops++ < 5)
       bench.fail("feed 0 line 1 dropped frame " + std::to_string(frame.number) + ", which began at cycle " +
-                 std::to_string(frame.beat_cycles.front()) + " outside the wait of the fill");
+                 std::to_string(frame.beat_cycles.front()));
   }
 
   // Check that B's copy of A's second loss came while the fill waited

@@ -104,7 +104,9 @@ These work today and are exercised by the tests named in the test plan:
   policies, recovery requests and recovered packets, the 17th gap, the
   store quota with early declaration, and a session change. Held mode under
   loss at full line rate drops no frame with no skew, at half the hold
-  window and just under it. Deadlines act within the bound the
+  window and just under it, and a lagging line drops none while its fills
+  arrive during a long drain, because such a fill is stored rather than
+  held in its line FIFO. Deadlines act within the bound the
   specification gives, which `drain_deadline` and `short_fills` check
   behind a long drain and against fills that keep ending short.
 - The reorder store with per-feed quotas, held-list links and drains at
@@ -137,6 +139,7 @@ printed by the tests themselves in `make test`.
 | Engines' busy fraction at full line rate, from the model's microword count | 0.349 | 0.171 | | `make test` (`full_rate`) |
 | Other feeds' worst latency while one catches up | 36 cycles | | 40 | `make test` (`catch_up`) |
 | Skew and 1% loss per line, no gap record on delivered units (skew 0, half and just under the hold window) | passes at all three | passes at all three | all three | `make test` (`skew_loss_none`, `skew_loss_half`, `skew_loss_edge`) |
+| Skew of 100 cycles and 1% loss per line at full line rate, with long drains after losses on both lines, no line drop and no gap record on delivered units | passes under both policies | passes under both policies | both | `make test` (`skew_drain_stall`, `skew_drain_publish`, `lag_drain_loss`) |
 | Random formats agreeing with the model | 40 of 40 | 200 of 200 | 95% | `make test` (`random_formats`) |
 | Engine, three microwords a message | 3.0 cycles a message | | 4.6 | `make test-unit-fx` (`performance`) |
 | Engine latency, isolated message and at full load | 10 and 12 cycles | | 12 | `make test-unit-fx` (`performance`) |
@@ -160,12 +163,12 @@ figure for each count.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
-| Lines of the shipped RTL reached | 98.5% (4,116 of 4,179) | 90% | `make coverage` |
-| Branch arms of the shipped RTL reached | 96.8% (1,660 of 1,714) | 90% | `make coverage` |
-| Test plan cover points reached | 48 of 48 | all | `make coverage` |
+| Lines of the shipped RTL reached | 98.8% (4,160 of 4,212) | 90% | `make coverage` |
+| Branch arms of the shipped RTL reached | 97.1% (1,685 of 1,736) | 90% | `make coverage` |
+| Test plan cover points reached | 50 of 50 | all | `make coverage` |
 
-The least covered unit is `rtl/seq`, the tracker and gap controller (97.5% of
-its lines and 94.3% of its arms). Most of its unreached lines are in the
+The least covered unit is `rtl/seq`, the tracker and gap controller (98.3% of
+its lines and 94.9% of its arms). Most of its unreached lines are in the
 tracker's commit stages, `pfh_seq_commit.sv` and `pfh_seq_packet.sv`, and
 the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 `pfh_ingress_filter.sv`.
@@ -173,12 +176,8 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-Thirteen seeds of `loss_random` (all of the large build),
-`lag_drain_loss`, and the tests of fills of the oldest gap during a
-drain (`wait_line_stall`, `wait_line_publish` and `wait_recovered` in the
-large build, `wait_slow_fill`, `wait_fill_deadline`, `wait_arrived`,
-`wait_split` and `wait_published` in both) are the only tests on the
-known-issue list of the top-level suite. Each row names the kinds of
+Four seeds of `loss_random` (3, 4, 10 and 15, all of the large build) are
+the only tests on the known-issue list of the top-level suite. Each row names the kinds of
 failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -195,34 +194,50 @@ Faults and gaps that the `loss_random` seeds show:
   older copy could still be waiting and the younger copy had already
   started at its port, which covers copies whose headers complete close
   together. Copies several hundred cycles apart, whose younger copy starts
-  after the older one is decided, are still compared in header order and
-  fail (large 19 and 38). Recovered runs against line packets (large 3,
-  24 and 35) differ in the same way where the earlier packet's source may
-  have held four verdicts.
-- A fill of the oldest gap that is not published is emitted even while a
-  held run drains, as the specification says, so it keeps its line FIFO
-  space until the drain has ended. At full line rate on the large build the
-  lagging line then drops frames once its FIFO holds 31 packets (large
-  seeds 20, 21 and 32, and `lag_drain`). A dropped frame that held the only
-  copy of some units turns them into a gap, against the skew and loss
-  target (`lag_drain_loss`, large seed 32, and `skew_drain_stall` and
-  `skew_drain_publish`, where all four feeds run at line rate with a hold
-  of 3,000 and an abandon time of 4,500 cycles). Storing such a fill like any
-  in-order packet behind a drain would let its FIFO empty, but that is a
-  change of the specification and the RTL that has not been made.
+  after the older one is decided, are still compared in header order, so
+  such a case fails (large 19 and 38 did, and pass since fills are stored
+  behind a drain, because their timing changed). A recovered run against a
+  line packet (large 3, and before that change 24 and 35) differs in the
+  same way where the earlier packet's source may have held four verdicts.
 - After a reset with `FIRST_SEEN` set, a recovered packet of an earlier
   session starts a session change whose new session begins at `FIRST_SEQ`
   instead of the packet's sequence.
-- A few seeds (large 4, 15 and 21) send a recovery request for a gap of
+- Two seeds (large 4 and 15, and 21 before fills were stored behind a drain) send a recovery request for a gap of
   a new session that the model does not send. The block opens such a gap at
   its decision while the session change is pending and requests it after
   the change, and the specification does not say when the timers of a
   pending session's gaps run. The cause is not placed further.
-- In large seeds 10, 13 and 27 the block emits a unit in order where the
-  model emits it with the out-of-order flag. The cause is not placed.
+- In large seed 10 the block emits a unit in order where the model emits
+  it with the out-of-order flag. The cause is not placed. Seeds 13 and 27
+  showed the same and pass since fills are stored behind a drain.
 
 Faults found by reasoning or by a test that still passes:
 
+- A store decision that crosses `HIGH_WATER` during a drain, with an
+  unpublished gap left, holds back every emit and store of the feed until
+  its quota declaration acts, and the declaration waits for the feed's
+  packets in flight, so the line FIFOs can still fill behind a long drain.
+  Fills stored behind a drain add to the held blocks, so this point is
+  reached a little sooner. No test drives it.
+- A fill that does not fit in the quota is emitted behind the drain, so a
+  copy deferred behind it can wait for the whole drain, as the
+  specification states. `wait_quota` checks that the fill is emitted, not
+  the copy's wait.
+- A fill of the oldest gap stored behind a drain that ends short at its
+  drain through a framing error gives back the held run behind it too, as
+  the specification states. No test drives it, and the reference model
+  does not follow it (it defers the copies and fills the units again).
+- The reference model does not predict on its own whether a fill behind a
+  drain was stored. It takes the block's choice where the ports show it
+  and checks the bound: a fill with the frame-error flag, the quota
+  declaration of a stored fill that crosses `HIGH_WATER` (followed only
+  where the block issued that gap record), and a fill that waits for its
+  last byte across its own deadline (followed only where a request or gap
+  record shows the deadline acting). The model also runs the quota check
+  before it opens the gap that the packet itself creates.
+- The assertion on the count of stored fills of published gaps catches a
+  count that never returns to zero only after 31 such fills, because it
+  checks only that the count does not wrap.
 - The store's drain readers share one lookup port for the completion marks,
   and every drained packet needs one lookup. When all four feeds drain runs
   of 32-byte one-block packets at once, each drains 8.26 bytes a cycle,
@@ -365,7 +380,7 @@ Open design work:
   margin, and the BC hold slack with the clock still ideal is −6 ps.
 - The unit port budgets now split the period between a driver and its
   receiver (see `syn/README.rst`). Against them, the tracker with its gap
-  controller misses by up to 355 ps (the decoder's head into its arbiter),
+  controller misses by up to 370 ps (the decoder's head into its arbiter),
   several parts of the split units miss on ports that pass straight to an
   output, and the recovery ingress drives `s_rcv_tready` from
   `s_rcv_tkeep` (−575 ps in the small top after the floorplan step). These misses are listed with
@@ -392,7 +407,7 @@ Open design work:
   was removed, at 59,857 cells with submodules kept, and its timing after
   that change has not been run.
 
-- The tracker with its gap controller has 159,909 cells in the large build
+- The tracker with its gap controller has 165,858 cells in the large build
   (`synth-report` of `pfh_seq_tracker` with the hierarchy kept, by the
   commands in `syn/README.rst`), against the budget of 60,000 for a unit
   that `make pnr` lays out whole. The 64-bit

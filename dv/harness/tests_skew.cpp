@@ -151,6 +151,25 @@ FeedUnits feed_units(Bench &bench, unsigned feed, unsigned line_a, const std::se
         units.last_delivered = std::max(units.last_delivered, unit);
       }
     }
+
+  // Leave out the units below the session's start. With FIRST_SEEN the session
+  // starts at the first packet to arrive on either line, and the lower line
+  // goes first within a cycle.
+  const LineFrame *first = nullptr;
+  for (auto &frame : bench.log.frames) {
+    if ((frame.line != line_a && frame.line != line_a + 1) || frame.lost || frame.beat_cycles.empty()) continue;
+    if (!first || frame.beat_cycles.front() < first->beat_cycles.front() ||
+        (frame.beat_cycles.front() == first->beat_cycles.front() && frame.line < first->line))
+      first = &frame;
+  }
+  if (first) {
+    uint64_t start = frame_units(format, frames.at(first->number)).front();
+    for (auto it = units.delivered.begin(); it != units.delivered.end();)
+      it = it->first < start ? units.delivered.erase(it) : std::next(it);
+    for (auto it = units.lost_both.begin(); it != units.lost_both.end();)
+      it = *it < start ? units.lost_both.erase(it) : std::next(it);
+    if (start > 1) printf("  feed %u: the session starts at unit %" PRIu64 ", the first to arrive\n", feed, start);
+  }
   return units;
 }
 

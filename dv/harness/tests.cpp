@@ -8,12 +8,46 @@
 #include <cstdlib>
 #include <functional>
 #include <set>
+#include <sstream>
 
 #include "Vpfh_top.h"
 #include "frame_parse.h"
 
 extern "C" {
 #include "pfh_regs.h"
+}
+
+// Case helpers shared by the test files
+
+uint64_t case_param(Bench &bench, const std::string &name) {
+  auto found = bench.case_params.find(name);
+  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
+  return strtoull(found->second.c_str(), nullptr, 0);
+}
+
+std::vector<uint64_t> case_list(Bench &bench, const std::string &name) {
+  auto found = bench.case_params.find(name);
+  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
+  std::vector<uint64_t> values;
+  std::istringstream stream(found->second);
+  std::string item;
+  while (std::getline(stream, item, ',')) values.push_back(strtoull(item.c_str(), nullptr, 0));
+  return values;
+}
+
+double line_gbps(const Bench &bench) { return bench.shape.lines == 8 ? 25.0 : 10.0; }
+
+std::vector<uint8_t> payload_of(const std::vector<uint8_t> &bytes) {
+  ParsedFrame parsed = parse_frame(bytes);
+  return std::vector<uint8_t>(bytes.begin() + parsed.payload_offset,
+                              bytes.begin() + parsed.payload_offset + parsed.payload_length);
+}
+
+std::vector<uint64_t> frame_units(const FeedFormat &format, const PcapFrame &frame) {
+  PayloadView view = view_payload(format, payload_of(frame.bytes));
+  std::vector<uint64_t> units;
+  for (unsigned i = 0; i < view.message_offset.size(); ++i) units.push_back(view.sequence + i);
+  return units;
 }
 
 namespace {
@@ -36,8 +70,6 @@ uint64_t param(Bench &bench, const std::string &name, uint64_t fallback) {
   auto found = bench.case_params.find(name);
   return found == bench.case_params.end() ? fallback : strtoull(found->second.c_str(), nullptr, 0);
 }
-
-double line_gbps(const Bench &bench) { return bench.shape.lines == 8 ? 25.0 : 10.0; }
 
 // Line settings for a feed pair: side A on its own line, B skewed
 std::map<unsigned, MacSettings> pair_settings(Bench &bench, uint64_t b_skew) {

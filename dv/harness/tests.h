@@ -15,6 +15,17 @@ struct TestEntry {
 
 const std::vector<TestEntry> &all_tests();
 
+// Case parameters, written by the case generators
+uint64_t case_param(Bench &bench, const std::string &name);
+std::vector<uint64_t> case_list(Bench &bench, const std::string &name);
+
+// Line rate of the build in Gb/s
+double line_gbps(const Bench &bench);
+
+// UDP payload of a frame, and the units a frame of the feed covers
+std::vector<uint8_t> payload_of(const std::vector<uint8_t> &bytes);
+std::vector<uint64_t> frame_units(const FeedFormat &format, const PcapFrame &frame);
+
 // Counters, invariants, the model and tshark, at the end of a test
 void final_checks(Bench &bench);
 

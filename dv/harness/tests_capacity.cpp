@@ -32,14 +32,6 @@ std::set<unsigned> case_set(Bench &bench, const std::string &name) {
   return values;
 }
 
-double line_gbps(const Bench &bench) { return bench.shape.lines == 8 ? 25.0 : 10.0; }
-
-std::vector<uint8_t> payload_of(const std::vector<uint8_t> &bytes) {
-  ParsedFrame parsed = parse_frame(bytes);
-  return std::vector<uint8_t>(bytes.begin() + parsed.payload_offset,
-                              bytes.begin() + parsed.payload_offset + parsed.payload_length);
-}
-
 // Send frames on both lines
 void send_both(Bench &bench, unsigned first, unsigned end, const std::set<unsigned> &lost) {
   for (auto &line : bench.case_lines) {
@@ -385,25 +377,12 @@ namespace {
 constexpr double kCyclesPerNs = 0.425;
 constexpr unsigned kWireOverhead = 8 + 4 + 12;
 
-uint64_t case_value(Bench &bench, const std::string &name) {
-  auto found = bench.case_params.find(name);
-  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
-  return strtoull(found->second.c_str(), nullptr, 0);
-}
-
 double wire_cycles(const std::vector<uint8_t> &bytes, double gbps) {
   double wire = double(std::max<size_t>(bytes.size(), 60) + kWireOverhead);
   return wire * 8.0 / gbps * kCyclesPerNs;
 }
 
 // Units of a pcap frame of the feed
-std::vector<uint64_t> frame_units(const FeedFormat &format, const PcapFrame &frame) {
-  PayloadView view = view_payload(format, payload_of(frame.bytes));
-  std::vector<uint64_t> units;
-  for (unsigned i = 0; i < view.message_offset.size(); ++i) units.push_back(view.sequence + i);
-  return units;
-}
-
 struct CounterPoll {
   uint64_t cycle;
   bool dropped;  // the dropped counter, else the packets counter
@@ -463,13 +442,13 @@ void run_lag_drain(Bench &bench, bool lose_dropped_copy) {
   bench.reset();
   if (!bench.load_case("lag_drain")) return;
   const unsigned line_a = 0, line_b = 1;
-  const uint32_t hold = uint32_t(case_value(bench, "hold"));
-  const uint32_t abandon = uint32_t(case_value(bench, "abandon"));
-  const unsigned both = unsigned(case_value(bench, "lost_both"));
-  const uint64_t skew = case_value(bench, "b_skew_cycles");
-  const uint64_t lead = case_value(bench, "fill_lead_cycles");
-  const unsigned length = unsigned(case_value(bench, "frames_after"));
-  const unsigned copy_after = unsigned(case_value(bench, "copy_lost_after"));
+  const uint32_t hold = uint32_t(case_param(bench, "hold"));
+  const uint32_t abandon = uint32_t(case_param(bench, "abandon"));
+  const unsigned both = unsigned(case_param(bench, "lost_both"));
+  const uint64_t skew = case_param(bench, "b_skew_cycles");
+  const uint64_t lead = case_param(bench, "fill_lead_cycles");
+  const unsigned length = unsigned(case_param(bench, "frames_after"));
+  const unsigned copy_after = unsigned(case_param(bench, "copy_lost_after"));
   bench.note("configuring");
   if (!bench.standard_setup(0, hold, abandon)) return;
   bench.server.settings.enabled = false;

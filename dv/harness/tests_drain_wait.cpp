@@ -20,24 +20,6 @@ namespace {
 
 constexpr unsigned kFeed = 0;
 
-uint64_t value_of(Bench &bench, const std::string &name) {
-  auto found = bench.case_params.find(name);
-  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
-  return strtoull(found->second.c_str(), nullptr, 0);
-}
-
-std::vector<uint64_t> list_of(Bench &bench, const std::string &name) {
-  auto found = bench.case_params.find(name);
-  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
-  std::vector<uint64_t> values;
-  std::istringstream stream(found->second);
-  std::string item;
-  while (std::getline(stream, item, ',')) values.push_back(strtoull(item.c_str(), nullptr, 0));
-  return values;
-}
-
-double line_gbps(const Bench &bench) { return bench.shape.lines == 8 ? 25.0 : 10.0; }
-
 unsigned line_a_of(unsigned feed) { return 2 * feed; }
 unsigned line_b_of(unsigned feed) { return 2 * feed + 1; }
 
@@ -85,7 +67,7 @@ bool setup_feeds(Bench &bench, uint32_t ctrl, uint32_t hold, uint32_t abandon,
       bench.programs[format->name] = program;
     }
     good &= bench.load_microcode(entry.first, bench.programs[format->name]);
-    good &= bench.configure_feed(entry.first, *format, ctrl, value_of(bench, "first_seq"), hold, abandon);
+    good &= bench.configure_feed(entry.first, *format, ctrl, case_param(bench, "first_seq"), hold, abandon);
   }
   for (auto &write : extra) {
     if (bench.write(write.first, write.second) == PFH_RESP_OKAY) continue;
@@ -309,10 +291,10 @@ std::pair<uint64_t, uint64_t> record_span(const Bench &bench, unsigned feed, uin
 void run_line(Bench &bench, bool publish) {
   bench.reset();
   if (!bench.load_case(publish ? "wait_line_publish" : "wait_line_stall")) return;
-  const uint32_t hold = uint32_t(value_of(bench, "hold"));
-  const uint32_t abandon = uint32_t(value_of(bench, "abandon"));
-  const uint64_t both_first = value_of(bench, "both_first"), both_count = value_of(bench, "both_count");
-  const std::vector<uint64_t> fills = list_of(bench, "fills");
+  const uint32_t hold = uint32_t(case_param(bench, "hold"));
+  const uint32_t abandon = uint32_t(case_param(bench, "abandon"));
+  const uint64_t both_first = case_param(bench, "both_first"), both_count = case_param(bench, "both_count");
+  const std::vector<uint64_t> fills = case_list(bench, "fills");
   const unsigned line_a = line_a_of(kFeed), line_b = line_b_of(kFeed);
   bench.note(publish ? "configuring, publish-through" : "configuring, stall policy");
   if (!setup_feeds(bench, publish ? PFH_FEED_CTRL_PUBLISH : 0, hold, abandon, {})) return;
@@ -323,13 +305,13 @@ void run_line(Bench &bench, bool publish) {
   std::map<unsigned, MacSettings> settings;
   for (unsigned line : {line_a, line_b}) {
     settings[line].gbps = line_gbps(bench);
-    if (line == line_b) settings[line].skew_cycles = value_of(bench, "b_skew_cycles");
+    if (line == line_b) settings[line].skew_cycles = case_param(bench, "b_skew_cycles");
   }
   const uint64_t start = bench.cycle() + 16;
   bench.note("sending frames and polling line B's packets and dropped counters");
   bench.start_lines(settings);
   std::vector<CounterPoll> polls = poll_until_idle(bench, line_b, 400000);
-  const uint64_t last_deadline = start + value_of(bench, "opened_cycle") + abandon + 1000;
+  const uint64_t last_deadline = start + case_param(bench, "opened_cycle") + abandon + 1000;
   if (bench.cycle() < last_deadline)
     bench.run_until([&] { return bench.cycle() >= last_deadline; }, uint64_t(abandon) + 2000, "the abandon deadline");
   bench.drain(2000, 400000);
@@ -368,7 +350,7 @@ void run_line(Bench &bench, bool publish) {
   Expected expected;
   add_line_units(bench, kFeed, format, expected);
   if (publish) {
-    const uint64_t older = value_of(bench, "older_lost"), older_count = value_of(bench, "older_count");
+    const uint64_t older = case_param(bench, "older_lost"), older_count = case_param(bench, "older_count");
     const LineFrame *late = logged_frame(bench, format, line_b, older);
     if (!late) bench.abort_test("line B never sent its late copy of unit " + std::to_string(older));
     printf("  B's late copy of the published units %" PRIu64 " to %" PRIu64 ": header at cycle %" PRIu64 "\n", older,
@@ -399,17 +381,17 @@ void test_wait_line_publish(Bench &bench) { run_line(bench, true); }
 void test_wait_recovered(Bench &bench) {
   bench.reset();
   if (!bench.load_case("wait_recovered")) return;
-  const uint32_t hold = uint32_t(value_of(bench, "hold"));
-  const uint32_t abandon = uint32_t(value_of(bench, "abandon"));
-  const uint64_t both_first = value_of(bench, "both_first"), both_count = value_of(bench, "both_count");
-  const uint64_t fill_first = value_of(bench, "fill_first"), fill_count = value_of(bench, "fill_count");
+  const uint32_t hold = uint32_t(case_param(bench, "hold"));
+  const uint32_t abandon = uint32_t(case_param(bench, "abandon"));
+  const uint64_t both_first = case_param(bench, "both_first"), both_count = case_param(bench, "both_count");
+  const uint64_t fill_first = case_param(bench, "fill_first"), fill_count = case_param(bench, "fill_count");
   bench.note("configuring four feeds, stall policy, recovery answers after 100 cycles");
   if (!setup_feeds(bench, 0, hold, abandon, {})) return;
   bench.server.settings.delay_cycles = 100;
   std::map<unsigned, MacSettings> settings;
   for (auto &line : bench.case_lines) {
     settings[line.first].gbps = line_gbps(bench);
-    if (line.first % 2) settings[line.first].skew_cycles = value_of(bench, "b_skew_cycles");
+    if (line.first % 2) settings[line.first].skew_cycles = case_param(bench, "b_skew_cycles");
   }
   bench.note("sending frames");
   bench.start_lines(settings);
@@ -518,13 +500,13 @@ void run_probe(Bench &bench, Probe probe) {
   bench.reset();
   if (!bench.load_case("wait_probe")) return;
   const unsigned line_a = line_a_of(kFeed), line_b = line_b_of(kFeed);
-  const unsigned lost = unsigned(value_of(bench, "lost_both"));
-  const unsigned fill = unsigned(value_of(bench, "fill"));
+  const unsigned lost = unsigned(case_param(bench, "lost_both"));
+  const unsigned fill = unsigned(case_param(bench, "fill"));
   const bool publish = probe == Probe::Published;
   const bool short_hold = probe == Probe::FillDeadline;
-  const uint32_t hold = uint32_t(value_of(bench, short_hold ? "short_hold" : "hold"));
+  const uint32_t hold = uint32_t(case_param(bench, short_hold ? "short_hold" : "hold"));
   const std::string abandon_name = publish ? "long_abandon" : short_hold ? "short_abandon" : "abandon";
-  const uint32_t abandon = uint32_t(value_of(bench, abandon_name));
+  const uint32_t abandon = uint32_t(case_param(bench, abandon_name));
   const auto &frames_a = bench.case_lines.at(line_a);
   const auto &frames_b = bench.case_lines.at(line_b);
   const FeedFormat &format = *find_format(bench.case_formats.at(kFeed));
@@ -546,7 +528,7 @@ void run_probe(Bench &bench, Probe probe) {
   MacSettings lagging;
   lagging.gbps = line_gbps(bench);
   lagging.lose = {lost};
-  lagging.skew_cycles = value_of(bench, "b_skew_cycles");
+  lagging.skew_cycles = case_param(bench, "b_skew_cycles");
 
   // Hold a run behind a frame lost on both lines, start its drain and stall the output
   auto stall_drain = [&]() -> uint32_t {

@@ -17,12 +17,6 @@ namespace {
 constexpr unsigned kLineA = 0;
 constexpr unsigned kLineB = 1;
 
-uint64_t case_param(Bench &bench, const std::string &name) {
-  auto found = bench.case_params.find(name);
-  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
-  return strtoull(found->second.c_str(), nullptr, 0);
-}
-
 // Cycle in which the line port took the beat that completes the application header
 uint64_t header_cycle(const LineFrame &frame, const FeedFormat &format) {
   ParsedFrame parsed = parse_frame(frame.bytes);

@@ -24,12 +24,6 @@ constexpr uint64_t kTrialLimit = 20000;
 constexpr unsigned kMostPause = 20;
 constexpr unsigned kMostLag = 3;
 
-uint64_t case_param(Bench &bench, const std::string &name) {
-  auto found = bench.case_params.find(name);
-  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
-  return strtoull(found->second.c_str(), nullptr, 0);
-}
-
 // Session at offset 0, a 64-bit big-endian sequence at 4 and a 32-bit count at 12, in a 20-byte header
 const FeedFormat &hdr20_format() {
   static const FeedFormat format = [] {
@@ -42,12 +36,6 @@ const FeedFormat &hdr20_format() {
     return f;
   }();
   return format;
-}
-
-std::vector<uint8_t> payload_of(const std::vector<uint8_t> &bytes) {
-  ParsedFrame parsed = parse_frame(bytes);
-  return std::vector<uint8_t>(bytes.begin() + parsed.payload_offset,
-                              bytes.begin() + parsed.payload_offset + parsed.payload_length);
 }
 
 // Beat that completes the header: payload byte HDR_LEN - 1, or the last datagram byte when the payload is shorter

@@ -21,24 +21,6 @@ namespace {
 constexpr unsigned kLineA = 0;
 constexpr unsigned kLineB = 1;
 
-uint64_t case_param(Bench &bench, const std::string &name) {
-  auto found = bench.case_params.find(name);
-  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
-  return strtoull(found->second.c_str(), nullptr, 0);
-}
-
-std::vector<uint64_t> case_list(Bench &bench, const std::string &name) {
-  auto found = bench.case_params.find(name);
-  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
-  std::vector<uint64_t> values;
-  std::istringstream stream(found->second);
-  std::string item;
-  while (std::getline(stream, item, ',')) values.push_back(strtoull(item.c_str(), nullptr, 0));
-  return values;
-}
-
-double line_gbps(const Bench &bench) { return bench.shape.lines == 8 ? 25.0 : 10.0; }
-
 // Line settings at line rate, with line B behind by the case's skew
 std::map<unsigned, MacSettings> skewed_settings(Bench &bench) {
   std::map<unsigned, MacSettings> settings;

@@ -29,14 +29,6 @@ constexpr uint32_t kQuotaAbandon = 9000;
 constexpr uint32_t kQuotaBlocks = 60;
 constexpr uint32_t kQuotaHighWater = 20;
 
-double line_gbps(const Bench &bench) { return bench.shape.lines == 8 ? 25.0 : 10.0; }
-
-uint64_t case_param(Bench &bench, const std::string &name) {
-  auto found = bench.case_params.find(name);
-  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
-  return strtoull(found->second.c_str(), nullptr, 0);
-}
-
 void expect_equal(Bench &bench, const std::string &what, uint64_t seen, uint64_t expected) {
   if (seen == expected) return;
   char text[96];

@@ -83,7 +83,7 @@ struct PendingAnswer {
 
 uint64_t unit_mask(const FeedFormat &format) { return format.sequence.wide ? ~0ull : 0xFFFFFFFFull; }
 
-std::vector<uint8_t> payload_of(const std::vector<uint8_t> &bytes) {
+std::vector<uint8_t> udp_payload_of(const std::vector<uint8_t> &bytes) {
   ParsedFrame parsed = parse_frame(bytes);
   if (!parsed.udp) return {};
   return std::vector<uint8_t>(bytes.begin() + parsed.payload_offset,
@@ -115,7 +115,7 @@ double wire_cycles(const std::vector<uint8_t> &bytes, double gbps) {
 double full_rate_blocks(const std::vector<PcapFrame> &frames, double gbps) {
   double blocks = 0, cycles = 0;
   for (auto &frame : frames) {
-    size_t payload = payload_of(frame.bytes).size();
+    size_t payload = udp_payload_of(frame.bytes).size();
     blocks += double((kStoreHeaderBytes + payload + kBlockBytes - 1) / kBlockBytes);
     cycles += wire_cycles(frame.bytes, gbps);
   }
@@ -241,7 +241,7 @@ FeedPlan draw_plan(Bench &bench, std::mt19937_64 &draw, unsigned feed, double gb
   for (unsigned n = 0; n < copies.size(); ++n) {
     std::vector<uint8_t> bytes = copies[n].bytes;
     if (plan.session_from && n >= plan.session_from) next_session(bytes, *plan.format);
-    std::vector<uint8_t> payload = payload_of(bytes);
+    std::vector<uint8_t> payload = udp_payload_of(bytes);
     PayloadView view = view_payload(*plan.format, payload);
     if (!view.header_ok) continue;
     uint64_t units = plan.format->per_packet ? 1 : view.count;
@@ -285,7 +285,7 @@ Delivery expected_delivery(Bench &bench, const FeedPlan &plan) {
   uint64_t mask = unit_mask(format);
   const std::vector<PcapFrame> &frames = bench.case_lines.at(plan.line_a);
   for (unsigned n = 0; n < frames.size(); ++n) {
-    PayloadView view = view_payload(format, payload_of(frames[n].bytes));
+    PayloadView view = view_payload(format, udp_payload_of(frames[n].bytes));
     bool whole_a = !plan.lost_a.count(n) && !plan.errors_a.count(n);
     bool whole_b = !plan.lost_b.count(n) && !plan.errors_b.count(n);
     bool whole = whole_a || whole_b;
@@ -753,7 +753,7 @@ void run_recovered_order(Bench &bench, bool near_tail) {
   // Answer 300 cycles on, and aim the next packet's header at six cycles
   // after the recovered header bytes or two cycles before the last beat
   uint64_t answer = bench.cycle() + 300;
-  std::vector<uint8_t> recovered_payload = payload_of(frames[lost].bytes);
+  std::vector<uint8_t> recovered_payload = udp_payload_of(frames[lost].bytes);
   uint64_t last_beat = answer + (recovered_payload.size() + 7) / 8;
   double bytes_per_cycle = gbps / 8.0 / kCyclesPerNs;
   const std::vector<uint8_t> &next = frames[lost + 2].bytes;

@@ -23,7 +23,7 @@ void expect_model_reaches(Bench &bench, const std::function<bool(const Record &)
 
 namespace {
 
-uint64_t case_param(Bench &bench, const std::string &name) {
+uint64_t order_param(Bench &bench, const std::string &name) {
   auto found = bench.case_params.find(name);
   if (found == bench.case_params.end()) {
     bench.fail("case parameter " + name + " is missing");
@@ -134,9 +134,9 @@ void test_engine_order(Bench &bench) {
   refused += bench.write(PFH_REG_BANK_SWAP, slots) != PFH_RESP_OKAY;
 
   // Stage the raised action codes for the swapped feed
-  unsigned swap_feed = unsigned(case_param(bench, "swap_feed"));
-  unsigned swap_packet = unsigned(case_param(bench, "swap_packet"));
-  uint64_t swap_unit = case_param(bench, "swap_unit");
+  unsigned swap_feed = unsigned(order_param(bench, "swap_feed"));
+  unsigned swap_packet = unsigned(order_param(bench, "swap_packet"));
+  uint64_t swap_unit = order_param(bench, "swap_unit");
   refused += write_shadow(bench, swap_feed, with_actions_raised(program, 0x10));
   if (refused) bench.fail(std::to_string(refused) + " microcode writes refused before traffic");
   uint32_t active_before = bench.read(PFH_REG_BANK_ACTIVE);

@@ -20,20 +20,6 @@ constexpr unsigned kLineA = 0;
 constexpr unsigned kLineB = 1;
 constexpr unsigned kSourceNone = 0xF;
 
-uint64_t case_param(Bench &bench, const std::string &name) {
-  auto found = bench.case_params.find(name);
-  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
-  return strtoull(found->second.c_str(), nullptr, 0);
-}
-
-double line_gbps(const Bench &bench) { return bench.shape.lines == 8 ? 25.0 : 10.0; }
-
-std::vector<uint8_t> payload_of(const std::vector<uint8_t> &bytes) {
-  ParsedFrame parsed = parse_frame(bytes);
-  return std::vector<uint8_t>(bytes.begin() + parsed.payload_offset,
-                              bytes.begin() + parsed.payload_offset + parsed.payload_length);
-}
-
 void expect_value(Bench &bench, const std::string &what, uint64_t seen, uint64_t expected) {
   printf("  %s: %" PRIu64 ", expected %" PRIu64 "\n", what.c_str(), seen, expected);
   if (seen != expected) bench.fail(what + " reads " + std::to_string(seen) + ", expected " + std::to_string(expected));

@@ -22,37 +22,6 @@ namespace {
 constexpr double kCyclesPerNs = 0.425;
 constexpr double kLineLoss = 0.01;
 
-uint64_t case_value(Bench &bench, const std::string &name) {
-  auto found = bench.case_params.find(name);
-  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
-  return strtoull(found->second.c_str(), nullptr, 0);
-}
-
-std::vector<uint64_t> case_list(Bench &bench, const std::string &name) {
-  auto found = bench.case_params.find(name);
-  if (found == bench.case_params.end()) bench.abort_test("case parameter " + name + " is missing");
-  std::vector<uint64_t> values;
-  std::istringstream stream(found->second);
-  std::string item;
-  while (std::getline(stream, item, ',')) values.push_back(strtoull(item.c_str(), nullptr, 0));
-  return values;
-}
-
-double line_gbps(const Bench &bench) { return bench.shape.lines == 8 ? 25.0 : 10.0; }
-
-std::vector<uint8_t> payload_of(const std::vector<uint8_t> &bytes) {
-  ParsedFrame parsed = parse_frame(bytes);
-  return std::vector<uint8_t>(bytes.begin() + parsed.payload_offset,
-                              bytes.begin() + parsed.payload_offset + parsed.payload_length);
-}
-
-std::vector<uint64_t> frame_units(const FeedFormat &format, const PcapFrame &frame) {
-  PayloadView view = view_payload(format, payload_of(frame.bytes));
-  std::vector<uint64_t> units;
-  for (unsigned i = 0; i < view.message_offset.size(); ++i) units.push_back(view.sequence + i);
-  return units;
-}
-
 std::string unit_span(const std::vector<uint64_t> &units) {
   if (units.empty()) return "no units";
   if (units.size() == 1) return "unit " + std::to_string(units.front());
@@ -259,13 +228,13 @@ void check_delivery(Bench &bench, unsigned feed, const FeedUnits &units) {
 void run_skew_drain(Bench &bench, bool publish) {
   bench.reset();
   if (!bench.load_case("skew_drain")) return;
-  const uint32_t hold = uint32_t(case_value(bench, "hold"));
-  const uint32_t abandon = uint32_t(case_value(bench, "abandon"));
-  const uint64_t skew = case_value(bench, "b_skew_cycles");
-  const unsigned first_both = unsigned(case_value(bench, "first_lost_both"));
-  const uint64_t next_after = case_value(bench, "next_lost_both_after");
+  const uint32_t hold = uint32_t(case_param(bench, "hold"));
+  const uint32_t abandon = uint32_t(case_param(bench, "abandon"));
+  const uint64_t skew = case_param(bench, "b_skew_cycles");
+  const unsigned first_both = unsigned(case_param(bench, "first_lost_both"));
+  const uint64_t next_after = case_param(bench, "next_lost_both_after");
   const std::vector<uint64_t> a_after = case_list(bench, "a_lost_after");
-  const uint64_t tail = case_value(bench, "tail_cycles");
+  const uint64_t tail = case_param(bench, "tail_cycles");
   bench.note("configuring");
   uint32_t ctrl = PFH_FEED_CTRL_FIRST_SEEN | (publish ? PFH_FEED_CTRL_PUBLISH : 0);
   if (!bench.standard_setup(ctrl, hold, abandon)) return;

@@ -2,8 +2,8 @@
 
 import random
 
-from gen_cases import Case, frame, lines_of, stop_bit, stopbit_packet
-from gen_targets import line_times, stopbit_order
+from gen_cases import Case, frame, stop_bit, stopbit_packet
+from gen_targets import line_pair, stopbit_order
 
 SHORTEST = 8
 LONGEST = 56
@@ -41,13 +41,7 @@ def skew_drain_case(out, build, seed, packets):
             messages = [padded_message(rng) for _ in range(rng.randint(1, 5))]
             payloads.append(stopbit_packet(7, unit, messages))
             unit += len(messages)
-        line_a, line_b = lines_of(build, feed)
-        frames_a = [frame(feed, "A", p) for p in payloads]
-        frames_b = [frame(feed, "B", p) for p in payloads]
-        line_times(frames_a, gbps)
-        line_times(frames_b, gbps)
-        case.lines[line_a] = frames_a
-        case.lines[line_b] = frames_b
+        line_pair(case, build, feed, payloads, gbps)
         case.copies[feed] = [frame(feed, "A", p) for p in payloads]
 
     # Feed 0 loses a frame on both lines twice. A alone loses the frames that

@@ -98,6 +98,18 @@ def line_times(frames, gbps):
         now_ns += wire * 8 / gbps
 
 
+def line_pair(case, build, feed, payloads, gbps):
+    """Put the same frames on both lines of a feed at line rate, and return line A's."""
+    line_a, line_b = lines_of(build, feed)
+    frames_a = [frame(feed, "A", p) for p in payloads]
+    frames_b = [frame(feed, "B", p) for p in payloads]
+    line_times(frames_a, gbps)
+    line_times(frames_b, gbps)
+    case.lines[line_a] = frames_a
+    case.lines[line_b] = frames_b
+    return frames_a
+
+
 class NanoCase(Case):
     """Case whose pcaps keep nanosecond frame times, which microsecond pcaps would round."""
 
@@ -130,14 +142,7 @@ def targets_case(out, build, seed):
     for feed, fmt in enumerate(formats):
         case.feed(feed, fmt)
         payloads, messages, total_bytes = mixed_stream(fmt, rng, 1)
-        line_a, line_b = lines_of(build, feed)
-        frames_a = [frame(feed, "A", p) for p in payloads]
-        frames_b = [frame(feed, "B", p) for p in payloads]
-        line_times(frames_a, gbps)
-        line_times(frames_b, gbps)
-        case.lines[line_a] = frames_a
-        case.lines[line_b] = frames_b
-        case.copies[feed] = frames_a
+        case.copies[feed] = line_pair(case, build, feed, payloads, gbps)
         case.params[f"messages_{feed}"] = messages
         print(f"  {build}/targets feed {feed} {fmt}: {len(payloads)} packets, {messages} messages, "
               f"{total_bytes / messages:.1f} bytes a message")

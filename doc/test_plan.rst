@@ -946,6 +946,50 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        starts the drain. B then sends its copy of frame 20, a fill of the
        published gap. ``HELD`` must rise by its blocks, and its messages
        must leave once with the out-of-order flag
+   * - ``more_error_copy``
+     - The ``drain_more`` case, set up as ``wait_slow_fill``. A sends frame
+       45, and B sends its copy of frame 44 with the frame-error flag, which
+       must be dropped as lost with ``HELD`` unchanged and no record. B's
+       good copy must then be stored, and every message must leave once and
+       in order with one gap record for frame 20
+   * - ``more_error_recovered``
+     - ``more_error_copy`` with a hold of 1,000 cycles and recovery answers
+       after 100 cycles once the output is stalled. After B's errored copy,
+       the host answers the request of the gap of frame 44, and the
+       recovered packet must be stored and leave with the recovered flag
+   * - ``more_quota_last``
+     - Run twice like ``wait_quota``, with ``HIGH_WATER`` 2 and ``QUOTA``
+       one block above the stalled drain, frame 45 and the fill, so the
+       fill's store decision crosses ``HIGH_WATER``. The fill closes the
+       last unpublished gap, so no gap record of cause quota may follow
+   * - ``more_quota_behind``
+     - ``more_quota_last`` where A loses frame 46 and sends 47. The fill's
+       store decision must declare the gap of frame 46 with cause quota,
+       and B's later copy of frame 46 is dropped as late
+   * - ``more_published_recovered``
+     - As ``wait_published`` with recovery answers 2,500 cycles after the
+       request of frame 20, so the recovered packet fills the published gap
+       while the drain is held still. ``HELD`` must rise by its blocks, and
+       its messages must leave once with the recovered and out-of-order
+       flags
+   * - ``more_short_count``
+     - As ``more_error_copy`` with B's copy of frame 44 cut after 20 of its
+       29 messages at a message boundary. The fill must be stored. When the
+       output is released its drain ends short with a count mismatch error
+       record naming the 9 missing units, frame 45 is discarded behind it,
+       and B's copy of frame 45, sent after the give-back, must supply
+       every record of its units. The 9 units are given up with one gap record at their abandon
+       deadline
+   * - ``more_short_length``
+     - ``more_short_count`` with the cut 10 bytes into the 21st message, so
+       the error record has cause length past end
+   * - ``more_session``
+     - As ``more_error_copy``, where A sends the first packet of the next
+       session after frame 45 and before B's fill, so the fill is decided
+       while a session change is pending. ``HELD`` must rise by both
+       packets. The old session must end with frames 0 to 45 and one gap
+       record for frame 20, followed by one session record and the new
+       session's packets
    * - ``table_give_back``
      - Publish-through with the ``le32`` format, a hold of 1,500 and an
        abandon time of 20,000 cycles, and no recovery answers. Both lines

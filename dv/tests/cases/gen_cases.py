@@ -799,6 +799,10 @@ def main():
     # Write the cases of packets that could wait behind a drain
     from gen_drain_wait import write_cases as write_drain_wait_cases
     write_drain_wait_cases(args.out, args.seed + 80)
+
+    # Write the case of more fills stored behind a drain
+    from gen_drain_more import write_cases as write_drain_more_cases
+    write_drain_more_cases(args.out, args.seed + 90)
     return 0
 
 

@@ -771,8 +771,9 @@ built by working cases through the RTL, with these findings.
        fill. A stored fill that closes the last unpublished gap declares
        nothing. The specification says both.
      - ``wait_split`` and ``wait_arrived`` in both builds check the closing
-       fill. The crossing of ``HIGH_WATER`` was worked through the RTL
-       only.
+       fill, and ``more_quota_last`` and ``more_quota_behind`` in both
+       builds the crossing of ``HIGH_WATER`` with and without a gap left to
+       declare.
    * - A fill stored during a drain ends short through a framing error at
        its drain. The gap it filled is gone, so the given-back units and
        the held run discarded behind the fill form a gap of their own with
@@ -781,7 +782,7 @@ built by working cases through the RTL, with these findings.
      - Minor
      - None. This is the outcome the specification already gives for a
        drained packet that ends short, and it now states the case.
-     - Not covered. Worked through the RTL only.
+     - ``more_short_count`` and ``more_short_length`` in both builds.
    * - A fill that does not fit in the quota is still emitted behind the
        drain, so a copy deferred behind it can wait for the whole drain.
      - Minor

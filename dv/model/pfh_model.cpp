@@ -1711,9 +1711,14 @@ struct Model::Impl {
           split_gap(f, run.gap_index, run.start, run.end);
         }
         bool stored = may_store_behind_drain(f, packet);
-        emit_item(f, pointer, run.start, run.end, false, packet.last_cycle, whole ? &filled : nullptr);
+        bool closed = stored && whole && fill_closed_in_block(f, filled);
+        emit_item(f, pointer, run.start, run.end, false, packet.last_cycle, whole && !closed ? &filled : nullptr);
         fs.out.back().stored = stored;
         size_t item = fs.out.size() - 1;
+        if (closed) {
+          fs.out.back().drained = true;
+          fs.emitted.back().drained = true;
+        }
         accept(f, packet);
         fs.next = run.end;
         packet.resume = run.end;
@@ -1735,14 +1740,16 @@ struct Model::Impl {
       // where they could change a check the model follows the block's records
       unsigned unread = draining_blocks(f);
       bool high = within_high_water(f, held + need);
-      if (!high && unread && within_high_water(f, held + need + unread)) high = quota_record_seen(f);
+      bool unread_high = !high && unread && within_high_water(f, held + need + unread);
       bool full = held + need > r.quota;
       if (!full && unread && held + need + unread > r.quota) full = packet_unseen(f, packet);
-      if (!quota_declared && high) {
-        quota_declared = true;
-        if (declare_for_quota(f)) continue;
-      }
+
+      // A packet that does not fit declares ahead of it and is decided once more
       if (full) {
+        if (!quota_declared && (high || (unread_high && quota_record_seen(f)))) {
+          quota_declared = true;
+          if (declare_for_quota(f)) continue;
+        }
         ++feed_counts[f][PFH_CNT_DROPPED];
         return;
       }
@@ -1759,6 +1766,13 @@ struct Model::Impl {
       accept(f, packet);
       packet.resume = run.end;
       settle(f);
+
+      // Declare once the packet is stored, so that the gap it opened counts as
+      // a gap with held data behind it
+      if (!quota_declared && (high || (unread_high && quota_record_seen(f)))) {
+        quota_declared = true;
+        declare_for_quota(f);
+      }
     }
   }
 
@@ -1791,6 +1805,20 @@ struct Model::Impl {
       settle(f);
     }
     if (quota_record_seen(f)) declare_for_quota(f);
+  }
+
+  // A fill of the oldest gap stored behind a drain closes its gap at its
+  // decision, and the held run behind the gap drains right behind it, so a
+  // fill that ends short at its drain discards that run. Emitted, it leaves
+  // the gap being filled and the run held. The two differ only in that case,
+  // where the run's first packet has no record in the block's output, so the
+  // model takes the block's choice from that packet.
+  bool fill_closed_in_block(unsigned f, const Gap& filled) const {
+    const FeedState& fs = feeds[f];
+    auto held = fs.held.find(filled.end);
+    if (held == fs.held.end() || !seen_known) return false;
+    const Packet& behind = *held->second.packet;
+    return !seen_packets.count({behind.source, behind.tod});
   }
 
   // A fill of the oldest gap that may be stored waits in the block for its
@@ -2128,6 +2156,9 @@ struct Model::Impl {
 
   void finish_end(unsigned f, const OutItem& item, const FrameResult& result) {
     FeedState& fs = feeds[f];
+    if (result.give_back && item.fills_gap && item.stored && !seen_known)
+      warn("feed " + std::to_string(f) + " fill packet " + std::to_string(item.packet->id) +
+           " that may be stored behind a drain ended short, taken as emitted");
     OutItem rejoined;
     uint64_t given_end = result.back_from;
     if (result.give_back) {

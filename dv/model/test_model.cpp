@@ -2983,6 +2983,88 @@ void test_fill_blocks_counted() {
   check_value(model.warnings().size(), 0, "fill blocks: no warning");
 }
 
+// A fill of the oldest gap stored behind a drain that ends short at its drain
+
+void run_stored_fill_short(bool stored) {
+  std::string name = std::string("stored fill ends short, ") + (stored ? "stored by the block" : "emitted by the block");
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  std::set<std::pair<unsigned, uint64_t>> seen = {{1, 0x1000 + 1500}, {1, 0x1000 + 1700}};
+  for (uint64_t start : {1000, 1100, 1200, 1300, 1400}) seen.insert({0, 0x1000 + start});
+  if (!stored) seen.insert({{0, 0x1000 + 1600}, {pfh::kSourceRecovery, 0x1000 + 1800}});
+  model.packets_seen(seen);
+  configure(model, 0, 3000, 6000);
+
+  // Line 1 fills 101 and the run behind it drains with its records out, then
+  // line 0 loses 106 and stores 107, and line 1's copy of 106 runs past its end
+  send(model, 0, 100, 1, 1000);
+  for (unsigned k = 0; k < 4; ++k) send(model, 0, 102 + k, 1, 1100 + 100 * k);
+  send(model, 1, 101, 1, 1500);
+  send(model, 0, 107, 1, 1600);
+  std::vector<uint8_t> long_length = {40, 0x41, 0, 0, 0, 0};
+  send_payload(model, 1, payload(106, {long_length}), 1700);
+
+  // The recovered copy of 106 is decided before the fill's records leave
+  recover(model, 106, 1, 1800);
+  model.advance_to(2000);
+  for (size_t k = model.records(0).size(); k > 0; --k) model.record_left(0);
+  model.advance_to(10000);
+
+  std::vector<pfh::Record> expected = {expected_message(0, 100, 0, 1000), expected_message(1, 101, 0, 1500)};
+  for (unsigned k = 0; k < 4; ++k) expected.push_back(expected_message(0, 102 + k, 0, 1100 + 100 * k));
+  expected.push_back(expected_error(1, PFH_CAUSE_LEN_PAST_END, 106, 1700, 106, 1));
+  if (stored) {
+    expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_ABANDON, 106, 2));
+  } else {
+    expected.push_back(expected_message(PFH_SOURCE_RECOVERY, 106, 0, 1800, PFH_FLAG_RECOVERED));
+    expected.push_back(expected_message(0, 107, 0, 1600));
+  }
+  expect_records(model, expected, name + ": records");
+  size_t requests = stored ? 1 : 0;
+  bool request = model.requests(0).size() == requests &&
+                 (!stored || model.requests(0).front() == pfh::Request{0, 0, 106, 2});
+  check(request, name + ": request of the given-back units only when stored");
+  check_value(model.source_counters(pfh::kSourceRecovery)[PFH_CNT_DUPLICATES], stored ? 1 : 0,
+              name + ": recovered copy is a duplicate only when stored");
+  check_value(model.warnings().size(), 0, name + ": no warning");
+}
+
+void test_stored_fill_short() {
+  std::printf("stored fill ends short\n");
+  run_stored_fill_short(true);
+  run_stored_fill_short(false);
+}
+
+// The first packet stored behind a new gap crosses the high-water mark
+
+void run_quota_own_gap(uint32_t policy) {
+  std::string name = std::string("quota declares the packet's own gap, ") + (policy ? "publish" : "stall");
+  pfh::Model model(pfh::Build::small());
+  Options options;
+  options.quota = 22;
+  options.high_water = 4;
+  configure(model, policy, 100000, 200000, options);
+
+  // Line 0 loses 101, and 102 to 111 take 20 blocks, leaving 2 of the quota free
+  send(model, 0, 100, 1, 1000);
+  std::vector<uint8_t> bytes = large_frame(102);
+  model.line_frame(0, bytes, beats(bytes.size(), 1100), false, 0x1000 + 1100);
+  model.advance_to(3000);
+
+  std::vector<pfh::Record> expected = {expected_message(0, 100, 0, 1000),
+                                       expected_inserted(PFH_KIND_GAP, PFH_CAUSE_QUOTA, 101, 1)};
+  for (unsigned k = 0; k < 10; ++k) expected.push_back(expected_message(0, 102 + k, k, 1100));
+  expect_records(model, expected, name + ": gap record ahead of the packet");
+  check_value(model.held_blocks(0), 0, name + ": nothing held");
+  check_value(model.warnings().size(), 0, name + ": no warning");
+}
+
+void test_quota_own_gap() {
+  std::printf("quota declares the packet's own gap\n");
+  run_quota_own_gap(0);
+  run_quota_own_gap(PFH_FEED_CTRL_PUBLISH);
+}
+
 int main() {
   test_converter();
   test_engine();
@@ -3043,6 +3125,8 @@ int main() {
   test_fill_frame_error();
   test_fill_quota();
   test_fill_blocks_counted();
+  test_stored_fill_short();
+  test_quota_own_gap();
   test_fill_over_quota();
   test_fill_wait_deadline();
   for (uint32_t seed = 1; seed <= 3; ++seed) {

@@ -225,16 +225,21 @@ Faults found by reasoning or by a test that still passes:
   the copy's wait.
 - A fill of the oldest gap stored behind a drain that ends short at its
   drain through a framing error gives back the held run behind it too, as
-  the specification states. No test drives it, and the reference model
-  does not follow it (it defers the copies and fills the units again).
+  the specification states. No top-level test drives it. The reference
+  model takes the block's choice between storing and emitting such a fill
+  from the first packet of the held run, which has no record only when the
+  fill was stored.
 - The reference model does not predict on its own whether a fill behind a
   drain was stored. It takes the block's choice where the ports show it
-  and checks the bound: a fill with the frame-error flag, the quota
+  and checks the bound: a fill with the frame-error flag, a fill of the
+  oldest gap that ends short at its drain, the quota
   declaration of a stored fill that crosses `HIGH_WATER` (followed only
   where the block issued that gap record), and a fill that waits for its
   last byte across its own deadline (followed only where a request or gap
-  record shows the deadline acting). The model also runs the quota check
-  before it opens the gap that the packet itself creates.
+  record shows the deadline acting). The ports show only the latest cycle
+  at which a drain has ended (the departure of its last record), never the
+  earliest, and not the blocks it has yet to read out, so these choices
+  cannot be predicted from the ports alone.
 - The assertion on the count of stored fills of published gaps catches a
   count that never returns to zero only after 31 such fills, because it
   checks only that the count does not wrap.

@@ -1711,7 +1711,7 @@ struct Model::Impl {
           split_gap(f, run.gap_index, run.start, run.end);
         }
         bool stored = may_store_behind_drain(f, packet);
-        bool closed = stored && whole && fill_closed_in_block(f, filled);
+        bool closed = stored && whole && fill_closed_in_block(f, pointer, run, filled);
         emit_item(f, pointer, run.start, run.end, false, packet.last_cycle, whole && !closed ? &filled : nullptr);
         fs.out.back().stored = stored;
         size_t item = fs.out.size() - 1;
@@ -1813,12 +1813,22 @@ struct Model::Impl {
   // the gap being filled and the run held. The two differ only in that case,
   // where the run's first packet has no record in the block's output, so the
   // model takes the block's choice from that packet.
-  bool fill_closed_in_block(unsigned f, const Gap& filled) const {
+  bool fill_closed_in_block(unsigned f, const PacketPtr& packet, const Run& run, const Gap& filled) {
     const FeedState& fs = feeds[f];
     auto held = fs.held.find(filled.end);
     if (held == fs.held.end() || !seen_known) return false;
     const Packet& behind = *held->second.packet;
-    return !seen_packets.count({behind.source, behind.tod});
+    if (seen_packets.count({behind.source, behind.tod})) return false;
+
+    // Only a fill that ends short discards the run
+    OutItem item;
+    item.is_packet = true;
+    item.packet = packet;
+    item.first = run.start;
+    item.end = run.end;
+    item.slot = regs[f].slot();
+    item.bank = (bank_active >> item.slot) & 1u;
+    return frame(f, item, true).give_back;
   }
 
   // A fill of the oldest gap that may be stored waits in the block for its
@@ -1892,7 +1902,8 @@ struct Model::Impl {
     return record;
   }
 
-  FrameResult frame(unsigned f, const OutItem& item) {
+  // A dry run releases no record and only reports whether the run ends short
+  FrameResult frame(unsigned f, const OutItem& item, bool dry = false) {
     const FeedRegs& r = regs[f];
     const Packet& packet = *item.packet;
     const std::vector<uint8_t>& payload = packet.payload;
@@ -1932,7 +1943,7 @@ struct Model::Impl {
         record.set_body_word(0, back_from);
         record.set_body_word(1, before(back_from, end) ? end - back_from : 0);
       }
-      insert_direct(f, record, departure);
+      if (!dry) insert_direct(f, record, departure);
       if (gives_back && before(back_from, end)) {
         result.give_back = true;
         result.back_from = back_from;
@@ -1998,7 +2009,7 @@ struct Model::Impl {
           record.set_sequence(unit);
           record.set_body_word(0, unit);
           record.set_body_word(1, 0);
-          insert_direct(f, record, departure);
+          if (!dry) insert_direct(f, record, departure);
           if (!per_packet || released == 0) ++released;
         }
         position += size_t(length);
@@ -2022,7 +2033,7 @@ struct Model::Impl {
           if (outcome.field_error) record.set_flags(record.flags() | PFH_FLAG_FIELD_ERROR);
           for (unsigned i = 0; i < PFH_REC_BODY_BYTES; ++i) record.bytes[PFH_REC_BODY + i] = outcome.body[i];
         }
-        insert_direct(f, record, engine_use);
+        if (!dry) insert_direct(f, record, engine_use);
         if (!per_packet || released == 0) ++released;
       }
       position += size_t(length);
@@ -2039,7 +2050,7 @@ struct Model::Impl {
       record.set_sequence(unit);
       record.set_body_word(0, end);
       record.set_body_word(1, 0);
-      insert_direct(f, record, departure);
+      if (!dry) insert_direct(f, record, departure);
     }
     return result;
   }

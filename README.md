@@ -225,8 +225,8 @@ Faults found by reasoning or by a test that still passes:
   the copy's wait.
 - A fill of the oldest gap stored behind a drain that ends short at its
   drain through a framing error gives back the held run behind it too, as
-  the specification states. No top-level test drives it. The reference
-  model takes the block's choice between storing and emitting such a fill
+  the specification states (`more_short_count` and `more_short_length`).
+  The reference model takes the block's choice between storing and emitting such a fill
   from the first packet of the held run, which has no record only when the
   fill was stored.
 - The reference model does not predict on its own whether a fill behind a

@@ -3,6 +3,7 @@
 import random
 
 from gen_cases import Case, frame, le32_message, le32_packet, lines_of
+from gen_drain_wait import LONG_FRAMES, long_frame_payloads
 
 
 def more_case(out, build, seed, packets=70, next_session=6):
@@ -11,19 +12,11 @@ def more_case(out, build, seed, packets=70, next_session=6):
     case.params["first_seq"] = 100
     case.feed(0, "le32")
 
-    # Frames 44 and 45 carry 29 long messages each, the most a line frame holds
-    long_frames = (44, 45)
-    payloads, unit = [], 100
-    for n in range(packets):
-        count = 29 if n in long_frames else rng.randint(1, 5)
-        kind = "e" if n in long_frames else None
-        messages = [le32_message(kind or rng.choice("adae"), rng) for _ in range(count)]
-        payloads.append(le32_packet(7, unit, messages))
-        unit += count
+    payloads = long_frame_payloads(rng, packets)
 
     # Cut B's copy of frame 44 after 20 messages, keeping its count of 29,
     # once at a message boundary and once 10 bytes into the 21st message
-    fill = long_frames[0]
+    fill = LONG_FRAMES[0]
     header, body = payloads[fill][:12], payloads[fill][12:]
     count_short = header + body[:20 * 48]
     length_short = header + body[:20 * 48 + 10]

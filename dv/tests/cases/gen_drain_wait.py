@@ -161,27 +161,34 @@ def recovered_case(out, build, seed, packets=800):
     case.write()
 
 
+LONG_FRAMES = (44, 45)
+
+
+def long_frame_payloads(rng, packets):
+    """Packets from unit 100, with the long frames carrying 29 long messages each, the most a line frame holds."""
+    payloads, unit = [], 100
+    for n in range(packets):
+        count = 29 if n in LONG_FRAMES else rng.randint(1, 5)
+        kind = "e" if n in LONG_FRAMES else None
+        messages = [le32_message(kind or rng.choice("adae"), rng) for _ in range(count)]
+        payloads.append(le32_packet(7, unit, messages))
+        unit += count
+    return payloads
+
+
 def probe_case(out, build, seed, packets=70):
     rng = random.Random(seed)
     case = Case(out, build, "wait_probe")
     case.params["first_seq"] = 100
     case.feed(0, "le32")
 
-    # Frames 44 and 45 carry 29 long messages each, the most a line frame holds
-    long_frames = (44, 45)
-    payloads, unit = [], 100
-    for n in range(packets):
-        count = 29 if n in long_frames else rng.randint(1, 5)
-        kind = "e" if n in long_frames else None
-        messages = [le32_message(kind or rng.choice("adae"), rng) for _ in range(count)]
-        payloads.append(le32_packet(7, unit, messages))
-        unit += count
+    payloads = long_frame_payloads(rng, packets)
     line_a, line_b = lines_of(build, 0)
     case.line(line_a, [frame(0, "A", p) for p in payloads])
     case.line(line_b, [frame(0, "B", p) for p in payloads])
     case.copies[0] = [frame(0, "A", p) for p in payloads]
     case.params["lost_both"] = 20
-    case.params["fill"] = long_frames[0]
+    case.params["fill"] = LONG_FRAMES[0]
     case.params["hold"] = 3000
     case.params["abandon"] = 4000
     case.params["short_hold"] = 1000

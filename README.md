@@ -177,8 +177,8 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 ## Known issues
 
 Four seeds of `loss_random` (3, 4, 10 and 15, all of the large build) are
-the only tests on the known-issue list of the top-level suite. Each row names the kinds of
-failure it excuses (records or requests of a named feed, register reads,
+the only tests on the known-issue list of the top-level suite. Each row
+names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
 
@@ -195,21 +195,19 @@ Faults and gaps that the `loss_random` seeds show:
   started at its port, which covers copies whose headers complete close
   together. Copies several hundred cycles apart, whose younger copy starts
   after the older one is decided, are still compared in header order, so
-  such a case fails (large 19 and 38 did, and pass since fills are stored
-  behind a drain, because their timing changed). A recovered run against a
-  line packet (large 3, and before that change 24 and 35) differs in the
-  same way where the earlier packet's source may have held four verdicts.
+  such a case would fail, although no seed of the suite shows one now. A
+  recovered run against a line packet (large 3) differs in the same way
+  where the earlier packet's source may have held four verdicts.
 - After a reset with `FIRST_SEEN` set, a recovered packet of an earlier
   session starts a session change whose new session begins at `FIRST_SEQ`
   instead of the packet's sequence.
-- Two seeds (large 4 and 15, and 21 before fills were stored behind a drain) send a recovery request for a gap of
-  a new session that the model does not send. The block opens such a gap at
+- Two seeds (large 4 and 15) send a recovery request for a gap of a new
+  session that the model does not send. The block opens such a gap at
   its decision while the session change is pending and requests it after
   the change, and the specification does not say when the timers of a
   pending session's gaps run. The cause is not placed further.
 - In large seed 10 the block emits a unit in order where the model emits
-  it with the out-of-order flag. The cause is not placed. Seeds 13 and 27
-  showed the same and pass since fills are stored behind a drain.
+  it with the out-of-order flag. The cause is not placed.
 
 Faults found by reasoning or by a test that still passes:
 
@@ -226,9 +224,9 @@ Faults found by reasoning or by a test that still passes:
 - A fill of the oldest gap stored behind a drain that ends short at its
   drain through a framing error gives back the held run behind it too, as
   the specification states (`more_short_count` and `more_short_length`).
-  The reference model takes the block's choice between storing and emitting such a fill
-  from the first packet of the held run, which has no record only when the
-  fill was stored.
+  The reference model takes the block's choice between storing and
+  emitting such a fill from the first packet of the held run, which has no
+  record only when the fill was stored.
 - The reference model does not predict on its own whether a fill behind a
   drain was stored. It takes the block's choice where the ports show it
   and checks the bound: a fill with the frame-error flag, a fill of the

@@ -400,6 +400,6 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
                       (drop_kind == DROP_DUPLICATE)),
     .drain_top(drain_top),
     .stored_count(stored_out_of_order),
-    .stored_add(packet_commit && (outcome == OUT_STORE) && (run == RUN_PUBLISHED)),
-    .stored_remove(end_commit && rep.from_store && rep.out_of_order && !rep.fence)
+    .stored_add(stored_published_add),
+    .stored_remove(stored_published_end)
 );

@@ -824,6 +824,16 @@ module pfh_seq_tracker
       .push1_cmd(push1_cmd)
   );
 
+  // Append in-order stores and stored fills of the oldest gap to the newest queued drain
+  logic extend_request;
+  logic stored_published_add;
+  logic stored_published_end;
+
+  assign extend_request = packet_commit && (outcome == OUT_STORE) &&
+      ((run == RUN_IN_ORDER) || (run == RUN_HEAD_FILL));
+  assign stored_published_add = packet_commit && (outcome == OUT_STORE) && (run == RUN_PUBLISHED);
+  assign stored_published_end = end_commit && rep.from_store && rep.out_of_order && !rep.fence;
+
   // Feed state registers
   always_ff @(posedge clk) begin
     if (!rst_n || !fcfg.enable) begin
@@ -868,17 +878,16 @@ module pfh_seq_tracker
       end
 
       // Track the end of the newest drain of held packets in order
-      if (push1 || (packet_commit && (outcome == OUT_STORE) &&
-                    ((run == RUN_IN_ORDER) || (run == RUN_HEAD_FILL)))) begin
+      if (push1 || extend_request) begin
         drain_top <= next_seq_d;
       end else if (session_open || session_switch || (event_commit && (cur_ev == EV_GIVE_BACK))) begin
         drain_top <= flight_lo_d;
       end
 
       // Count stored out-of-order fills until they end, as they drain outside the flight window
-      if (packet_commit && (outcome == OUT_STORE) && (run == RUN_PUBLISHED)) begin
+      if (stored_published_add) begin
         stored_out_of_order <= stored_out_of_order + 1'b1;
-      end else if (end_commit && rep.from_store && rep.out_of_order && !rep.fence) begin
+      end else if (stored_published_end) begin
         stored_out_of_order <= stored_out_of_order - 1'b1;
       end
 
@@ -946,12 +955,6 @@ module pfh_seq_tracker
       .newest_stop (abandoned_stop),
       .hit         (in_abandoned)
   );
-
-  // Append in-order stores and stored fills of the oldest gap to the newest queued drain
-  logic extend_request;
-
-  assign extend_request = packet_commit && (outcome == OUT_STORE) &&
-      ((run == RUN_IN_ORDER) || (run == RUN_HEAD_FILL));
 
   pfh_seq_queue #(
       .QUEUE_DEPTH (QUEUE_DEPTH),

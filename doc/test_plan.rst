@@ -1165,6 +1165,26 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        outcome as ``seq64_gap`` for its own second gap. In the other two the
        far packet must count as a duplicate of line A, and no request and no
        gap record may follow
+   * - ``seq64_boundary``
+     - Feed 0 with the ``stopbit`` format, the stall policy, a hold of
+       10,000 and an abandon time of 20,000 cycles, ``FIRST_SEEN`` clear and
+       no recovery answers. ``FIRST_SEQ`` is P0 = 7 * 2^32 - 16 in the large
+       build and 6 * 2^32 - 16 in the small one, so a 2^32 boundary lies at
+       P0+16. Line A sends P0 to P0+9 and then P0+40 to P0+49, which opens a
+       gap across the boundary. Line B then fills it with one packet at a
+       time, each sent once the block is quiet: P0+12 to P0+13, P0+20 to
+       P0+23, P0+14 to P0+17, P0+30 to P0+39, P0+10 to P0+11, P0+18 to
+       P0+19 and P0+24 to P0+29. After each packet the open gaps and
+       ``NEXT_SEQ`` must match the runs of units still missing. The last
+       packet must end at least 128 cycles before the earliest hold
+       deadline, and the test runs on past the abandon deadline. The records
+       must be P0 to P0+49 once each and in order, P0+10 to P0+39 from line
+       B and the rest from line A, with no gap record, no request and no
+       duplicate, late copy or gap counted
+   * - ``seq32_boundary``
+     - ``seq64_boundary`` with the ``le32`` format and P0 = 2^32 - 16 in
+       both builds, so the extended units cross from high word 0 to high
+       word 1. The outcome must be the same
    * - ``abandon_after_request``
      - The bin64 pair case of 40 packets on feeds 0 and 1 (feed 0 in the
        small build), under the stall policy with a hold of 2,500 and an
@@ -1541,9 +1561,10 @@ Requirements and review findings
    * - Trimming at message granularity
      - ``trim``
    * - 32-bit sequence wrap
-     - ``wrap``
+     - ``wrap``, and ``seq32_boundary`` for a gap across the wrap
    * - 64-bit sequences compared serially with the gap table
-     - ``seq64_gap``, ``seq64_far``
+     - ``seq64_gap``, ``seq64_far``, and ``seq64_boundary`` for a gap
+       across a 2^32 boundary
    * - Match table against tshark's decode, VLAN tags
      - Every traffic test except ``overload``, and ``match``
    * - IPv4 checksum and bad message counts

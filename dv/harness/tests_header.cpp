@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -406,6 +407,16 @@ void add_messages(std::vector<ExpectedRecord> &list, uint64_t first, uint64_t co
     list.push_back({PFH_KIND_MESSAGE, unit, frame.line, frame.tod});
 }
 
+// Configure the loaded case's feed under the stall policy, with no recovery answers and the lines at line rate
+bool stall_setup(Bench &bench, uint32_t hold, uint32_t abandon) {
+  if (!bench.standard_setup(0, hold, abandon)) return false;
+  bench.server.settings.enabled = false;
+  MacSettings pacing;
+  pacing.gbps = line_gbps(bench);
+  for (auto &mac : bench.macs) mac->load({}, pacing, bench.cycle());
+  return true;
+}
+
 // Run one gap case: a run, a lost run, the run behind it, a far packet, then the other line's fill
 void run_far_case(Bench &bench, const std::string &name, bool first_case) {
   if (first_case) {
@@ -417,11 +428,7 @@ void run_far_case(Bench &bench, const std::string &name, bool first_case) {
   unsigned epoch = unsigned(bench.log.reset_low_cycles.size());
   bench.note(name + ": configuring feed 0 with 64-bit sequences, HOLD 3,000, ABANDON 6,000, stall policy");
   if (first_case) assertion_switch(bench);
-  if (!bench.standard_setup(0, 3000, 6000)) return;
-  bench.server.settings.enabled = false;
-  MacSettings pacing;
-  pacing.gbps = bench.shape.lines == 8 ? 25.0 : 10.0;
-  for (auto &mac : bench.macs) mac->load({}, pacing, bench.cycle());
+  if (!stall_setup(bench, 3000, 6000)) return;
 
   // Find the far packet of this case
   std::string value = bench.case_params.count(name) ? bench.case_params[name] : "";
@@ -486,6 +493,156 @@ void run_far_case(Bench &bench, const std::string &name, bool first_case) {
   if (gaps != (beyond ? 1 : 0)) bench.fail(name + ": feed 0 counted " + std::to_string(gaps) + " gap records");
 }
 
+constexpr uint32_t kBoundaryHold = 10000;
+constexpr uint32_t kBoundaryAbandon = 20000;
+constexpr uint64_t kBoundaryUnits = 50;
+
+// Which copy delivered a unit
+struct Delivery {
+  unsigned line = 0;
+  uint64_t time = 0;
+};
+
+// Send one frame and wait until the block is quiet, so that its packet is decided before the next arrives
+bool send_alone(Bench &bench, unsigned line, const std::vector<uint8_t> &bytes, LineFrame &sent) {
+  size_t from = bench.log.frames.size();
+  bench.macs[line]->append(bytes, bench.cycle() + 16, false);
+  if (!bench.drain(kQuietCycles, kTrialLimit)) return false;
+  const LineFrame *frame = sent_frame(bench, from, line, bytes);
+  if (!frame) return false;
+  sent = *frame;
+  return true;
+}
+
+// Compare open gaps, direct mode and NEXT_SEQ with the runs of missing units below the highest unit seen
+void expect_tracker(Bench &bench, const std::string &step, uint64_t p0, const std::set<uint64_t> &missing,
+                    uint64_t end) {
+  unsigned gaps = 0;
+  for (uint64_t offset : missing) gaps += !missing.count(offset - 1);
+  uint64_t next = p0 + (missing.empty() ? end : *missing.begin());
+  bool direct = missing.empty();
+  uint32_t state = bench.read(PFH_REG_STATE(kFeed));
+  uint64_t seen_next = bench.read64(PFH_REG_NEXT_SEQ_LO(kFeed));
+  bool seen_direct = state & PFH_STATE_DIRECT;
+  printf("  %s: open gaps %u, NEXT_SEQ 0x%" PRIx64 ", %s mode\n", step.c_str(), PFH_STATE_OPEN_GAPS(state),
+         seen_next, seen_direct ? "direct" : "held");
+  if (PFH_STATE_OPEN_GAPS(state) != gaps || seen_next != next || seen_direct != direct) {
+    char text[160];
+    snprintf(text, sizeof text, "expected %u open gaps, NEXT_SEQ 0x%" PRIx64 " and %s mode", gaps, next,
+             direct ? "direct" : "held");
+    bench.fail(step + ": " + text);
+  }
+}
+
+std::string unit_text(uint64_t offset) { return offset ? "P0+" + std::to_string(offset) : "P0"; }
+
+// Line A loses P0+10 to P0+39 across a 2^32 boundary, and line B fills the gap in pieces, one at a time
+void run_boundary_case(Bench &bench, const std::string &case_name) {
+  bench.reset();
+  if (!bench.load_case(case_name)) return;
+  unsigned epoch = unsigned(bench.log.reset_low_cycles.size());
+  assertion_switch(bench);
+  bench.note("configuring feed 0 with HOLD 10,000, ABANDON 20,000, the stall policy and FIRST_SEEN clear");
+  if (!stall_setup(bench, kBoundaryHold, kBoundaryAbandon)) return;
+  const FeedFormat &format = *find_format(bench.case_formats.at(kFeed));
+  uint64_t p0 = case_param(bench, "first_seq");
+  std::vector<uint64_t> piece_first = case_list(bench, "piece_first");
+  std::vector<uint64_t> piece_units = case_list(bench, "piece_units");
+  const auto &line_a = bench.case_lines.at(0);
+  const auto &line_b = bench.case_lines.at(1);
+
+  // Check that the gap straddles a boundary and that every frame carries the units the test expects
+  uint64_t boundary = (p0 | 0xFFFFFFFFull) + 1;
+  if (boundary <= p0 + 10 || boundary >= p0 + 40) bench.abort_test("the case's gap does not straddle a 2^32 boundary");
+  const std::vector<std::pair<uint64_t, uint64_t>> a_runs = {{0, 10}, {40, 10}};
+  if (line_a.size() != a_runs.size() || line_b.size() != piece_first.size() || piece_units.size() != piece_first.size())
+    bench.abort_test("the case does not hold the expected frames");
+  uint64_t mask = format.sequence.wide ? ~0ull : 0xFFFFFFFFull;
+  auto carries = [&](const PcapFrame &frame, uint64_t first, uint64_t units) {
+    std::vector<uint64_t> found = frame_units(format, frame);
+    return found.size() == units && found[0] == ((p0 + first) & mask);
+  };
+  bool frames_right = true;
+  for (size_t k = 0; k < line_a.size(); ++k) frames_right &= carries(line_a[k], a_runs[k].first, a_runs[k].second);
+  for (size_t k = 0; k < line_b.size(); ++k) frames_right &= carries(line_b[k], piece_first[k], piece_units[k]);
+  if (!frames_right) bench.abort_test("a frame of the case does not carry the units of its step");
+  printf("  %s sequences, P0 0x%" PRIx64 ", boundary 0x%" PRIx64 " at P0+%" PRIu64 "\n",
+         format.sequence.wide ? "64-bit" : "32-bit", p0, boundary, boundary - p0);
+
+  // Follow the units from the specification: which copy delivered each, and which are missing
+  std::map<uint64_t, Delivery> delivered;
+  std::set<uint64_t> missing;
+  uint64_t end = 0;
+  LineFrame sent;
+  auto deliver = [&](unsigned line, const PcapFrame &frame, uint64_t first, uint64_t units, const std::string &step) {
+    if (!send_alone(bench, line, frame.bytes, sent)) {
+      bench.fail(step + ": the frame was not sent or the block did not go quiet");
+      return false;
+    }
+    for (uint64_t offset = end; offset < first; ++offset) missing.insert(offset);
+    for (uint64_t offset = first; offset < first + units; ++offset) {
+      delivered[offset] = {line, sent.tod};
+      missing.erase(offset);
+    }
+    end = std::max(end, first + units);
+    expect_tracker(bench, step, p0, missing, end);
+    return true;
+  };
+
+  // Send line A's two runs, opening the gap
+  for (size_t k = 0; k < line_a.size(); ++k) {
+    uint64_t first = a_runs[k].first;
+    std::string step = "line A sends " + unit_text(first) + " to " + unit_text(first + a_runs[k].second - 1);
+    if (!deliver(0, line_a[k], first, a_runs[k].second, step)) return;
+  }
+  uint64_t opened = sent.beat_cycles.at(header_beat(sent.bytes, format.hdr_len));
+
+  // Fill the gap from line B, piece by piece
+  for (size_t k = 0; k < line_b.size(); ++k) {
+    uint64_t first = piece_first[k];
+    uint64_t last = first + piece_units[k] - 1;
+    const char *side = p0 + last < boundary ? "before" : p0 + first >= boundary ? "after" : "across";
+    if (!deliver(1, line_b[k], first, piece_units[k],
+                 "line B sends " + unit_text(first) + " to " + unit_text(last) + " (" + side + " the boundary)"))
+      return;
+  }
+
+  // Keep every decision 128 cycles ahead of the earliest hold deadline, which follows the header of P0+40 by HOLD
+  int64_t margin = int64_t(opened + kBoundaryHold) - int64_t(sent.beat_cycles.back());
+  printf("  the last piece ended %" PRId64 " cycles before the earliest hold deadline\n", margin);
+  if (margin < 128) bench.fail("the pieces came too close to the hold deadline for the case to hold");
+
+  // Run past every abandon deadline of the gap
+  uint64_t past = opened + kBoundaryAbandon + 2000;
+  if (bench.cycle() < past) bench.run(past - bench.cycle());
+  bench.drain(2000, 100000);
+
+  // Expect P0 to P0+49 once each, in order, from the copy that delivered them
+  std::vector<ExpectedRecord> expected;
+  for (uint64_t offset = 0; offset < kBoundaryUnits; ++offset) {
+    auto found = delivered.find(offset);
+    if (found == delivered.end()) bench.abort_test("no step delivered " + unit_text(offset));
+    expected.push_back({PFH_KIND_MESSAGE, p0 + offset, found->second.line, found->second.time});
+  }
+  expect_epoch_records(bench, epoch, expected, case_name);
+
+  // Expect no request, and no duplicate, late copy or gap record counted
+  unsigned requests = 0;
+  for (auto &request : bench.log.requests) requests += request.epoch == epoch;
+  if (requests) bench.fail(case_name + ": " + std::to_string(requests) + " recovery requests, expected none");
+  std::vector<std::pair<std::string, uint32_t>> counters = {
+      {"line 0 duplicates", PFH_REG_SRC_CNT_LO(0, PFH_CNT_DUPLICATES)},
+      {"line 1 duplicates", PFH_REG_SRC_CNT_LO(1, PFH_CNT_DUPLICATES)},
+      {"feed duplicates", PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_DUPLICATES)},
+      {"feed late", PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_LATE)},
+      {"feed gaps", PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_GAPS)}};
+  for (auto &counter : counters) {
+    uint64_t value = bench.read64(counter.second);
+    printf("  %s %" PRIu64 "\n", counter.first.c_str(), value);
+    if (value) bench.fail(case_name + ": " + counter.first + " counted " + std::to_string(value) + ", expected 0");
+  }
+}
+
 }  // namespace
 
 // A packet 2^32 + 12 units ahead shares its low word with a unit of the open gap
@@ -502,6 +659,18 @@ void test_seq64_far(Bench &bench) {
   final_checks(bench);
 }
 
+// A gap from below a 2^32 boundary to above it, filled by the other line in pieces, with 64-bit sequences
+void test_seq64_boundary(Bench &bench) {
+  run_boundary_case(bench, "seq64_boundary");
+  final_checks(bench);
+}
+
+// The same gap with 32-bit sequences, whose extended units cross from high word 0 to high word 1
+void test_seq32_boundary(Bench &bench) {
+  run_boundary_case(bench, "seq32_boundary");
+  final_checks(bench);
+}
+
 const std::vector<TestEntry> &header_tests() {
   static const std::vector<TestEntry> tests = {
       {"pause_first", test_pause_first},
@@ -510,6 +679,8 @@ const std::vector<TestEntry> &header_tests() {
       {"pause_trailer", test_pause_trailer},
       {"seq64_gap", test_seq64_gap},
       {"seq64_far", test_seq64_far},
+      {"seq64_boundary", test_seq64_boundary},
+      {"seq32_boundary", test_seq32_boundary},
   };
   return tests;
 }

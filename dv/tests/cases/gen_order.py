@@ -5,7 +5,7 @@ import struct
 
 from scapy.all import IP, UDP, Dot1AD, Dot1Q, Ether, IPOption_NOP, Raw
 
-from gen_cases import Case, bin64_message, frame, group, port, stopbit_message, stopbit_packet
+from gen_cases import FORMATS, Case, bin64_message, frame, group, port, stopbit_message, stopbit_packet
 
 SESSION = 7
 PAUSE_FIRST_UNIT = 7000
@@ -13,6 +13,9 @@ PAUSE_UNITS = 400
 TRAILER_FIRST_UNIT = 8000
 TRAILER_UNITS = 100
 TRAILER_LENGTHS = (100, 250, 400)
+
+# Pieces of the gap P0+10 to P0+39 that line B sends, as (first offset from P0, units), in sending order
+BOUNDARY_PIECES = ((12, 2), (20, 4), (14, 4), (30, 10), (10, 2), (18, 2), (24, 6))
 
 
 def hdr20_packet(session, sequence, messages, count=None):
@@ -106,9 +109,34 @@ def seq64_case(out, build, seed, first):
     case.write()
 
 
+def boundary_case(out, build, seed, name, fmt, first):
+    rng = random.Random(seed)
+    case = Case(out, build, name)
+    case.feed(0, fmt)
+    case.params["first_seq"] = first
+    message, packet, kinds, _ = FORMATS[fmt]
+
+    def payload(offset, count):
+        return packet(SESSION, first + offset, [message(rng.choice(kinds), rng) for _ in range(count)])
+
+    # Line A: P0 to P0+9 and P0+40 to P0+49. Line B: the pieces of the gap between them.
+    a_side = [payload(0, 10), payload(40, 10)]
+    b_side = [payload(offset, count) for offset, count in BOUNDARY_PIECES]
+    case.line(0, [frame(0, "A", p) for p in a_side])
+    case.line(1, [frame(0, "B", p) for p in b_side])
+    case.params["piece_first"] = ",".join(str(offset) for offset, _ in BOUNDARY_PIECES)
+    case.params["piece_units"] = ",".join(str(count) for _, count in BOUNDARY_PIECES)
+    case.write()
+
+
 def write_cases(out, seed):
     for build in ("large", "small"):
         offset = 0 if build == "large" else 1000
         pause_case(out, build, seed + offset + 1)
         trailer_case(out, build, seed + offset + 2)
         seq64_case(out, build, seed + offset + 3, 0x700001000 if build == "large" else 0x5FFFFFF00)
+
+        # Put a 2^32 boundary at P0+16, inside the gap
+        high = 7 if build == "large" else 6
+        boundary_case(out, build, seed + offset + 4, "seq64_boundary", "stopbit", (high << 32) - 16)
+        boundary_case(out, build, seed + offset + 5, "seq32_boundary", "le32", (1 << 32) - 16)

@@ -1005,6 +1005,189 @@ void test_far_units() {
   }
 }
 
+// Gaps across a 2^32 boundary
+
+struct Piece {
+  uint64_t offset;
+  unsigned count;
+};
+
+// Pieces of the gap from P0+10 to P0+39, in the order they are sent
+const std::vector<Piece> kBoundaryPieces = {{12, 2}, {20, 4}, {14, 4}, {30, 10}, {10, 2}, {18, 2}, {24, 6}};
+
+// A 32-bit format carries only the low word on the wire
+uint64_t wire_sequence(uint64_t unit, bool narrow) { return narrow ? (unit & 0xFFFFFFFFull) : unit; }
+
+// Gaps open between P0+10 and P0+40 with the given offsets received
+unsigned missing_runs(const std::set<uint64_t>& received) {
+  unsigned runs = 0;
+  for (uint64_t offset = 10; offset < 40; ++offset)
+    if (!received.count(offset) && (offset == 10 || received.count(offset - 1))) ++runs;
+  return runs;
+}
+
+// P as an offset from P0 once every received piece has drained
+uint64_t lowest_missing(const std::set<uint64_t>& received) {
+  uint64_t offset = 10;
+  while (offset < 40 && received.count(offset)) ++offset;
+  return offset < 40 ? offset : 50;
+}
+
+void check_next_seq_register(pfh::Model& model, uint64_t expected, const std::string& name) {
+  uint64_t low = model.read_reg(PFH_REG_NEXT_SEQ_LO(0));
+  uint64_t high = model.read_reg(PFH_REG_NEXT_SEQ_HI(0));
+  check((high << 32 | low) == expected, name,
+        "expected " + std::to_string(expected) + ", got " + std::to_string(high << 32 | low));
+}
+
+// Line 0 loses P0+10 to P0+39, and the gap is filled in pieces from line 1 or the recovery input
+void run_boundary_fill(bool narrow, bool recovered, uint32_t hold, bool copy_held = false) {
+  const uint64_t p0 = narrow ? (1ull << 32) - 16 : 7 * (1ull << 32) - 16;
+  std::string name = std::string("boundary gap ") + (narrow ? "32-bit" : "64-bit") +
+                     (recovered ? " requested and recovered" : " filled from line 1") +
+                     (copy_held ? " with a copy of held units" : "");
+  std::printf("%s\n", name.c_str());
+  pfh::Model model(pfh::Build::small());
+  Options options;
+  options.narrow_sequence = narrow;
+  configure(model, 0, hold, 100000, options);
+
+  // Send both ends of the gap on line 0
+  send(model, 0, wire_sequence(p0, narrow), 10, 1000);
+  send(model, 0, wire_sequence(p0 + 40, narrow), 10, 1300);
+  uint64_t decided = beats(frame(payload(p0 + 40, messages(p0 + 40, 10))).size(), 1300).back();
+  model.advance_to(1600);
+  check_value(model.open_gaps(0), 1, name + ": one gap open");
+  check(model.next_sequence(0) == p0 + 10, name + ": P at the gap");
+
+  // Let the hold deadline pass when the gap is to be requested first
+  uint64_t start = 2000;
+  if (recovered) {
+    model.advance_to(decided + hold - pfh::kRaceGuard);
+    check(model.requests(0).empty(), name + ": no request before HOLD");
+    model.advance_to(decided + hold + pfh::kRaceGuard);
+    check(model.requests(0).size() == 1 && model.requests(0).front() == pfh::Request{0, 0, p0 + 10, 30},
+          name + ": request for the whole gap");
+    start = decided + hold + 500;
+  }
+
+  // Send the pieces and follow the gaps and P after each
+  std::set<uint64_t> received;
+  std::vector<uint64_t> piece_start;
+  for (const Piece& piece : kBoundaryPieces) {
+    uint64_t wire = wire_sequence(p0 + piece.offset, narrow);
+    if (recovered)
+      recover(model, wire, piece.count, start);
+    else
+      send(model, 1, wire, piece.count, start);
+    piece_start.push_back(start);
+    for (unsigned i = 0; i < piece.count; ++i) received.insert(piece.offset + i);
+
+    // Repeat the held units just past the boundary on line 0
+    if (copy_held && piece.offset == 14) send(model, 0, wire_sequence(p0 + 16, narrow), 2, start + 200);
+    model.advance_to(start + 300);
+    std::string step = name + ": after P0+" + std::to_string(piece.offset);
+    check_value(model.open_gaps(0), missing_runs(received), step + " gaps open");
+    check(model.next_sequence(0) == p0 + lowest_missing(received), step + " P",
+          "got P0+" + std::to_string(model.next_sequence(0) - p0));
+    start += 400;
+  }
+  model.advance_to(start + 2000);
+
+  // Build the records unit by unit from the piece that holds each
+  unsigned source = recovered ? PFH_SOURCE_RECOVERY : 1;
+  unsigned flags = recovered ? PFH_FLAG_RECOVERED : 0;
+  std::vector<pfh::Record> expected;
+  for (unsigned i = 0; i < 10; ++i) expected.push_back(expected_message(0, p0 + i, i, 1000));
+  for (uint64_t offset = 10; offset < 40; ++offset) {
+    for (size_t k = 0; k < kBoundaryPieces.size(); ++k) {
+      const Piece& piece = kBoundaryPieces[k];
+      if (offset >= piece.offset && offset < piece.offset + piece.count)
+        expected.push_back(expected_message(source, p0 + offset, unsigned(offset - piece.offset),
+                                            piece_start[k], flags));
+    }
+  }
+  for (unsigned i = 0; i < 10; ++i) expected.push_back(expected_message(0, p0 + 40 + i, i, 1300));
+  expect_records(model, expected, name + ": records once each in order");
+
+  check_value(model.requests(0).size(), recovered ? 1 : 0, name + ": requests");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, name + ": no gap record");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], copy_held ? 1 : 0, name + ": duplicates");
+  check_value(model.source_counters(0)[PFH_CNT_DUPLICATES], copy_held ? 1 : 0, name + ": duplicates of line 0");
+  check_value(model.feed_counters(0)[PFH_CNT_RECOVERED], recovered ? 7 : 0, name + ": recovered counted");
+  check(model.next_sequence(0) == p0 + 50, name + ": P past the gap");
+  check_next_seq_register(model, p0 + 50, name + ": NEXT_SEQ register");
+  check(model.direct_mode(0) && model.held_blocks(0) == 0, name + ": back to direct mode with nothing held");
+  check(model.warnings().empty(), name + ": no timing warning");
+}
+
+void test_boundary_fill() {
+  run_boundary_fill(false, false, 100000);
+  run_boundary_fill(true, false, 100000);
+  run_boundary_fill(false, true, 1000);
+  run_boundary_fill(true, true, 1000);
+  run_boundary_fill(false, false, 100000, true);
+}
+
+// The gap across the boundary reaches its abandon deadline unanswered
+void run_boundary_abandon(uint32_t policy, bool narrow) {
+  const uint64_t p0 = narrow ? (1ull << 32) - 16 : 7 * (1ull << 32) - 16;
+  bool publish = policy & PFH_FEED_CTRL_PUBLISH;
+  std::string name = std::string("boundary gap ") + (narrow ? "32-bit" : "64-bit") + " abandoned under " +
+                     (publish ? "publish-through" : "stall");
+  std::printf("%s\n", name.c_str());
+  pfh::Model model(pfh::Build::small());
+  Options options;
+  options.narrow_sequence = narrow;
+  configure(model, policy, 1000, 3000, options);
+
+  send(model, 0, wire_sequence(p0, narrow), 10, 1000);
+  send(model, 0, wire_sequence(p0 + 40, narrow), 10, 1300);
+  uint64_t decided = beats(frame(payload(p0 + 40, messages(p0 + 40, 10))).size(), 1300).back();
+  model.advance_to(decided + 1000 + pfh::kRaceGuard);
+  check(model.requests(0).size() == 1 && model.requests(0).front() == pfh::Request{0, 0, p0 + 10, 30},
+        name + ": request for the whole gap");
+
+  // Give the gap up at its abandon deadline
+  model.advance_to(decided + 3000 + pfh::kRaceGuard);
+  std::vector<pfh::Record> expected;
+  for (unsigned i = 0; i < 10; ++i) expected.push_back(expected_message(0, p0 + i, i, 1000));
+  if (publish) {
+    expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, p0 + 10, 30));
+    for (unsigned i = 0; i < 10; ++i) expected.push_back(expected_message(0, p0 + 40 + i, i, 1300));
+    expected.push_back(expected_inserted(PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, p0 + 10, 30));
+  } else {
+    expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_ABANDON, p0 + 10, 30));
+    for (unsigned i = 0; i < 10; ++i) expected.push_back(expected_message(0, p0 + 40 + i, i, 1300));
+  }
+  expect_records(model, expected, name + ": records");
+  check(model.next_sequence(0) == p0 + 50, name + ": P past the gap");
+  check_next_seq_register(model, p0 + 50, name + ": NEXT_SEQ register");
+  check(model.direct_mode(0) && model.open_gaps(0) == 0, name + ": back to direct mode");
+
+  // Send late pieces from both sides of the boundary and a copy of emitted units
+  uint64_t start = decided + 3000 + 500;
+  send(model, 1, wire_sequence(p0 + 12, narrow), 2, start);
+  send(model, 1, wire_sequence(p0 + 30, narrow), 2, start + 400);
+  send(model, 1, wire_sequence(p0 + 44, narrow), 2, start + 800);
+  model.advance_to(start + 2000);
+  expect_records(model, {}, name + ": no record from the copies");
+  check_value(model.feed_counters(0)[PFH_CNT_LATE], 2, name + ": abandoned pieces late");
+  check_value(model.source_counters(1)[PFH_CNT_LATE], 2, name + ": late on line 1");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 1, name + ": emitted copy duplicate");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], publish ? 2 : 1, name + ": gap records counted");
+  check_value(model.requests(0).size(), 1, name + ": one request");
+  check(model.next_sequence(0) == p0 + 50, name + ": P unchanged by the copies");
+  check(model.warnings().empty(), name + ": no timing warning");
+}
+
+void test_boundary_abandon() {
+  run_boundary_abandon(0, false);
+  run_boundary_abandon(0, true);
+  run_boundary_abandon(PFH_FEED_CTRL_PUBLISH, false);
+  run_boundary_abandon(PFH_FEED_CTRL_PUBLISH, true);
+}
+
 // Seventeenth gap
 
 void test_gap_table() {
@@ -3086,6 +3269,8 @@ int main() {
   test_per_packet();
   test_wrap();
   test_far_units();
+  test_boundary_fill();
+  test_boundary_abandon();
   test_gap_table();
   test_quota();
   test_quota_publish_request();

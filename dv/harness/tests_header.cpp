@@ -20,6 +20,7 @@ extern "C" {
 namespace {
 
 constexpr unsigned kFeed = 0;
+constexpr uint64_t kSession = 7;
 constexpr uint64_t kQuietCycles = 300;
 constexpr uint64_t kTrialLimit = 20000;
 constexpr unsigned kMostPause = 20;
@@ -417,6 +418,69 @@ bool stall_setup(Bench &bench, uint32_t hold, uint32_t abandon) {
   return true;
 }
 
+// First missing unit and number of units of one recovery request
+struct ExpectedRequest {
+  uint64_t first = 0;
+  uint64_t count = 0;
+};
+
+// Compare one reset epoch's requests of the feed with a list worked from the specification. Unordered
+// lists are compared sorted, for requests whose order the specification leaves free.
+void expect_requests(Bench &bench, unsigned epoch, std::vector<ExpectedRequest> expected, const std::string &what,
+                     bool ordered = true) {
+  std::vector<ExpectedRequest> got;
+  unsigned wrong = 0;
+  for (auto &request : bench.log.requests) {
+    if (request.epoch != epoch) continue;
+    got.push_back({request.first, request.count});
+    wrong += request.feed != kFeed || request.session != kSession;
+  }
+  auto by_first = [](const ExpectedRequest &a, const ExpectedRequest &b) { return a.first < b.first; };
+  if (!ordered) {
+    std::sort(got.begin(), got.end(), by_first);
+    std::sort(expected.begin(), expected.end(), by_first);
+  }
+  bool same = got.size() == expected.size() && !wrong;
+  for (size_t i = 0; same && i < got.size(); ++i)
+    same = got[i].first == expected[i].first && got[i].count == expected[i].count;
+  if (same) return;
+  std::string text = what + ": " + std::to_string(got.size()) + " recovery requests, expected";
+  if (expected.empty()) text += " none";
+  for (auto &request : expected) {
+    char item[64];
+    snprintf(item, sizeof item, " 0x%" PRIx64 "+%" PRIu64, request.first, request.count);
+    text += item;
+  }
+  if (wrong) text += ", " + std::to_string(wrong) + " of another feed or session";
+  bench.fail(text);
+}
+
+// Counter read and the value the specification gives it
+struct ExpectedCounter {
+  std::string name;
+  uint32_t address = 0;
+  uint64_t value = 0;
+};
+
+void expect_counters(Bench &bench, const std::string &what, const std::vector<ExpectedCounter> &counters) {
+  for (auto &counter : counters) {
+    uint64_t value = bench.read64(counter.address);
+    printf("  %s %" PRIu64 "\n", counter.name.c_str(), value);
+    if (value != counter.value)
+      bench.fail(what + ": " + counter.name + " counted " + std::to_string(value) + ", expected " +
+                 std::to_string(counter.value));
+  }
+}
+
+// Duplicates of both lines and of the feed, late copies and gap records, where only gap records are counted
+std::vector<ExpectedCounter> copy_counters(uint64_t gaps) {
+  return {{"line 0 duplicates", PFH_REG_SRC_CNT_LO(0, PFH_CNT_DUPLICATES), 0},
+          {"line 1 duplicates", PFH_REG_SRC_CNT_LO(1, PFH_CNT_DUPLICATES), 0},
+          {"feed duplicates", PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_DUPLICATES), 0},
+          {"feed late", PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_LATE), 0},
+          {"feed gaps", PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_GAPS), gaps}};
+}
+
 // Run one gap case: a run, a lost run, the run behind it, a far packet, then the other line's fill
 void run_far_case(Bench &bench, const std::string &name, bool first_case) {
   if (first_case) {
@@ -475,22 +539,14 @@ void run_far_case(Bench &bench, const std::string &name, bool first_case) {
   expect_epoch_records(bench, epoch, expected, name);
 
   // Expect one request for the second gap when the far packet lies ahead, and none behind
-  std::vector<const RecoveryRequest *> requests;
-  for (auto &request : bench.log.requests)
-    if (request.epoch == epoch) requests.push_back(&request);
-  bool request_right = beyond ? requests.size() == 1 && requests[0]->feed == kFeed && requests[0]->session == 7 &&
-                                    requests[0]->first == p0 + 30 && requests[0]->count == far_unit - (p0 + 30)
-                              : requests.empty();
-  if (!request_right) bench.fail(name + ": " + std::to_string(requests.size()) + " recovery requests, expected " +
-                                 (beyond ? "one for the second gap" : "none"));
+  std::vector<ExpectedRequest> requests;
+  if (beyond) requests.push_back({p0 + 30, far_unit - (p0 + 30)});
+  expect_requests(bench, epoch, requests, name);
 
   // A far packet behind P holds no useful unit, so it is a duplicate of line 0
-  uint64_t duplicates = bench.read64(PFH_REG_SRC_CNT_LO(0, PFH_CNT_DUPLICATES));
-  uint64_t gaps = bench.read64(PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_GAPS));
-  printf("  line 0 duplicates %" PRIu64 ", feed gap records %" PRIu64 "\n", duplicates, gaps);
-  if (duplicates != (beyond ? 0 : 1))
-    bench.fail(name + ": line 0 counted " + std::to_string(duplicates) + " duplicates");
-  if (gaps != (beyond ? 1 : 0)) bench.fail(name + ": feed 0 counted " + std::to_string(gaps) + " gap records");
+  expect_counters(bench, name,
+                  {{"line 0 duplicates", PFH_REG_SRC_CNT_LO(0, PFH_CNT_DUPLICATES), beyond ? 0u : 1u},
+                   {"feed gap records", PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_GAPS), beyond ? 1u : 0u}});
 }
 
 constexpr uint32_t kBoundaryHold = 10000;
@@ -514,13 +570,8 @@ bool send_alone(Bench &bench, unsigned line, const std::vector<uint8_t> &bytes, 
   return true;
 }
 
-// Compare open gaps, direct mode and NEXT_SEQ with the runs of missing units below the highest unit seen
-void expect_tracker(Bench &bench, const std::string &step, uint64_t p0, const std::set<uint64_t> &missing,
-                    uint64_t end) {
-  unsigned gaps = 0;
-  for (uint64_t offset : missing) gaps += !missing.count(offset - 1);
-  uint64_t next = p0 + (missing.empty() ? end : *missing.begin());
-  bool direct = missing.empty();
+// Compare open gaps, NEXT_SEQ and direct mode with the values worked out for a step
+void expect_state(Bench &bench, const std::string &step, unsigned gaps, uint64_t next, bool direct) {
   uint32_t state = bench.read(PFH_REG_STATE(kFeed));
   uint64_t seen_next = bench.read64(PFH_REG_NEXT_SEQ_LO(kFeed));
   bool seen_direct = state & PFH_STATE_DIRECT;
@@ -534,7 +585,37 @@ void expect_tracker(Bench &bench, const std::string &step, uint64_t p0, const st
   }
 }
 
-std::string unit_text(uint64_t offset) { return offset ? "P0+" + std::to_string(offset) : "P0"; }
+// Compare the tracker with the runs of missing units below the highest unit seen
+void expect_tracker(Bench &bench, const std::string &step, uint64_t p0, const std::set<uint64_t> &missing,
+                    uint64_t end) {
+  unsigned gaps = 0;
+  for (uint64_t offset : missing) gaps += !missing.count(offset - 1);
+  uint64_t next = p0 + (missing.empty() ? end : *missing.begin());
+  expect_state(bench, step, gaps, next, missing.empty());
+}
+
+std::string unit_text(uint64_t offset) {
+  if (offset < (1u << 20)) return offset ? "P0+" + std::to_string(offset) : "P0";
+  char text[32];
+  snprintf(text, sizeof text, "P0+0x%" PRIx64, offset);
+  return text;
+}
+
+// Cycle of the beat that completes a sent frame's header
+uint64_t header_cycle(const LineFrame &sent, const FeedFormat &format) {
+  return sent.beat_cycles.at(header_beat(sent.bytes, format.hdr_len));
+}
+
+// Check that the last packet was decided 128 cycles ahead of the earliest hold deadline, which follows the
+// header of the packet that opened the first gap by HOLD, then run past every abandon deadline
+void run_past_deadlines(Bench &bench, const std::string &what, uint64_t opened, const LineFrame &last) {
+  int64_t margin = int64_t(opened + kBoundaryHold) - int64_t(last.beat_cycles.back());
+  printf("  %s: the last packet ended %" PRId64 " cycles before the earliest hold deadline\n", what.c_str(), margin);
+  if (margin < 128) bench.fail(what + ": the last packet came too close to the hold deadline for the case to hold");
+  uint64_t past = opened + kBoundaryAbandon + 2000;
+  if (bench.cycle() < past) bench.run(past - bench.cycle());
+  bench.drain(2000, 100000);
+}
 
 // Line A loses P0+10 to P0+39 across a 2^32 boundary, and line B fills the gap in pieces, one at a time
 void run_boundary_case(Bench &bench, const std::string &case_name) {
@@ -595,7 +676,7 @@ void run_boundary_case(Bench &bench, const std::string &case_name) {
     std::string step = "line A sends " + unit_text(first) + " to " + unit_text(first + a_runs[k].second - 1);
     if (!deliver(0, line_a[k], first, a_runs[k].second, step)) return;
   }
-  uint64_t opened = sent.beat_cycles.at(header_beat(sent.bytes, format.hdr_len));
+  uint64_t opened = header_cycle(sent, format);
 
   // Fill the gap from line B, piece by piece
   for (size_t k = 0; k < line_b.size(); ++k) {
@@ -607,15 +688,8 @@ void run_boundary_case(Bench &bench, const std::string &case_name) {
       return;
   }
 
-  // Keep every decision 128 cycles ahead of the earliest hold deadline, which follows the header of P0+40 by HOLD
-  int64_t margin = int64_t(opened + kBoundaryHold) - int64_t(sent.beat_cycles.back());
-  printf("  the last piece ended %" PRId64 " cycles before the earliest hold deadline\n", margin);
-  if (margin < 128) bench.fail("the pieces came too close to the hold deadline for the case to hold");
-
-  // Run past every abandon deadline of the gap
-  uint64_t past = opened + kBoundaryAbandon + 2000;
-  if (bench.cycle() < past) bench.run(past - bench.cycle());
-  bench.drain(2000, 100000);
+  // Keep every piece ahead of the hold deadline of the gap that P0+40 opened, and run past its abandon deadline
+  run_past_deadlines(bench, case_name, opened, sent);
 
   // Expect P0 to P0+49 once each, in order, from the copy that delivered them
   std::vector<ExpectedRecord> expected;
@@ -627,20 +701,187 @@ void run_boundary_case(Bench &bench, const std::string &case_name) {
   expect_epoch_records(bench, epoch, expected, case_name);
 
   // Expect no request, and no duplicate, late copy or gap record counted
-  unsigned requests = 0;
-  for (auto &request : bench.log.requests) requests += request.epoch == epoch;
-  if (requests) bench.fail(case_name + ": " + std::to_string(requests) + " recovery requests, expected none");
-  std::vector<std::pair<std::string, uint32_t>> counters = {
-      {"line 0 duplicates", PFH_REG_SRC_CNT_LO(0, PFH_CNT_DUPLICATES)},
-      {"line 1 duplicates", PFH_REG_SRC_CNT_LO(1, PFH_CNT_DUPLICATES)},
-      {"feed duplicates", PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_DUPLICATES)},
-      {"feed late", PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_LATE)},
-      {"feed gaps", PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_GAPS)}};
-  for (auto &counter : counters) {
-    uint64_t value = bench.read64(counter.second);
-    printf("  %s %" PRIu64 "\n", counter.first.c_str(), value);
-    if (value) bench.fail(case_name + ": " + counter.first + " counted " + std::to_string(value) + ", expected 0");
+  expect_requests(bench, epoch, {}, case_name);
+  expect_counters(bench, case_name, copy_counters(0));
+}
+
+// Tracker registers after a step
+struct TrackerState {
+  unsigned gaps = 0;
+  uint64_t next = 0;
+  bool direct = true;
+};
+
+// One part of seq64_span, run after its own reset
+struct SpanPart {
+  std::string name;
+  unsigned epoch = 0;
+  uint64_t p0 = 0;
+  size_t next_frame[2] = {0, 0};
+  uint64_t opened = 0;
+};
+
+// Reset, set FIRST_SEQ to the part's P0 and configure feed 0 under the stall policy
+bool start_span_part(Bench &bench, SpanPart &part, bool first_part) {
+  bench.reset();
+  if (first_part && !bench.load_case("seq64_span")) return false;
+  part.epoch = unsigned(bench.log.reset_low_cycles.size());
+  if (first_part) assertion_switch(bench);
+
+  // Read P0 and the part's first frame on each line
+  auto found = bench.case_params.find(part.name);
+  if (found == bench.case_params.end()) bench.abort_test("case parameter " + part.name + " is missing");
+  unsigned long long first = 0, line_a = 0, line_b = 0;
+  if (sscanf(found->second.c_str(), "%llu:%llu:%llu", &first, &line_a, &line_b) != 3)
+    bench.abort_test("cannot parse case parameter " + part.name);
+  part.p0 = first;
+  part.next_frame[0] = line_a;
+  part.next_frame[1] = line_b;
+
+  char text[160];
+  snprintf(text, sizeof text, "%s: configuring feed 0 with FIRST_SEQ 0x%" PRIx64 ", HOLD 10,000, ABANDON 20,000 and "
+           "the stall policy", part.name.c_str(), part.p0);
+  bench.note(text);
+  bench.case_params["first_seq"] = std::to_string(part.p0);
+  return stall_setup(bench, kBoundaryHold, kBoundaryAbandon);
+}
+
+// Send the part's next frame of a line alone, once it is checked to carry the step's units, and compare the
+// tracker registers afterwards
+bool send_span(Bench &bench, SpanPart &part, unsigned line, uint64_t offset, uint64_t units, LineFrame &sent,
+               const TrackerState &after) {
+  const FeedFormat &format = *find_format(bench.case_formats.at(kFeed));
+  const auto &frames = bench.case_lines.at(line);
+  std::string step = part.name + ": line " + (line ? "B" : "A") + " sends " + unit_text(offset) + " to " +
+                     unit_text(offset + units - 1);
+  size_t index = part.next_frame[line]++;
+  if (index >= frames.size()) bench.abort_test(step + ": the case has no frame for the step");
+  std::vector<uint64_t> found = frame_units(format, frames[index]);
+  if (found.size() != units || found[0] != part.p0 + offset)
+    bench.abort_test(step + ": frame " + std::to_string(index) + " does not carry the units of the step");
+  if (!send_alone(bench, line, frames[index].bytes, sent)) {
+    bench.fail(step + ": the frame was not sent or the block did not go quiet");
+    return false;
   }
+  expect_state(bench, step, after.gaps, after.next, after.direct);
+  return true;
+}
+
+// Line A's second packet ends one unit past a 2^32 boundary, and line B's packet from below the boundary
+// holds the gap above it
+void run_trimmed_start(Bench &bench, bool first_part) {
+  SpanPart part{"trimmed_start"};
+  if (!start_span_part(bench, part, first_part)) return;
+  const FeedFormat &format = *find_format(bench.case_formats.at(kFeed));
+  uint64_t p0 = part.p0;
+  if ((p0 | 0xFFFFFFFFull) + 1 != p0 + 16) bench.abort_test("trimmed_start: P0+16 is not on a 2^32 boundary");
+  printf("  P0 0x%" PRIx64 ", boundary 0x%" PRIx64 " at P0+16\n", p0, p0 + 16);
+
+  // Send P0 to P0+16 in two packets, lose P0+17 to P0+19 and send P0+20 to P0+29
+  LineFrame first, across, behind, fill;
+  if (!send_span(bench, part, 0, 0, 10, first, {0, p0 + 10, true})) return;
+  if (!send_span(bench, part, 0, 10, 7, across, {0, p0 + 17, true})) return;
+  if (!send_span(bench, part, 0, 20, 10, behind, {1, p0 + 17, false})) return;
+  part.opened = header_cycle(behind, format);
+
+  // Emit P0+17 to P0+19 of line B's packet, the lowest useful run, which fills the whole gap
+  if (!send_span(bench, part, 1, 14, 6, fill, {0, p0 + 30, true})) return;
+  run_past_deadlines(bench, part.name, part.opened, fill);
+
+  // Expect P0 to P0+29 once each and in order
+  std::vector<ExpectedRecord> expected;
+  add_messages(expected, p0, 10, first);
+  add_messages(expected, p0 + 10, 7, across);
+  add_messages(expected, p0 + 17, 3, fill);
+  add_messages(expected, p0 + 20, 10, behind);
+  expect_epoch_records(bench, part.epoch, expected, part.name);
+
+  // Line B's packet holds useful units, so it is not a duplicate although half of it was emitted already
+  expect_requests(bench, part.epoch, {}, part.name);
+  expect_counters(bench, part.name, copy_counters(0));
+}
+
+// A gap of more than 2^32 units ends two high words above a packet that fills its middle across a boundary
+void run_long_gap(Bench &bench, bool first_part) {
+  SpanPart part{"long_gap"};
+  if (!start_span_part(bench, part, first_part)) return;
+  const FeedFormat &format = *find_format(bench.case_formats.at(kFeed));
+  uint64_t p0 = part.p0;
+  uint64_t high = p0 >> 32;
+  uint64_t far = ((high + 2) << 32) + 2;
+  uint64_t piece = ((high + 1) << 32) - 4;
+  uint64_t piece_end = piece + 8;
+  if (far - (p0 + 10) <= (1ull << 32) || uint32_t(far) >= uint32_t(piece_end - 1) || piece <= p0 + 10)
+    bench.abort_test("long_gap: the case does not place the gap and the piece as the part needs");
+  printf("  P0 0x%" PRIx64 ", piece 0x%" PRIx64 " to 0x%" PRIx64 ", far packet at 0x%" PRIx64 "\n", p0, piece,
+         piece_end - 1, far);
+
+  // Open a gap from P0+10 to the far packet, over two 2^32 boundaries
+  LineFrame first, ahead, middle;
+  if (!send_span(bench, part, 0, 0, 10, first, {0, p0 + 10, true})) return;
+  if (!send_span(bench, part, 0, far - p0, 5, ahead, {1, p0 + 10, false})) return;
+  part.opened = header_cycle(ahead, format);
+
+  // Store line B's piece, which does not start at the gap, and so splits it in two
+  if (!send_span(bench, part, 1, piece - p0, 8, middle, {2, p0 + 10, false})) return;
+  run_past_deadlines(bench, part.name, part.opened, middle);
+  expect_state(bench, part.name + ": after the abandon deadlines", 0, far + 5, true);
+
+  // Give up the front gap, drain the piece, then give up the gap behind it and drain the far packet
+  std::vector<ExpectedRecord> expected;
+  add_messages(expected, p0, 10, first);
+  expected.push_back({PFH_KIND_GAP, p0 + 10, PFH_SOURCE_NONE, 0, piece - (p0 + 10)});
+  add_messages(expected, piece, 8, middle);
+  expected.push_back({PFH_KIND_GAP, piece_end, PFH_SOURCE_NONE, 0, far - piece_end});
+  add_messages(expected, far, 5, ahead);
+  expect_epoch_records(bench, part.epoch, expected, part.name);
+
+  // Both halves keep the hold deadline of the gap they came from, so the order of their requests is free
+  expect_requests(bench, part.epoch, {{p0 + 10, piece - (p0 + 10)}, {piece_end, far - piece_end}}, part.name, false);
+  expect_counters(bench, part.name, copy_counters(2));
+}
+
+// A gap ends exactly 2^63 units after the first unit of line B's packet, which fills the gap's head
+void run_half_distance(Bench &bench, bool first_part) {
+  SpanPart part{"half_distance"};
+  if (!start_span_part(bench, part, first_part)) return;
+  const FeedFormat &format = *find_format(bench.case_formats.at(kFeed));
+  uint64_t p0 = part.p0;
+  uint64_t far = p0 + 8 + (1ull << 63);
+  if (((far - (p0 + 10)) >> 63) != 0) bench.abort_test("half_distance: the far packet is not ahead of P0+10");
+  printf("  P0 0x%" PRIx64 ", far packet at 0x%" PRIx64 ", 2^63 units after P0+8\n", p0, far);
+
+  // Open a gap from P0+10 to the far packet
+  LineFrame first, ahead, fill;
+  if (!send_span(bench, part, 0, 0, 10, first, {0, p0 + 10, true})) return;
+  if (!send_span(bench, part, 0, far - p0, 5, ahead, {1, p0 + 10, false})) return;
+  part.opened = header_cycle(ahead, format);
+
+  // Emit P0+10 and P0+11 from line B, as P0+8 and P0+9 are emitted already, which moves the gap's start
+  if (!send_span(bench, part, 1, 8, 4, fill, {1, p0 + 12, false})) return;
+  run_past_deadlines(bench, part.name, part.opened, fill);
+
+  // Take the far packet's run as 2, 3 or 5 units. Its third unit lies exactly 2^63 after P0+10 and its last
+  // two precede P0+10, and the specification does not say whether such units count as emitted.
+  std::vector<ExpectedRecord> expected;
+  add_messages(expected, p0, 10, first);
+  add_messages(expected, p0 + 10, 2, fill);
+  expected.push_back({PFH_KIND_GAP, p0 + 12, PFH_SOURCE_NONE, 0, far - (p0 + 12)});
+  size_t seen = 0;
+  for (auto &record : bench.records) seen += record.epoch == part.epoch && record.feed() == kFeed;
+  uint64_t run = seen > expected.size() ? seen - expected.size() : 0;
+  printf("  %s: %" PRIu64 " records after the gap record's place\n", part.name.c_str(), run);
+  if (run != 2 && run != 3 && run != 5) {
+    bench.fail(part.name + ": " + std::to_string(run) + " records after the gap record's place, expected 2, 3 or 5");
+    run = std::min<uint64_t>(std::max<uint64_t>(run, 2), 5);
+  }
+  add_messages(expected, far, run, ahead);
+  expect_epoch_records(bench, part.epoch, expected, part.name);
+  expect_state(bench, part.name + ": after the abandon deadline", 0, far + run, true);
+
+  // Both packets hold useful units, so neither is a duplicate
+  expect_requests(bench, part.epoch, {{p0 + 12, far - (p0 + 12)}}, part.name);
+  expect_counters(bench, part.name, copy_counters(1));
 }
 
 }  // namespace
@@ -671,6 +912,16 @@ void test_seq32_boundary(Bench &bench) {
   final_checks(bench);
 }
 
+// Packets compared with gap ends across 2^32 boundaries and at half the sequence range, each part after a
+// reset. Run half_distance before the last part, because its NEXT_SEQ ends 2^63 + 13 units past FIRST_SEQ,
+// which the coverage check of the last epoch cannot tell from a unit behind it.
+void test_seq64_span(Bench &bench) {
+  run_trimmed_start(bench, true);
+  run_half_distance(bench, false);
+  run_long_gap(bench, false);
+  final_checks(bench);
+}
+
 const std::vector<TestEntry> &header_tests() {
   static const std::vector<TestEntry> tests = {
       {"pause_first", test_pause_first},
@@ -681,6 +932,7 @@ const std::vector<TestEntry> &header_tests() {
       {"seq64_far", test_seq64_far},
       {"seq64_boundary", test_seq64_boundary},
       {"seq32_boundary", test_seq32_boundary},
+      {"seq64_span", test_seq64_span},
   };
   return tests;
 }

@@ -129,6 +129,35 @@ def boundary_case(out, build, seed, name, fmt, first):
     case.write()
 
 
+def span_case(out, build, seed, firsts):
+    """Frames of the three seq64_span parts, each run as offsets from the part's first unit and units."""
+    rng = random.Random(seed)
+    case = Case(out, build, "seq64_span")
+    case.feed(0, "stopbit")
+    trimmed, long_gap, half = firsts
+    high = long_gap >> 32
+    runs = {
+        "trimmed_start": (trimmed, [(0, 10), (10, 7), (20, 10)], [(14, 6)]),
+        "long_gap": (long_gap, [(0, 10), (((high + 2) << 32) + 2 - long_gap, 5)],
+                     [(((high + 1) << 32) - 4 - long_gap, 8)]),
+        "half_distance": (half, [(0, 10), (8 + (1 << 63), 5)], [(8, 4)]),
+    }
+
+    def packet(unit, count):
+        messages = [stopbit_message(rng.choice("NNC"), rng) for _ in range(count)]
+        return stopbit_packet(SESSION, unit & (1 << 64) - 1, messages)
+
+    # Place each part's frames after those of the part before, and name its first unit and frames
+    a_side, b_side = [], []
+    for name, (first, a_runs, b_runs) in runs.items():
+        case.params[name] = f"{first}:{len(a_side)}:{len(b_side)}"
+        a_side += [packet(first + offset, count) for offset, count in a_runs]
+        b_side += [packet(first + offset, count) for offset, count in b_runs]
+    case.line(0, [frame(0, "A", p) for p in a_side])
+    case.line(1, [frame(0, "B", p) for p in b_side])
+    case.write()
+
+
 def write_cases(out, seed):
     for build in ("large", "small"):
         offset = 0 if build == "large" else 1000
@@ -140,3 +169,7 @@ def write_cases(out, seed):
         high = 7 if build == "large" else 6
         boundary_case(out, build, seed + offset + 4, "seq64_boundary", "stopbit", (high << 32) - 16)
         boundary_case(out, build, seed + offset + 5, "seq32_boundary", "le32", (1 << 32) - 16)
+
+        # Start a packet below a boundary, a long gap above one, and a gap ending 2^63 units after a packet
+        half = 0x300000100 if build == "large" else 0xF000000000000100
+        span_case(out, build, seed + offset + 6, ((high << 32) - 16, (high << 32) + 0x1000, half))

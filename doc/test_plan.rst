@@ -1195,28 +1195,34 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        useful. The records must be P0 to P0+29 once each and in order,
        P0+17 to P0+19 from line B, with no gap record, no request and no
        duplicate counted, because line B's packet holds useful units. In
-       the second part P0 = H * 2^32 + 0x1000. Line A sends P0 to P0+9 and
-       five units from (H + 2) * 2^32 + 2, which opens a gap of more than
-       2^32 units, and line B sends eight units from (H + 1) * 2^32 - 4.
-       The open gaps must then read 2 with ``NEXT_SEQ`` at P0+10. After
-       the abandon deadline the records must be P0 to P0+9, a gap record
-       up to line B's piece, the piece, a gap record for the rest and the
-       five far units. Exactly one request must name each gap, in either
-       order, and two gap records must be counted. In the third part line
-       A sends P0 to P0+9 and five units from F = P0 + 8 + 2^63 (P0 is
-       0x300000100 in the large build and 0xF000000000000100 in the small
-       one), and line B sends P0+8 to P0+11. The records must be P0 to
-       P0+9, P0+10 and P0+11 from line B, one gap record for P0+12 to F,
-       and F and F+1 from line A, and one request must name the gap. F+2
-       lies exactly 2^63 units after P0+10, and F+3 and F+4 precede P0+10.
-       The specification does not say whether such units count as
+       the second part line A sends P0 to P0+9 and one unit at
+       F = P0 + 8 + 2^63 (P0 is 0x300000100 in the large build and
+       0xF000000000000100 in the small one), and line B sends P0+8 to
+       P0+11, so the gap's end lies exactly 2^63 units after line B's
+       first unit. The records must be P0 to P0+9, P0+10 and P0+11 from
+       line B, one gap record for P0+12 to F and then F, and one request
+       must name the gap. In the third part P0 = H * 2^32 + 0x1000. Line A
+       sends P0 to P0+9 and five units from (H + 2) * 2^32 + 2, which opens
+       a gap of more than 2^32 units, and line B sends eight units from
+       (H + 1) * 2^32 - 4. The open gaps must then read 2 with
+       ``NEXT_SEQ`` at P0+10. After the abandon deadline the records must
+       be P0 to P0+9, a gap record up to line B's piece, the piece, a gap
+       record for the rest and the five far units. Exactly one request
+       must name each gap, in either order, and two gap records must be
+       counted. The second part does not run last, because the end checks
+       of the last epoch cannot measure a distance of 2^63 units. After
+       every step the open gaps, ``NEXT_SEQ`` and direct mode must match
+       the units worked out, and no duplicate or late copy may be counted
+       beyond those named
+   * - ``seq64_half``
+     - The second part of ``seq64_span`` with five far units from F
+       instead of one, then its first part after a reset. F+2 lies
+       exactly 2^63 units after P0+10, and F+3 and F+4 precede P0+10. The
+       records must be P0 to P0+9, P0+10 and P0+11 from line B, one gap
+       record for P0+12 to F, and F and F+1 from line A. The specification
+       does not say whether units 2^63 or more past P0+10 count as
        emitted, so F+2 alone or F+2 to F+4 may follow, with ``NEXT_SEQ``
-       after the last unit emitted. The third part runs second, because
-       the end checks of the last epoch cannot measure a distance of 2^63
-       units.
-       After every step the open gaps, ``NEXT_SEQ`` and direct mode must
-       match the units worked out, and no duplicate or late copy may be
-       counted
+       after the last unit emitted
    * - ``abandon_after_request``
      - The bin64 pair case of 40 packets on feeds 0 and 1 (feed 0 in the
        small build), under the stall policy with a hold of 2,500 and an
@@ -1596,8 +1602,8 @@ Requirements and review findings
      - ``wrap``, and ``seq32_boundary`` for a gap across the wrap
    * - 64-bit sequences compared serially with the gap table
      - ``seq64_gap``, ``seq64_far``, ``seq64_boundary`` for a gap
-       across a 2^32 boundary, and ``seq64_span`` for packets and gap ends
-       across boundaries and 2^63 units apart
+       across a 2^32 boundary, ``seq64_span`` and ``seq64_half`` for packets and
+       gap ends across boundaries and 2^63 units apart
    * - Match table against tshark's decode, VLAN tags
      - Every traffic test except ``overload``, and ``match``
    * - IPv4 checksum and bad message counts

@@ -841,39 +841,44 @@ void run_long_gap(Bench &bench, bool first_part) {
   expect_counters(bench, part.name, copy_counters(2));
 }
 
-// A gap ends exactly 2^63 units after the first unit of line B's packet, which fills the gap's head
-void run_half_distance(Bench &bench, bool first_part) {
-  SpanPart part{"half_distance"};
+// A gap ends exactly 2^63 units after the first unit of line B's packet, which fills the gap's head. The far
+// packet of half_distance also holds units 2^63 or more past P0+10, and that of half_exact does not.
+void run_half_distance(Bench &bench, const std::string &name, uint64_t far_units, bool first_part) {
+  SpanPart part{name};
   if (!start_span_part(bench, part, first_part)) return;
   const FeedFormat &format = *find_format(bench.case_formats.at(kFeed));
   uint64_t p0 = part.p0;
   uint64_t far = p0 + 8 + (1ull << 63);
-  if (((far - (p0 + 10)) >> 63) != 0) bench.abort_test("half_distance: the far packet is not ahead of P0+10");
-  printf("  P0 0x%" PRIx64 ", far packet at 0x%" PRIx64 ", 2^63 units after P0+8\n", p0, far);
+  if (((far - (p0 + 10)) >> 63) != 0) bench.abort_test(name + ": the far packet is not ahead of P0+10");
+  printf("  P0 0x%" PRIx64 ", far packet of %" PRIu64 " units at 0x%" PRIx64 ", 2^63 units after P0+8\n", p0,
+         far_units, far);
 
   // Open a gap from P0+10 to the far packet
   LineFrame first, ahead, fill;
   if (!send_span(bench, part, 0, 0, 10, first, {0, p0 + 10, true})) return;
-  if (!send_span(bench, part, 0, far - p0, 5, ahead, {1, p0 + 10, false})) return;
+  if (!send_span(bench, part, 0, far - p0, far_units, ahead, {1, p0 + 10, false})) return;
   part.opened = header_cycle(ahead, format);
 
   // Emit P0+10 and P0+11 from line B, as P0+8 and P0+9 are emitted already, which moves the gap's start
   if (!send_span(bench, part, 1, 8, 4, fill, {1, p0 + 12, false})) return;
   run_past_deadlines(bench, part.name, part.opened, fill);
 
-  // Take the far packet's run as 2, 3 or 5 units. Its third unit lies exactly 2^63 after P0+10 and its last
-  // two precede P0+10, and the specification does not say whether such units count as emitted.
+  // Take a far packet of five units as 2, 3 or 5 records. Its third unit lies exactly 2^63 after P0+10 and its
+  // last two precede P0+10, and the specification does not say whether such units count as emitted.
   std::vector<ExpectedRecord> expected;
   add_messages(expected, p0, 10, first);
   add_messages(expected, p0 + 10, 2, fill);
   expected.push_back({PFH_KIND_GAP, p0 + 12, PFH_SOURCE_NONE, 0, far - (p0 + 12)});
-  size_t seen = 0;
-  for (auto &record : bench.records) seen += record.epoch == part.epoch && record.feed() == kFeed;
-  uint64_t run = seen > expected.size() ? seen - expected.size() : 0;
-  printf("  %s: %" PRIu64 " records after the gap record's place\n", part.name.c_str(), run);
-  if (run != 2 && run != 3 && run != 5) {
-    bench.fail(part.name + ": " + std::to_string(run) + " records after the gap record's place, expected 2, 3 or 5");
-    run = std::min<uint64_t>(std::max<uint64_t>(run, 2), 5);
+  uint64_t run = far_units;
+  if (far_units > 2) {
+    size_t seen = 0;
+    for (auto &record : bench.records) seen += record.epoch == part.epoch && record.feed() == kFeed;
+    run = seen > expected.size() ? seen - expected.size() : 0;
+    printf("  %s: %" PRIu64 " records after the gap record's place\n", part.name.c_str(), run);
+    if (run != 2 && run != 3 && run != 5) {
+      bench.fail(part.name + ": " + std::to_string(run) + " records after the gap record's place, expected 2, 3 or 5");
+      run = std::min<uint64_t>(std::max<uint64_t>(run, 2), 5);
+    }
   }
   add_messages(expected, far, run, ahead);
   expect_epoch_records(bench, part.epoch, expected, part.name);
@@ -913,12 +918,20 @@ void test_seq32_boundary(Bench &bench) {
 }
 
 // Packets compared with gap ends across 2^32 boundaries and at half the sequence range, each part after a
-// reset. Run half_distance before the last part, because its NEXT_SEQ ends 2^63 + 13 units past FIRST_SEQ,
-// which the coverage check of the last epoch cannot tell from a unit behind it.
+// reset. Run half_exact before the last part, because its NEXT_SEQ ends 2^63 + 9 units past FIRST_SEQ, which
+// the coverage check of the last epoch cannot tell from a unit behind it.
 void test_seq64_span(Bench &bench) {
   run_trimmed_start(bench, true);
-  run_half_distance(bench, false);
+  run_half_distance(bench, "half_exact", 1, false);
   run_long_gap(bench, false);
+  final_checks(bench);
+}
+
+// A far packet whose units lie on both sides of the point 2^63 units past P0+10, then trimmed_start for the
+// same reason as in seq64_span
+void test_seq64_half(Bench &bench) {
+  run_half_distance(bench, "half_distance", 5, true);
+  run_trimmed_start(bench, false);
   final_checks(bench);
 }
 
@@ -933,6 +946,7 @@ const std::vector<TestEntry> &header_tests() {
       {"seq64_boundary", test_seq64_boundary},
       {"seq32_boundary", test_seq32_boundary},
       {"seq64_span", test_seq64_span},
+      {"seq64_half", test_seq64_half},
   };
   return tests;
 }

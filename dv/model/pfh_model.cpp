@@ -771,7 +771,13 @@ struct Model::Impl {
     while (before(unit, to)) {
       Segment seg = segment(fs, unit);
       uint64_t end = serial_min(seg.end, to);
-      if (seg.kind == Segment::none && !before(unit, fs.next)) stretches.push_back({unit, end});
+      // Join a stretch to the one before it, because segments stop every 2^62 units
+      if (seg.kind == Segment::none && !before(unit, fs.next)) {
+        if (!stretches.empty() && stretches.back().second == unit)
+          stretches.back().second = end;
+        else
+          stretches.push_back({unit, end});
+      }
       unit = end;
     }
     for (const auto& stretch : stretches) add_gap(f, stretch.first, stretch.second, false, rejoined);

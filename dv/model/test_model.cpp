@@ -1005,6 +1005,35 @@ void test_far_units() {
   }
 }
 
+// Gap of almost 2^63 units
+
+void test_half_range_gap() {
+  std::printf("gap of 2^63 - 2 units\n");
+  const uint64_t p0 = 0x300000100ull;
+  const uint64_t far = p0 + 8 + (1ull << 63);
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 3000, 6000);
+
+  // Open one gap from P0+10 to the far unit, then fill its head from line 1
+  send(model, 0, p0, 10, 1000);
+  send(model, 0, far, 1, 1300);
+  model.advance_to(1800);
+  check_value(model.open_gaps(0), 1, "one gap up to the far unit");
+  send(model, 1, p0 + 8, 4, 2000);
+  uint64_t decided = beats(frame(payload(far, messages(far, 1))).size(), 1300).back();
+  model.advance_to(decided + 8000);
+
+  std::vector<pfh::Record> expected;
+  for (unsigned i = 0; i < 10; ++i) expected.push_back(expected_message(0, p0 + i, i, 1000));
+  for (unsigned i = 0; i < 2; ++i) expected.push_back(expected_message(1, p0 + 10 + i, 2 + i, 2000));
+  expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_ABANDON, p0 + 12, far - (p0 + 12)));
+  expected.push_back(expected_message(0, far, 0, 1300));
+  expect_records(model, expected, "half-range gap: records");
+  check(model.requests(0).size() == 1 && model.requests(0).front() == pfh::Request{0, 0, p0 + 12, far - (p0 + 12)},
+        "half-range gap: one request for the rest of the gap");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 1, "half-range gap: gap records counted");
+}
+
 // Gaps across a 2^32 boundary
 
 struct Piece {
@@ -3269,6 +3298,7 @@ int main() {
   test_per_packet();
   test_wrap();
   test_far_units();
+  test_half_range_gap();
   test_boundary_fill();
   test_boundary_abandon();
   test_gap_table();

@@ -130,7 +130,7 @@ def boundary_case(out, build, seed, name, fmt, first):
 
 
 def span_case(out, build, seed, firsts):
-    """Frames of the three seq64_span parts, each run as offsets from the part's first unit and units."""
+    """Frames of the seq64_span and seq64_half parts, each run as offsets from the part's first unit and units."""
     rng = random.Random(seed)
     case = Case(out, build, "seq64_span")
     case.feed(0, "stopbit")
@@ -141,6 +141,7 @@ def span_case(out, build, seed, firsts):
         "long_gap": (long_gap, [(0, 10), (((high + 2) << 32) + 2 - long_gap, 5)],
                      [(((high + 1) << 32) - 4 - long_gap, 8)]),
         "half_distance": (half, [(0, 10), (8 + (1 << 63), 5)], [(8, 4)]),
+        "half_exact": (half, [(0, 10), (8 + (1 << 63), 1)], [(8, 4)]),
     }
 
     def packet(unit, count):

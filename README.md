@@ -177,7 +177,7 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 ## Known issues
 
 Four seeds of `loss_random` (3, 4, 10 and 15, all of the large build) and
-`seq64_span` in both builds are the only tests on the known-issue list of
+`seq64_half` in both builds are the only tests on the known-issue list of
 the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
@@ -210,13 +210,12 @@ Faults and gaps that the `loss_random` seeds show:
 - In large seed 10 the block emits a unit in order where the model emits
   it with the out-of-order flag. The cause is not placed.
 
-Faults that `seq64_span` shows:
+Fault that `seq64_half` shows:
 
 - A packet whose first units lie just under 2^63 units ahead of the next
   expected unit, and whose last units lie past that distance, is dropped as
   a duplicate. Its first units are useful, so the block should store them
-  behind a gap. The reference model opens two gaps of 2^62 - 2 units there
-  instead of one.
+  behind a gap, as the reference model does.
 
 Faults found by reasoning or by a test that still passes:
 

@@ -2208,9 +2208,12 @@ test ``links`` on the small store.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate one-line
-faults in the RTL, drawn by ``dv/mutants/draw.py`` with ``shuf`` from a
-fixed list of operators. Each row gives the file, the line number, the old
+The mutant table ``dv/mutants/mutants.tsv`` holds 34 deliberate one-line
+faults in the RTL. Rows 1 to 32 were drawn by ``dv/mutants/draw.py`` with
+``shuf`` from a fixed list of operators. Rows 33 to 36 were written by hand
+in the tracker's high-word sequence compare, each in an arm that only a
+packet or gap bound across a 2^32 boundary, or 2^63 units away, reaches,
+and ``seq64_boundary`` and ``seq64_span`` catch them. Each row gives the file, the line number, the old
 and new text, the tests that must catch the fault and a note. You run the
 whole table with ``make mutants``, which is part of the CI command.
 
@@ -2321,35 +2324,35 @@ minutes for the mutants is not shown.
      - Result
    * - 1
      - fx
-     - ``pfh_fx_rescale.sv:99``
+     - ``pfh_fx_rescale.sv:98``
      - killed by ``varint 14``
    * - 2
      - fx
-     - ``pfh_fx_results.sv:68``
+     - ``pfh_fx_results.sv:67``
      - killed by ``byte_modes 11``
    * - 3
      - fx
-     - ``pfh_fx_results.sv:69``
+     - ``pfh_fx_results.sv:68``
      - killed by ``byte_modes 11``
    * - 4
      - fx
-     - ``pfh_fx_converter.sv:217``
+     - ``pfh_fx_converter.sv:224``
      - killed by ``ascii 13``
    * - 5
      - fx
-     - ``pfh_fx_converter.sv:219``
+     - ``pfh_fx_converter.sv:226``
      - killed by ``ascii 13``
    * - 6
      - ingress
-     - ``pfh_ingress_filter.sv:188``
+     - ``pfh_ingress_filter.sv:182``
      - killed by ``small/latch``
    * - 7
      - ingress
-     - ``pfh_ingress_filter.sv:193``
+     - ``pfh_ingress_filter.sv:187``
      - killed by ``small/latch``
    * - 8
      - ingress
-     - ``pfh_ingress_filter.sv:190``
+     - ``pfh_ingress_filter.sv:184``
      - killed by ``small/match``
    * - 9
      - ingress
@@ -2365,15 +2368,15 @@ minutes for the mutants is not shown.
      - proved equivalent by eqy, then left the table with its line
    * - 12
      - out
-     - ``pfh_msg_framer.sv:516``
+     - ``pfh_msg_framer.sv:512``
      - killed by ``small/two_ranges``
    * - 13
      - out
-     - ``pfh_msg_framer.sv:166``
+     - ``pfh_msg_framer.sv:162``
      - killed by ``small/framing``
    * - 14
      - out
-     - ``pfh_msg_framer.sv:164``
+     - ``pfh_msg_framer.sv:160``
      - killed by ``small/framing``
    * - 15
      - csr
@@ -2385,11 +2388,11 @@ minutes for the mutants is not shown.
      - killed by ``small/bank_swap``
    * - 17
      - csr
-     - ``pfh_csr.sv:463``
+     - ``pfh_csr.sv:472``
      - killed by ``small/first_cycle``
    * - 18
      - csr
-     - ``pfh_csr.sv:472``
+     - ``pfh_csr.sv:481``
      - killed by ``small/latch``
    * - 19
      - common
@@ -2401,23 +2404,23 @@ minutes for the mutants is not shown.
      - killed by ``small/empty 1``
    * - 21
      - seq
-     - ``pfh_seq_packet.sv:251``
+     - ``pfh_seq_packet.sv:285``
      - killed by ``small/give_back_fill``
    * - 22
      - seq
-     - ``pfh_seq_packet.sv:317``
+     - ``pfh_seq_packet.sv:351``
      - killed by ``small/defer_head``
    * - 23
      - seq
-     - ``pfh_seq_packet.sv:262``
+     - ``pfh_seq_packet.sv:296``
      - killed by ``small/two_ranges``
    * - 25
      - seq
-     - ``pfh_seq_packet.sv:127``
+     - ``pfh_seq_packet.sv:129``
      - waived
    * - 26
      - seq
-     - ``pfh_seq_packet.sv:130``
+     - ``pfh_seq_packet.sv:133``
      - killed by ``small/recovery_publish``
    * - 27
      - store
@@ -2429,17 +2432,33 @@ minutes for the mutants is not shown.
      - killed by ``small/empty 1``
    * - 29
      - store
-     - ``pfh_store_reader.sv:226``
+     - ``pfh_store_reader.sv:274``
      - killed by ``small/links 4``
    * - 30
      - store
-     - ``pfh_store_reader.sv:245``
+     - ``pfh_store_reader.sv:293``
      - killed by ``small/empty 1``
    * - 31
      - out
-     - ``pfh_msg_framer.sv:303``
+     - ``pfh_msg_framer.sv:299``
      - waived, after it survived ``small/framing``, ``small/malformed`` and ``small/two_ranges``
    * - 32
      - seq
-     - ``pfh_seq_commit.sv:463``
+     - ``pfh_seq_commit.sv:481``
      - killed by ``small/gap_table_stall``
+   * - 33
+     - seq
+     - ``pfh_seq_tracker.sv:469``
+     - killed by ``small/seq64_boundary``
+   * - 34
+     - seq
+     - ``pfh_seq_tracker.sv:469``
+     - killed by ``small/seq64_span``
+   * - 35
+     - seq
+     - ``pfh_seq_tracker.sv:462``
+     - killed by ``small/seq64_span``
+   * - 36
+     - seq
+     - ``pfh_seq_tracker.sv:470``
+     - killed by ``small/seq64_span``

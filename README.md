@@ -361,6 +361,17 @@ Faults found by reasoning or by a test that still passes:
   is checked, together with `a_line_lag`, which asserts that no line head
   is shown more than the 12 cycles after its stamp for which a recovered
   head is held back.
+- The model comparison fails on a record that the model expects and the
+  block never emits only in the last epoch of a test. In an earlier epoch,
+  one that a reset ends, such records are noted as in flight at the reset
+  and do not fail the test, however long the block was quiet before it.
+  Tests that work out their records themselves, such as `seq64_span`,
+  catch such a loss.
+- The specification defines a useful unit as one neither emitted nor inside
+  an abandoned range, and does not name held units there. The model treats
+  a held unit as not useful, which the at-most-once rule needs, so a copy
+  of held units only is a duplicate. The specification says so only for
+  the held units of a pending session.
 
 Open design work:
 

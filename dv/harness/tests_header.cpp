@@ -559,6 +559,13 @@ struct Delivery {
   uint64_t time = 0;
 };
 
+// Check that a frame carries the given units, its header holding the low word only in a 32-bit format
+bool carries_units(const FeedFormat &format, const PcapFrame &frame, uint64_t unit, uint64_t units) {
+  uint64_t mask = format.sequence.wide ? ~0ull : 0xFFFFFFFFull;
+  std::vector<uint64_t> found = frame_units(format, frame);
+  return found.size() == units && found[0] == (unit & mask);
+}
+
 // Send one frame and wait until the block is quiet, so that its packet is decided before the next arrives
 bool send_alone(Bench &bench, unsigned line, const std::vector<uint8_t> &bytes, LineFrame &sent) {
   size_t from = bench.log.frames.size();
@@ -638,14 +645,11 @@ void run_boundary_case(Bench &bench, const std::string &case_name) {
   const std::vector<std::pair<uint64_t, uint64_t>> a_runs = {{0, 10}, {40, 10}};
   if (line_a.size() != a_runs.size() || line_b.size() != piece_first.size() || piece_units.size() != piece_first.size())
     bench.abort_test("the case does not hold the expected frames");
-  uint64_t mask = format.sequence.wide ? ~0ull : 0xFFFFFFFFull;
-  auto carries = [&](const PcapFrame &frame, uint64_t first, uint64_t units) {
-    std::vector<uint64_t> found = frame_units(format, frame);
-    return found.size() == units && found[0] == ((p0 + first) & mask);
-  };
   bool frames_right = true;
-  for (size_t k = 0; k < line_a.size(); ++k) frames_right &= carries(line_a[k], a_runs[k].first, a_runs[k].second);
-  for (size_t k = 0; k < line_b.size(); ++k) frames_right &= carries(line_b[k], piece_first[k], piece_units[k]);
+  for (size_t k = 0; k < line_a.size(); ++k)
+    frames_right &= carries_units(format, line_a[k], p0 + a_runs[k].first, a_runs[k].second);
+  for (size_t k = 0; k < line_b.size(); ++k)
+    frames_right &= carries_units(format, line_b[k], p0 + piece_first[k], piece_units[k]);
   if (!frames_right) bench.abort_test("a frame of the case does not carry the units of its step");
   printf("  %s sequences, P0 0x%" PRIx64 ", boundary 0x%" PRIx64 " at P0+%" PRIu64 "\n",
          format.sequence.wide ? "64-bit" : "32-bit", p0, boundary, boundary - p0);
@@ -756,8 +760,7 @@ bool send_span(Bench &bench, SpanPart &part, unsigned line, uint64_t offset, uin
                      unit_text(offset + units - 1);
   size_t index = part.next_frame[line]++;
   if (index >= frames.size()) bench.abort_test(step + ": the case has no frame for the step");
-  std::vector<uint64_t> found = frame_units(format, frames[index]);
-  if (found.size() != units || found[0] != part.p0 + offset)
+  if (!carries_units(format, frames[index], part.p0 + offset, units))
     bench.abort_test(step + ": frame " + std::to_string(index) + " does not carry the units of the step");
   if (!send_alone(bench, line, frames[index].bytes, sent)) {
     bench.fail(step + ": the frame was not sent or the block did not go quiet");

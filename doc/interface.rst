@@ -384,8 +384,9 @@ of one unit must therefore keep the verdict queue of the earlier copy's
 source below four entries.
 
 A decision looks at the units the packet covers and accepts the lowest
-contiguous run of useful units, that is units that are neither emitted nor
-inside an abandoned range. A run that fills a gap ends at the end of that
+contiguous run of useful units, that is units that are neither emitted, held
+nor inside an abandoned range. A unit that precedes ``P`` and lies in no gap
+counts as emitted. A run that fills a gap ends at the end of that
 gap, even when useful units follow. If useful units remain beyond the run,
 the packet is decided again for the next run, so one packet can contribute
 several ranges. Messages outside every accepted range are dropped.

@@ -367,11 +367,6 @@ Faults found by reasoning or by a test that still passes:
   and do not fail the test, however long the block was quiet before it.
   Tests that work out their records themselves, such as `seq64_span`,
   catch such a loss.
-- The specification defines a useful unit as one neither emitted nor inside
-  an abandoned range, and does not name held units there. The model treats
-  a held unit as not useful, which the at-most-once rule needs, so a copy
-  of held units only is a duplicate. The specification says so only for
-  the held units of a pending session.
 
 Open design work:
 

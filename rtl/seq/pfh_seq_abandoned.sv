@@ -54,10 +54,13 @@ module pfh_seq_abandoned
   assign newest_stop  = range_stop[0];
 
   // Find ranges that share a unit with the packet
+  // A range can span up to 2^63 units, so the packet's first unit is compared with the range's
+  // stop only when it lies at or past the range's start, and the packet's stop with the range's
+  // start only when it lies before it.
   always_comb begin
     for (int i = 0; i < RANGES; i++) begin
-      overlap[i] = range_valid[i] && seq_before(cur_a, range_stop[i]) &&
-          seq_before(range_first[i], cur_b);
+      overlap[i] = range_valid[i] && (seq_before(cur_a, range_first[i]) ?
+          seq_before(range_first[i], cur_b) : seq_before(cur_a, range_stop[i]));
     end
   end
 

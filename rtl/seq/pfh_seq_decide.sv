@@ -11,8 +11,6 @@ module pfh_seq_decide
     input logic hit_any,
     input logic [3:0] hit_index,
     input logic hit_more,
-    input logic a_lt_new,
-    input logic a_lt_top,
     input logic [GAPS_PER_FEED-1:0] b_lt_g1,
     // Only some fields of the packet and the configuration are used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -32,8 +30,10 @@ module pfh_seq_decide
     input logic in_abandoned,
     input logic in_flight,
     input logic drain_busy,
-    input logic new_lt_a,
-    input logic new_lt_b,
+    input logic new_useful,
+    input logic new_gap,
+    input logic new_clip,
+    input seq_t new_first,
     input seq_t new_next,
     input logic new_session_hit,
     input logic new_valid,
@@ -42,9 +42,11 @@ module pfh_seq_decide
     input logic same_session,
     input logic session_valid,
     input logic table_full,
-    input logic top_lt_a,
-    input logic top_lt_b,
+    input logic top_useful,
+    input logic top_gap,
+    input logic top_clip,
     input seq_t top_seq,
+    input seq_t next_seq,
     input logic cur_room,
     input logic cur_tail_done,
     input logic cur_frame_error,
@@ -67,8 +69,14 @@ module pfh_seq_decide
 );
 
   logic per_packet;
+  seq_t half_point;
+  seq_t new_half_point;
 
-  // Run of the packet inside the gap table
+  // Units 2^63 past the base point precede it
+  assign half_point = {~next_seq[63], next_seq[62:0]};
+  assign new_half_point = {~new_first[63], new_first[62:0]};
+
+  // Run of the packet inside the gap table or past the highest seen unit
 
   always_comb begin
     fill_start = !g0_lt_a[hit_index];
@@ -76,14 +84,14 @@ module pfh_seq_decide
     if (hit_any) begin
       run_first = fill_start ? gap_first[hit_index] : cur_a;
       run_stop  = fill_stop ? gap_stop[hit_index] : cur_b;
-      run_more  = hit_more || (same_session ? top_lt_b : new_lt_b);
+      run_more  = hit_more || (same_session ? top_useful : new_useful);
     end else if (!same_session) begin
-      run_first = a_lt_new ? new_next : cur_a;
-      run_stop  = cur_b;
+      run_first = new_gap ? cur_a : new_next;
+      run_stop  = new_clip ? new_half_point : cur_b;
       run_more  = 1'b0;
     end else begin
-      run_first = a_lt_top ? top_seq : cur_a;
-      run_stop  = cur_b;
+      run_first = top_gap ? cur_a : top_seq;
+      run_stop  = top_clip ? half_point : cur_b;
       run_more  = 1'b0;
     end
   end
@@ -117,10 +125,10 @@ module pfh_seq_decide
           outcome     = OUT_STORE;
           run         = RUN_FILL;
           need_insert = !fill_start && !fill_stop;
-        end else if (!new_lt_b) begin
+        end else if (!new_useful) begin
           outcome   = OUT_DROP;
           drop_kind = DROP_DUPLICATE;
-        end else if (new_lt_a) begin
+        end else if (new_gap) begin
           outcome     = OUT_STORE;
           run         = RUN_NEW_AHEAD;
           need_insert = 1'b1;
@@ -153,8 +161,8 @@ module pfh_seq_decide
         run         = RUN_FILL;
         need_insert = !fill_start && !fill_stop;
       end
-    end else if (top_lt_b) begin
-      if (!head_valid && !top_lt_a) begin
+    end else if (top_useful) begin
+      if (!head_valid && !top_gap) begin
         // Store a packet that has fully arrived while a drain is under way. Behind the drain it
         // would hold its line FIFO for the whole drain, while the store writer empties it at once.
         if ((held_blocks == '0) ||
@@ -165,7 +173,7 @@ module pfh_seq_decide
           outcome = OUT_STORE;
           run     = RUN_IN_ORDER;
         end
-      end else if (top_lt_a) begin
+      end else if (top_gap) begin
         outcome     = OUT_STORE;
         run         = RUN_NEW_GAP;
         need_insert = 1'b1;

@@ -411,17 +411,17 @@ module pfh_seq_tracker
   // Compare stage, 64-bit compares in their own cycle
   logic [GAPS-1:0] g0_lt_a;
   logic [GAPS-1:0] b_lt_g1;
-  logic a_lt_top;
-  logic top_lt_a;
-  logic top_lt_b;
+  logic top_useful;
+  logic top_gap;
+  logic top_clip;
   logic window_hit;
   logic cut_busy;
   logic drain_busy;
   logic in_flight;
   logic in_abandoned;
-  logic a_lt_new;
-  logic new_lt_a;
-  logic new_lt_b;
+  logic new_useful;
+  logic new_gap;
+  logic new_clip;
   logic same_session;
   logic new_session_hit;
   logic prev_session_hit;
@@ -474,6 +474,29 @@ module pfh_seq_tracker
 
   assign after_store = (QUOTA_W + 1)'(held_blocks) + (QUOTA_W + 1)'(cur_blocks);
 
+  // Useful units past the highest seen unit, measured from a base point, P or the pending
+  // session's first unit. A unit 2^63 or more past the base precedes it and counts as emitted, so
+  // the run ends at the base plus 2^63, and a highest seen unit that far out leaves none. The
+  // packet is less than 2^32 units long, so each compare is exact where it decides.
+  typedef struct packed {
+    logic useful;
+    logic gap;
+    logic clip;
+  } past_top_t;
+
+  function automatic past_top_t past_top(seq_t base, seq_t top, seq_t first, seq_t stop);
+    logic first_behind;
+    logic stop_behind;
+    past_top_t result;
+    first_behind = seq_before(first, base);
+    stop_behind = seq_before(stop, base);
+    result.clip = !first_behind && stop_behind;
+    result.gap = !first_behind && seq_before(top, first);
+    result.useful = !seq_before(top, base) && !(first_behind && stop_behind) &&
+        (seq_before(top, stop) || result.clip);
+    return result;
+  endfunction
+
   // Compare every gap bound with the packet on all 64 bits. The high words of the bounds are taken
   // once against a shared base, the packet's first unit or the end of a report. The packet's stop
   // lies less than 2^32 units past its first unit, so its high word is the base or the base plus
@@ -512,6 +535,12 @@ module pfh_seq_tracker
   logic [3:0] hit_index;
   logic hit_more;
 
+  // Gap starts before the base unit, the packet's first unit or the end of a report
+  logic [GAPS-1:0] first_before_base;
+
+  // A gap can span up to 2^63 units, so the packet's first unit is compared with the gap's stop
+  // only when it lies at or past the gap's start, and the packet's stop with the gap's start only
+  // when it lies before it.
   always_comb begin
     logic same_session_d;
     logic first_before_b;
@@ -520,10 +549,12 @@ module pfh_seq_tracker
     hit_any_d = 1'b0;
     hit_index_d = '0;
     for (int i = GAPS - 1; i >= 0; i--) begin
+      first_before_base[i] = bound_first(first_high[i], 1'b0, gap.first[i][31:0] < base_low);
       first_before_b = bound_first(first_high[i], stop_step, gap.first[i][31:0] < cur_b[31:0]);
       a_before_stop = unit_first(stop_high[i], 1'b0, cur_a[31:0] < gap.stop[i][31:0]);
       hit_d[i] = !gap.clear && gap.valid[i] && (gap.newer[i] != same_session_d) &&
-          first_before_b && a_before_stop && (gap.state[i] != GAP_FILLING);
+          (first_before_base[i] ? a_before_stop : first_before_b) &&
+          (gap.state[i] != GAP_FILLING);
       if (hit_d[i]) begin
         hit_any_d   = 1'b1;
         hit_index_d = 4'(i);
@@ -539,15 +570,13 @@ module pfh_seq_tracker
     if (stage == STAGE_COMPARE) begin
       // An end report takes the first-bound compare against its end
       for (int i = 0; i < GAPS; i++) begin
-        g0_lt_a[i] <= bound_first(first_high[i], 1'b0, gap.first[i][31:0] < base_low);
+        g0_lt_a[i] <= first_before_base[i];
         b_lt_g1[i] <= unit_first(stop_high[i], stop_step, cur_b[31:0] < gap.stop[i][31:0]);
       end
       hit_any <= hit_any_d;
       hit_index <= hit_index_d;
       hit_more <= hit_more_d;
-      a_lt_top <= seq_before(cur_a, top_seq);
-      top_lt_a <= seq_before(top_seq, cur_a);
-      top_lt_b <= seq_before(top_seq, cur_b);
+      {top_useful, top_gap, top_clip} <= past_top(next_seq, top_seq, cur_a, cur_b);
       window_hit <= seq_before(
           cur_a, next_seq
       ) && seq_before(
@@ -555,9 +584,7 @@ module pfh_seq_tracker
       ) && (flight_lo != next_seq);
       cut_busy <= seq_before(flight_lo, cut_top);
       drain_busy <= seq_before(flight_lo, drain_top) || (stored_out_of_order != '0);
-      a_lt_new <= seq_before(cur_a, new_next);
-      new_lt_a <= seq_before(new_next, cur_a);
-      new_lt_b <= seq_before(new_next, cur_b);
+      {new_useful, new_gap, new_clip} <= past_top(new_first, new_next, cur_a, cur_b);
       same_session <= (cur.session == session);
       new_session_hit <= pending && (cur.session == new_session);
       prev_session_hit <= prev_session_valid && (cur.session == prev_session);
@@ -619,8 +646,6 @@ module pfh_seq_tracker
       .hit_any(hit_any),
       .hit_index(hit_index),
       .hit_more(hit_more),
-      .a_lt_new(a_lt_new),
-      .a_lt_top(a_lt_top),
       .b_lt_g1(b_lt_g1),
       .cur(cur),
       .cur_a(cur_a),
@@ -635,8 +660,10 @@ module pfh_seq_tracker
       .in_abandoned(in_abandoned),
       .in_flight(in_flight),
       .drain_busy(drain_busy),
-      .new_lt_a(new_lt_a),
-      .new_lt_b(new_lt_b),
+      .new_useful(new_useful),
+      .new_gap(new_gap),
+      .new_clip(new_clip),
+      .new_first(new_first),
       .new_next(new_next),
       .new_session_hit(new_session_hit),
       .new_valid(new_valid),
@@ -645,9 +672,11 @@ module pfh_seq_tracker
       .same_session(same_session),
       .session_valid(session_valid),
       .table_full(commit_summary.table_full),
-      .top_lt_a(top_lt_a),
-      .top_lt_b(top_lt_b),
+      .top_useful(top_useful),
+      .top_gap(top_gap),
+      .top_clip(top_clip),
       .top_seq(top_seq),
+      .next_seq(next_seq),
       .cur_room(verdict.room[cur_pos]),
       .cur_tail_done(desc.tail_done[cur_pos]),
       .cur_frame_error(desc.frame_error[cur_pos]),
@@ -870,10 +899,12 @@ module pfh_seq_tracker
       list_valid <= list_valid_d;
 
       // Track the end of the newest in-order cut-through packet. A pointer that moves back or
-      // restarts leaves none in flight.
+      // restarts leaves none in flight. While none is in flight the end follows the flight window,
+      // so that it stays less than 2^63 units behind a pointer that moves by up to 2^63.
       if (packet_commit && (outcome == OUT_EMIT) && (run != RUN_PUBLISHED)) begin
         cut_top <= run_stop;
-      end else if (session_open || session_switch || (event_commit && (cur_ev == EV_GIVE_BACK))) begin
+      end else if (session_open || session_switch || (event_commit && (cur_ev == EV_GIVE_BACK)) ||
+                   ((stage == STAGE_COMMIT) && !cut_busy)) begin
         cut_top <= flight_lo_d;
       end
 

@@ -32,6 +32,7 @@ constexpr size_t kRequestQueue = 4;
 constexpr size_t kRequestsWaiting = kRequestQueue + 1;  // the queue and the request at m_req
 constexpr size_t kArrivalsKept = 64;
 constexpr size_t kEmittedKept = 256;
+constexpr uint64_t kHalfRange = uint64_t(1) << 63;
 
 // Serial order of 64-bit units
 bool before(uint64_t a, uint64_t b) { return int64_t(a - b) < 0; }
@@ -651,11 +652,16 @@ struct Model::Impl {
     }
     if (held != fs.held.end()) end = serial_min(end, held->first);
 
-    if (before(unit, fs.next)) end = serial_min(end, fs.next);
+    // End a stretch at or past P where units start to precede P
+    if (before(unit, fs.next))
+      end = serial_min(end, fs.next);
+    else
+      end = serial_min(end, fs.next + kHalfRange);
     seg.end = end;
     return seg;
   }
 
+  // Units that precede P and lie in no gap count as emitted
   bool useful(const FeedState& fs, uint64_t unit, const Segment& seg) const {
     if (seg.kind == Segment::gap) return true;
     return seg.kind == Segment::none && !before(unit, fs.next);
@@ -1523,8 +1529,13 @@ struct Model::Impl {
   std::vector<std::pair<uint64_t, uint64_t>> unheld_new_units(const FeedState& fs,
                                                                const Packet& packet) const {
     std::vector<std::pair<uint64_t, uint64_t>> ranges;
-    uint64_t unit = serial_max(packet.first, fs.new_start);
+    uint64_t unit = packet.first;
     uint64_t end = packet.first + packet.units;
+    if (before(unit, fs.new_start)) {
+      if (!before(fs.new_start, end)) return ranges;
+      unit = fs.new_start;
+    }
+    end = serial_min(end, fs.new_start + kHalfRange);
     while (before(unit, end)) {
       auto held = fs.pending_units.upper_bound(unit);
       if (held != fs.pending_units.begin() && before(unit, std::prev(held)->second)) {

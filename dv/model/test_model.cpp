@@ -1034,6 +1034,176 @@ void test_half_range_gap() {
   check_value(model.feed_counters(0)[PFH_CNT_GAPS], 1, "half-range gap: gap records counted");
 }
 
+// Units half the sequence range past P
+
+const uint64_t kHalfRange = 1ull << 63;
+
+uint64_t last_beat(uint64_t sequence, unsigned count, uint64_t start) {
+  return beats(frame(payload(sequence, messages(sequence, count))).size(), start).back();
+}
+
+void add_expected(std::vector<pfh::Record>& expected, unsigned source, uint64_t first, unsigned from,
+                  unsigned count, uint64_t start) {
+  for (unsigned i = from; i < from + count; ++i) expected.push_back(expected_message(source, first + i, i, start));
+}
+
+void check_copies(pfh::Model& model, uint64_t line0, uint64_t line1, const std::string& name) {
+  check_value(model.source_counters(0)[PFH_CNT_DUPLICATES], line0, name + ": duplicates of line 0");
+  check_value(model.source_counters(1)[PFH_CNT_DUPLICATES], line1, name + ": duplicates of line 1");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], line0 + line1, name + ": duplicates of the feed");
+  check_value(model.feed_counters(0)[PFH_CNT_LATE], 0, name + ": late copies of the feed");
+}
+
+// A packet across P + 2^63 is stored up to that point, and a later copy gives the rest once P follows
+void test_half_range_run() {
+  const std::string name = "run up to P + 2^63";
+  std::printf("%s\n", name.c_str());
+  const uint64_t p0 = 0x300000100ull;
+  const uint64_t p = p0 + 10;
+  const uint64_t far = p + kHalfRange - 2;
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 3000, 6000);
+
+  // Store F and F+1 behind one gap, and drop line 1's copy as a duplicate
+  send(model, 0, p0, 10, 1000);
+  send(model, 0, far, 5, 1300);
+  send(model, 1, far, 5, 1600);
+  model.advance_to(2000);
+  check_value(model.open_gaps(0), 1, name + ": one gap up to F");
+  check(model.next_sequence(0) == p, name + ": P stays at P0+10");
+  check_copies(model, 0, 1, name + ": before the deadlines");
+
+  // Give the gap up, drain F and F+1 only
+  uint64_t decided = last_beat(far, 5, 1300);
+  model.advance_to(decided + 8000);
+  std::vector<pfh::Record> expected;
+  add_expected(expected, 0, p0, 0, 10, 1000);
+  expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_ABANDON, p, far - p));
+  add_expected(expected, 0, far, 0, 2, 1300);
+  expect_records(model, expected, name + ": records of the run");
+  check(model.requests(0).size() == 1 && model.requests(0).front() == pfh::Request{0, 0, p, far - p},
+        name + ": one request for the gap");
+  check(model.next_sequence(0) == far + 2, name + ": P at F+2");
+  check_copies(model, 0, 1, name + ": after the deadlines");
+
+  // Emit F+2 to F+4 from a later copy, as they now follow P
+  uint64_t again = decided + 8200;
+  send(model, 1, far, 5, again);
+  model.advance_to(again + 1000);
+  expected.clear();
+  add_expected(expected, 1, far, 2, 3, again);
+  expect_records(model, expected, name + ": records of the later copy");
+  check(model.next_sequence(0) == far + 5, name + ": P at F+5");
+  check_copies(model, 0, 1, name + ": after the later copy");
+  check(model.warnings().empty(), name + ": no timing warning");
+}
+
+// The only useful unit of a packet is P + 2^63 - 1
+void test_half_range_one() {
+  const std::string name = "run of P + 2^63 - 1 alone";
+  std::printf("%s\n", name.c_str());
+  const uint64_t p0 = 0x300000100ull;
+  const uint64_t p = p0 + 10;
+  const uint64_t far = p + kHalfRange - 1;
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 3000, 6000);
+
+  send(model, 0, p0, 10, 1000);
+  send(model, 0, far, 4, 1300);
+  model.advance_to(2000);
+  check_value(model.open_gaps(0), 1, name + ": one gap up to the unit");
+  uint64_t decided = last_beat(far, 4, 1300);
+  model.advance_to(decided + 8000);
+
+  std::vector<pfh::Record> expected;
+  add_expected(expected, 0, p0, 0, 10, 1000);
+  expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_ABANDON, p, kHalfRange - 1));
+  add_expected(expected, 0, far, 0, 1, 1300);
+  expect_records(model, expected, name + ": records");
+  check(model.requests(0).size() == 1 && model.requests(0).front() == pfh::Request{0, 0, p, kHalfRange - 1},
+        name + ": one request of 2^63 - 1 units");
+  check(model.next_sequence(0) == p + kHalfRange, name + ": P at P0+10 + 2^63");
+  check_copies(model, 0, 0, name);
+}
+
+// Packets from P + 2^63 hold no useful unit, with no gap open or with one open below the highest unit seen
+void test_half_range_far(bool gap_open) {
+  const std::string name = std::string("packets from P + 2^63, ") + (gap_open ? "gap open" : "no gap");
+  std::printf("%s\n", name.c_str());
+  const uint64_t p0 = 0x300000100ull;
+  const uint64_t p = p0 + 10;
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 3000, 6000);
+
+  // Send the run, and with a gap open the run behind it
+  send(model, 0, p0, 10, 1000);
+  if (gap_open) send(model, 0, p0 + 20, 10, 1300);
+  send(model, 0, p + kHalfRange, 5, 1600);
+  send(model, 0, p + kHalfRange + 5, 5, 1900);
+  model.advance_to(2200);
+  check_value(model.open_gaps(0), gap_open ? 1 : 0, name + ": gaps after the far packets");
+  check(model.next_sequence(0) == p, name + ": P stays at P0+10");
+  check_copies(model, 2, 0, name + ": far packets");
+
+  std::vector<pfh::Record> expected;
+  add_expected(expected, 0, p0, 0, 10, 1000);
+  if (!gap_open) {
+    // Carry on in order from P
+    send(model, 0, p, 5, 2400);
+    model.advance_to(2400 + 8000);
+    add_expected(expected, 0, p, 0, 5, 2400);
+    expect_records(model, expected, name + ": records");
+    check(model.requests(0).empty(), name + ": no request");
+    check(model.next_sequence(0) == p + 5, name + ": P at P0+15");
+    check_copies(model, 2, 0, name + ": at the end");
+    return;
+  }
+
+  // Store the part of a packet across P + 2^63 that lies before it, although its units all follow P0+29
+  const uint64_t across = p + kHalfRange - 3;
+  send(model, 0, across, 5, 2400);
+  model.advance_to(2800);
+  check_value(model.open_gaps(0), 2, name + ": a second gap up to the run across P + 2^63");
+  model.advance_to(last_beat(across, 5, 2400) + 10000);
+  expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_ABANDON, p, 10));
+  add_expected(expected, 0, p0 + 20, 0, 10, 1300);
+  expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_ABANDON, p0 + 30, across - (p0 + 30)));
+  add_expected(expected, 0, across, 0, 3, 2400);
+  expect_records(model, expected, name + ": records");
+  check(model.requests(0).size() == 2 && model.requests(0).front() == pfh::Request{0, 0, p, 10} &&
+            model.requests(0).back() == pfh::Request{0, 0, p0 + 30, across - (p0 + 30)},
+        name + ": requests of both gaps");
+  check(model.next_sequence(0) == p + kHalfRange, name + ": P at P0+10 + 2^63");
+  check_copies(model, 2, 0, name + ": at the end");
+}
+
+// A copy of a pending session whose units are held or lie 2^63 or more past its first unit is a duplicate
+void test_half_range_pending() {
+  const std::string name = "pending session units from its start + 2^63";
+  std::printf("%s\n", name.c_str());
+  const uint64_t far = 500 + kHalfRange - 2;
+  Options options;
+  options.session = true;
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 5000, 20000, options);
+  pfh::Model reference(pfh::Build::small());
+  configure(reference, 0, 5000, 20000, options);
+
+  // Leave a gap at 101, start session 2 at 500 and store a packet across 500 + 2^63
+  for (pfh::Model* copy : {&model, &reference}) {
+    send(*copy, 0, 100, 1, 1000, false, 1);
+    send(*copy, 0, 102, 1, 1100, false, 1);
+    send(*copy, 0, 500, 2, 1200, false, 2);
+    send(*copy, 0, far, 2, 1400, false, 2);
+  }
+  send(model, 1, far + 1, 4, 1600, false, 2);
+  model.advance_to(2500);
+  reference.advance_to(2500);
+  check(model.session(0) == 1, name + ": change still pending behind the gap at 101");
+  check_value(model.source_counters(1)[PFH_CNT_DUPLICATES], 1, name + ": copy from 500 + 2^63 - 1 a duplicate");
+  check_value(model.read_reg(PFH_REG_HELD(0)), reference.read_reg(PFH_REG_HELD(0)), name + ": the copy takes no block");
+}
+
 // Gaps across a 2^32 boundary
 
 struct Piece {
@@ -3299,6 +3469,11 @@ int main() {
   test_wrap();
   test_far_units();
   test_half_range_gap();
+  test_half_range_run();
+  test_half_range_one();
+  test_half_range_far(false);
+  test_half_range_far(true);
+  test_half_range_pending();
   test_boundary_fill();
   test_boundary_abandon();
   test_gap_table();

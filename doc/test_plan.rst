@@ -1215,14 +1215,46 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        the units worked out, and no duplicate or late copy may be counted
        beyond those named
    * - ``seq64_half``
-     - The second part of ``seq64_span`` with five far units from F
-       instead of one, then its first part after a reset. F+2 lies
-       exactly 2^63 units after P0+10, and F+3 and F+4 precede P0+10. The
-       records must be P0 to P0+9, P0+10 and P0+11 from line B, one gap
-       record for P0+12 to F, and F and F+1 from line A. The specification
-       does not say whether units 2^63 or more past P0+10 count as
-       emitted, so F+2 alone or F+2 to F+4 may follow, with ``NEXT_SEQ``
-       after the last unit emitted
+     - The feed of ``seq64_span`` with P0 as in its second part, then its
+       first part after a reset. M = P0+10 + 2^63 is the first unit that
+       precedes P0+10. Line A sends P0 to P0+9 and five units from F = M-2,
+       and line B sends the same five units right after. Line A's packet
+       must be stored with the run F and F+1, and F+2 to F+4 dropped, so a
+       gap opens from P0+10 and ``STATE`` reads 0x100. Line B's copy has no
+       useful unit, because F and F+1 are held and the rest precede P0+10
+       in no gap, so it is a duplicate of line B. The request of the gap
+       (P0+10, 2^63 - 2 units) must leave after its hold deadline and before
+       its abandon deadline, and its gap record after the abandon deadline,
+       followed by F and F+1 from line A and ``NEXT_SEQ`` at F+2. Line B
+       then sends the five units again, and F+2 to F+4, which now follow
+       ``P``, must be emitted from line B with ``NEXT_SEQ`` at F+5. Line A's
+       packet and line B's second copy hold useful units, so the counters
+       must read one duplicate of line B and of the feed, no late copy and
+       one gap record
+   * - ``seq64_half_one``
+     - As ``seq64_half``, with line A's second packet four units from M-1.
+       Only M-1 is useful, so it must be stored behind a gap of 2^63 - 1
+       units from P0+10 (``STATE`` 0x100), requested and given up at its
+       deadlines, and followed by the record of M-1 with ``NEXT_SEQ`` at M.
+       No duplicate may be counted. The first part of ``seq64_span`` follows
+       after a reset
+   * - ``seq64_half_far``
+     - As ``seq64_half``, with line A sending five units from M and then
+       five from M+5. Neither packet holds a useful unit, so each must be a
+       duplicate of line A, ``STATE`` must stay 0x1 with ``NEXT_SEQ`` at
+       P0+10, and no request or record may follow. Line A then sends P0+10
+       to P0+14, which must be emitted in order
+   * - ``seq64_half_gap``
+     - As ``seq64_half_far``, but line A first sends P0+20 to P0+29, so a
+       gap from P0+10 is open and ``STATE`` reads 0x100. Both far packets
+       follow P0+29, but they precede ``P`` and lie in no gap, so each must
+       be a duplicate of line A with ``STATE`` unchanged. Line A then sends
+       five units from M-3, whose run M-3 to M-1 must be stored behind a
+       second gap from P0+30 (``STATE`` 0x200). After the deadlines the
+       records must be P0 to P0+9, a gap record for P0+10 to P0+19, P0+20 to
+       P0+29, a gap record for P0+30 to M-4 and M-3 to M-1, each gap
+       requested once in that order, with two duplicates and two gap records
+       counted. The first part of ``seq64_span`` follows after a reset
    * - ``abandon_after_request``
      - The bin64 pair case of 40 packets on feeds 0 and 1 (feed 0 in the
        small build), under the stall policy with a hold of 2,500 and an
@@ -1604,6 +1636,12 @@ Requirements and review findings
      - ``seq64_gap``, ``seq64_far``, ``seq64_boundary`` for a gap
        across a 2^32 boundary, ``seq64_span`` and ``seq64_half`` for packets and
        gap ends across boundaries and 2^63 units apart
+   * - Units 2^63 or more past ``P`` count as emitted
+     - ``seq64_half``, ``seq64_half_one``, ``seq64_half_far`` and
+       ``seq64_half_gap``, with 64-bit sequences only. A 32-bit sequence is
+       extended to less than 2^31 units from ``P`` and a packet covers fewer
+       than 2^32 units, so no unit of a 32-bit feed reaches 2^63 units past
+       ``P``
    * - Match table against tshark's decode, VLAN tags
      - Every traffic test except ``overload``, and ``match``
    * - IPv4 checksum and bad message counts

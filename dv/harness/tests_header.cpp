@@ -844,52 +844,234 @@ void run_long_gap(Bench &bench, bool first_part) {
   expect_counters(bench, part.name, copy_counters(2));
 }
 
-// A gap ends exactly 2^63 units after the first unit of line B's packet, which fills the gap's head. The far
-// packet of half_distance also holds units 2^63 or more past P0+10, and that of half_exact does not.
-void run_half_distance(Bench &bench, const std::string &name, uint64_t far_units, bool first_part) {
-  SpanPart part{name};
+// A gap ends exactly 2^63 units after the first unit of line B's packet, which fills the gap's head
+void run_half_exact(Bench &bench, bool first_part) {
+  SpanPart part{"half_exact"};
   if (!start_span_part(bench, part, first_part)) return;
   const FeedFormat &format = *find_format(bench.case_formats.at(kFeed));
   uint64_t p0 = part.p0;
   uint64_t far = p0 + 8 + (1ull << 63);
-  if (((far - (p0 + 10)) >> 63) != 0) bench.abort_test(name + ": the far packet is not ahead of P0+10");
-  printf("  P0 0x%" PRIx64 ", far packet of %" PRIu64 " units at 0x%" PRIx64 ", 2^63 units after P0+8\n", p0,
-         far_units, far);
+  if (((far - (p0 + 10)) >> 63) != 0) bench.abort_test(part.name + ": the far packet is not ahead of P0+10");
+  printf("  P0 0x%" PRIx64 ", far unit 0x%" PRIx64 ", 2^63 units after P0+8\n", p0, far);
 
   // Open a gap from P0+10 to the far packet
   LineFrame first, ahead, fill;
   if (!send_span(bench, part, 0, 0, 10, first, {0, p0 + 10, true})) return;
-  if (!send_span(bench, part, 0, far - p0, far_units, ahead, {1, p0 + 10, false})) return;
+  if (!send_span(bench, part, 0, far - p0, 1, ahead, {1, p0 + 10, false})) return;
   part.opened = header_cycle(ahead, format);
 
   // Emit P0+10 and P0+11 from line B, as P0+8 and P0+9 are emitted already, which moves the gap's start
   if (!send_span(bench, part, 1, 8, 4, fill, {1, p0 + 12, false})) return;
   run_past_deadlines(bench, part.name, part.opened, fill);
 
-  // Take a far packet of five units as 2, 3 or 5 records. Its third unit lies exactly 2^63 after P0+10 and its
-  // last two precede P0+10, and the specification does not say whether such units count as emitted.
   std::vector<ExpectedRecord> expected;
   add_messages(expected, p0, 10, first);
   add_messages(expected, p0 + 10, 2, fill);
   expected.push_back({PFH_KIND_GAP, p0 + 12, PFH_SOURCE_NONE, 0, far - (p0 + 12)});
-  uint64_t run = far_units;
-  if (far_units > 2) {
-    size_t seen = 0;
-    for (auto &record : bench.records) seen += record.epoch == part.epoch && record.feed() == kFeed;
-    run = seen > expected.size() ? seen - expected.size() : 0;
-    printf("  %s: %" PRIu64 " records after the gap record's place\n", part.name.c_str(), run);
-    if (run != 2 && run != 3 && run != 5) {
-      bench.fail(part.name + ": " + std::to_string(run) + " records after the gap record's place, expected 2, 3 or 5");
-      run = std::min<uint64_t>(std::max<uint64_t>(run, 2), 5);
-    }
-  }
-  add_messages(expected, far, run, ahead);
+  add_messages(expected, far, 1, ahead);
   expect_epoch_records(bench, part.epoch, expected, part.name);
-  expect_state(bench, part.name + ": after the abandon deadline", 0, far + run, true);
+  expect_state(bench, part.name + ": after the abandon deadline", 0, far + 1, true);
 
   // Both packets hold useful units, so neither is a duplicate
   expect_requests(bench, part.epoch, {{p0 + 12, far - (p0 + 12)}}, part.name);
   expect_counters(bench, part.name, copy_counters(1));
+}
+
+std::string hex64(uint64_t value) {
+  char text[24];
+  snprintf(text, sizeof text, "%" PRIx64, value);
+  return text;
+}
+
+// Units from this one on precede P0+10, and so count as emitted while P is P0+10
+uint64_t middle_unit(uint64_t p0) { return p0 + 10 + (1ull << 63); }
+
+// Compare the whole STATE word, as the parts expect no flush and no other bit
+void expect_state_word(Bench &bench, const std::string &step, uint32_t expected) {
+  uint32_t state = bench.read(PFH_REG_STATE(kFeed));
+  printf("  %s: STATE 0x%x\n", step.c_str(), state);
+  if (state != expected) {
+    char text[64];
+    snprintf(text, sizeof text, ": STATE 0x%x, expected 0x%x", state, expected);
+    bench.fail(step + text);
+  }
+}
+
+// Duplicates and late copies of both lines and of the feed, and the gap records counted
+std::vector<ExpectedCounter> half_counters(uint64_t line0, uint64_t line1, uint64_t gaps) {
+  return {{"line 0 duplicates", PFH_REG_SRC_CNT_LO(0, PFH_CNT_DUPLICATES), line0},
+          {"line 1 duplicates", PFH_REG_SRC_CNT_LO(1, PFH_CNT_DUPLICATES), line1},
+          {"feed duplicates", PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_DUPLICATES), line0 + line1},
+          {"line 0 late", PFH_REG_SRC_CNT_LO(0, PFH_CNT_LATE), 0},
+          {"line 1 late", PFH_REG_SRC_CNT_LO(1, PFH_CNT_LATE), 0},
+          {"feed late", PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_LATE), 0},
+          {"feed gaps", PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_GAPS), gaps}};
+}
+
+// Check that the request of the gap from a unit left after its hold deadline and before its abandon deadline,
+// and its gap record after the abandon deadline, both counted from the header of the packet that opened it
+void expect_deadlines(Bench &bench, const SpanPart &part, uint64_t opened, uint64_t first) {
+  const RecoveryRequest *request = nullptr;
+  for (auto &sent : bench.log.requests)
+    if (sent.epoch == part.epoch && sent.first == first) request = &sent;
+  const Record *gap = nullptr;
+  for (auto &record : bench.records)
+    if (record.epoch == part.epoch && record.feed() == kFeed && record.kind() == PFH_KIND_GAP &&
+        record.field64(PFH_REC_BODY) == first)
+      gap = &record;
+  if (!request || !gap) {
+    bench.fail(part.name + ": no request or no gap record of the gap from 0x" + hex64(first));
+    return;
+  }
+  printf("  %s: gap from 0x%" PRIx64 " requested %" PRIu64 " cycles and recorded %" PRIu64
+         " cycles after the header that opened it\n", part.name.c_str(), first, request->cycle - opened,
+         gap->accept_cycle - opened);
+  if (request->cycle < opened + kBoundaryHold || request->cycle >= opened + kBoundaryAbandon)
+    bench.fail(part.name + ": the request of the gap from 0x" + hex64(first) + " did not leave at its hold deadline");
+  if (gap->accept_cycle < opened + kBoundaryAbandon)
+    bench.fail(part.name + ": the gap record from 0x" + hex64(first) + " left before its abandon deadline");
+}
+
+// Line A's five units from F = P0+10 + 2^63 - 2 reach past the middle. F and F+1 are stored behind a gap
+// from P0+10, line B's copy right after it is a duplicate, and line B's copy once P has passed F+1 gives
+// F+2 to F+4
+void run_half_distance(Bench &bench, bool first_part) {
+  SpanPart part{"half_distance"};
+  if (!start_span_part(bench, part, first_part)) return;
+  const FeedFormat &format = *find_format(bench.case_formats.at(kFeed));
+  uint64_t p0 = part.p0;
+  uint64_t far = middle_unit(p0) - 2;
+  printf("  P0 0x%" PRIx64 ", five units from F 0x%" PRIx64 ", middle 0x%" PRIx64 "\n", p0, far, far + 2);
+
+  // Store F and F+1 behind one gap from P0+10
+  LineFrame first, ahead, copy, later;
+  if (!send_span(bench, part, 0, 0, 10, first, {0, p0 + 10, true})) return;
+  if (!send_span(bench, part, 0, far - p0, 5, ahead, {1, p0 + 10, false})) return;
+  expect_state_word(bench, part.name + ": after line A's far packet", 0x100);
+  part.opened = header_cycle(ahead, format);
+
+  // Drop line B's copy, as F and F+1 are held and F+2 to F+4 precede P0+10 in no gap
+  if (!send_span(bench, part, 1, far - p0, 5, copy, {1, p0 + 10, false})) return;
+  expect_counters(bench, part.name + ": after line B's first copy", half_counters(0, 1, 0));
+  run_past_deadlines(bench, part.name, part.opened, copy);
+  expect_state(bench, part.name + ": after the abandon deadline", 0, far + 2, true);
+
+  // Emit F+2 to F+4 from line B's later copy, as they now follow P
+  if (!send_span(bench, part, 1, far - p0, 5, later, {0, far + 5, true})) return;
+  bench.drain(kQuietCycles, kTrialLimit);
+
+  std::vector<ExpectedRecord> expected;
+  add_messages(expected, p0, 10, first);
+  expected.push_back({PFH_KIND_GAP, p0 + 10, PFH_SOURCE_NONE, 0, far - (p0 + 10)});
+  add_messages(expected, far, 2, ahead);
+  add_messages(expected, far + 2, 3, later);
+  expect_epoch_records(bench, part.epoch, expected, part.name);
+  expect_requests(bench, part.epoch, {{p0 + 10, far - (p0 + 10)}}, part.name);
+  expect_deadlines(bench, part, part.opened, p0 + 10);
+
+  // Line A's packet and line B's later copy hold useful units and are not duplicates
+  expect_counters(bench, part.name, half_counters(0, 1, 1));
+}
+
+// Line A's four units from P0+10 + 2^63 - 1 hold one useful unit, stored behind a gap of 2^63 - 1 units
+void run_half_one(Bench &bench, bool first_part) {
+  SpanPart part{"half_one"};
+  if (!start_span_part(bench, part, first_part)) return;
+  const FeedFormat &format = *find_format(bench.case_formats.at(kFeed));
+  uint64_t p0 = part.p0;
+  uint64_t far = middle_unit(p0) - 1;
+  printf("  P0 0x%" PRIx64 ", four units from 0x%" PRIx64 "\n", p0, far);
+
+  LineFrame first, ahead;
+  if (!send_span(bench, part, 0, 0, 10, first, {0, p0 + 10, true})) return;
+  if (!send_span(bench, part, 0, far - p0, 4, ahead, {1, p0 + 10, false})) return;
+  expect_state_word(bench, part.name + ": after the far packet", 0x100);
+  part.opened = header_cycle(ahead, format);
+  run_past_deadlines(bench, part.name, part.opened, ahead);
+  expect_state(bench, part.name + ": after the abandon deadline", 0, far + 1, true);
+
+  std::vector<ExpectedRecord> expected;
+  add_messages(expected, p0, 10, first);
+  expected.push_back({PFH_KIND_GAP, p0 + 10, PFH_SOURCE_NONE, 0, far - (p0 + 10)});
+  add_messages(expected, far, 1, ahead);
+  expect_epoch_records(bench, part.epoch, expected, part.name);
+  expect_requests(bench, part.epoch, {{p0 + 10, far - (p0 + 10)}}, part.name);
+  expect_deadlines(bench, part, part.opened, p0 + 10);
+  expect_counters(bench, part.name, half_counters(0, 0, 1));
+}
+
+// Line A's packets from the middle and five units after it hold no useful unit, with no gap open. The feed
+// then goes on in order from P0+10.
+void run_half_far(Bench &bench, bool first_part) {
+  SpanPart part{"half_far"};
+  if (!start_span_part(bench, part, first_part)) return;
+  uint64_t p0 = part.p0;
+  uint64_t middle = middle_unit(p0);
+  printf("  P0 0x%" PRIx64 ", far packets at 0x%" PRIx64 " and 0x%" PRIx64 "\n", p0, middle, middle + 5);
+
+  LineFrame first, exact, beyond, next;
+  if (!send_span(bench, part, 0, 0, 10, first, {0, p0 + 10, true})) return;
+  if (!send_span(bench, part, 0, middle - p0, 5, exact, {0, p0 + 10, true})) return;
+  expect_state_word(bench, part.name + ": after the packet at the middle", 0x1);
+  expect_counters(bench, part.name + ": after the packet at the middle", half_counters(1, 0, 0));
+  if (!send_span(bench, part, 0, middle + 5 - p0, 5, beyond, {0, p0 + 10, true})) return;
+  expect_state_word(bench, part.name + ": after the packet past the middle", 0x1);
+  if (!send_span(bench, part, 0, 10, 5, next, {0, p0 + 15, true})) return;
+  bench.drain(kQuietCycles, kTrialLimit);
+
+  std::vector<ExpectedRecord> expected;
+  add_messages(expected, p0, 10, first);
+  add_messages(expected, p0 + 10, 5, next);
+  expect_epoch_records(bench, part.epoch, expected, part.name);
+  expect_requests(bench, part.epoch, {}, part.name);
+  expect_counters(bench, part.name, half_counters(2, 0, 0));
+}
+
+// With a gap open from P0+10 to P0+19 and P0+20 to P0+29 held, the same far packets hold no useful unit,
+// although both follow P0+29. A packet from the middle less three then gives a run of three units.
+void run_half_gap(Bench &bench, bool first_part) {
+  SpanPart part{"half_gap"};
+  if (!start_span_part(bench, part, first_part)) return;
+  const FeedFormat &format = *find_format(bench.case_formats.at(kFeed));
+  uint64_t p0 = part.p0;
+  uint64_t middle = middle_unit(p0);
+  uint64_t across = middle - 3;
+  printf("  P0 0x%" PRIx64 ", far packets at 0x%" PRIx64 " and 0x%" PRIx64 ", a packet across at 0x%" PRIx64 "\n",
+         p0, middle, middle + 5, across);
+
+  // Open the gap and hold P0+20 to P0+29
+  LineFrame first, behind, exact, beyond, straddle;
+  if (!send_span(bench, part, 0, 0, 10, first, {0, p0 + 10, true})) return;
+  if (!send_span(bench, part, 0, 20, 10, behind, {1, p0 + 10, false})) return;
+  uint64_t opened = header_cycle(behind, format);
+
+  // Drop both far packets as duplicates, the distance being taken from P
+  if (!send_span(bench, part, 0, middle - p0, 5, exact, {1, p0 + 10, false})) return;
+  if (!send_span(bench, part, 0, middle + 5 - p0, 5, beyond, {1, p0 + 10, false})) return;
+  expect_state_word(bench, part.name + ": after the far packets", 0x100);
+  expect_counters(bench, part.name + ": after the far packets", half_counters(2, 0, 0));
+
+  // Store the three units of the last packet before the middle behind a second gap from P0+30
+  if (!send_span(bench, part, 0, across - p0, 5, straddle, {2, p0 + 10, false})) return;
+  expect_state_word(bench, part.name + ": after the packet across the middle", 0x200);
+  uint64_t second = header_cycle(straddle, format);
+  run_past_deadlines(bench, part.name, opened, straddle);
+  uint64_t past = second + kBoundaryAbandon + 2000;
+  if (bench.cycle() < past) bench.run(past - bench.cycle());
+  bench.drain(2000, 100000);
+  expect_state(bench, part.name + ": after the abandon deadlines", 0, middle, true);
+
+  std::vector<ExpectedRecord> expected;
+  add_messages(expected, p0, 10, first);
+  expected.push_back({PFH_KIND_GAP, p0 + 10, PFH_SOURCE_NONE, 0, 10});
+  add_messages(expected, p0 + 20, 10, behind);
+  expected.push_back({PFH_KIND_GAP, p0 + 30, PFH_SOURCE_NONE, 0, across - (p0 + 30)});
+  add_messages(expected, across, 3, straddle);
+  expect_epoch_records(bench, part.epoch, expected, part.name);
+  expect_requests(bench, part.epoch, {{p0 + 10, 10}, {p0 + 30, across - (p0 + 30)}}, part.name);
+  expect_deadlines(bench, part, opened, p0 + 10);
+  expect_deadlines(bench, part, second, p0 + 30);
+  expect_counters(bench, part.name, half_counters(2, 0, 2));
 }
 
 }  // namespace
@@ -925,7 +1107,7 @@ void test_seq32_boundary(Bench &bench) {
 // the coverage check of the last epoch cannot tell from a unit behind it.
 void test_seq64_span(Bench &bench) {
   run_trimmed_start(bench, true);
-  run_half_distance(bench, "half_exact", 1, false);
+  run_half_exact(bench, false);
   run_long_gap(bench, false);
   final_checks(bench);
 }
@@ -933,7 +1115,27 @@ void test_seq64_span(Bench &bench) {
 // A far packet whose units lie on both sides of the point 2^63 units past P0+10, then trimmed_start for the
 // same reason as in seq64_span
 void test_seq64_half(Bench &bench) {
-  run_half_distance(bench, "half_distance", 5, true);
+  run_half_distance(bench, true);
+  run_trimmed_start(bench, false);
+  final_checks(bench);
+}
+
+// A far packet whose only useful unit lies 2^63 - 1 units past P0+10, then trimmed_start
+void test_seq64_half_one(Bench &bench) {
+  run_half_one(bench, true);
+  run_trimmed_start(bench, false);
+  final_checks(bench);
+}
+
+// Far packets from 2^63 units past P0+10 with no gap open
+void test_seq64_half_far(Bench &bench) {
+  run_half_far(bench, true);
+  final_checks(bench);
+}
+
+// Far packets from 2^63 units past P while a gap is open, then trimmed_start
+void test_seq64_half_gap(Bench &bench) {
+  run_half_gap(bench, true);
   run_trimmed_start(bench, false);
   final_checks(bench);
 }
@@ -950,6 +1152,9 @@ const std::vector<TestEntry> &header_tests() {
       {"seq32_boundary", test_seq32_boundary},
       {"seq64_span", test_seq64_span},
       {"seq64_half", test_seq64_half},
+      {"seq64_half_one", test_seq64_half_one},
+      {"seq64_half_far", test_seq64_half_far},
+      {"seq64_half_gap", test_seq64_half_gap},
   };
   return tests;
 }

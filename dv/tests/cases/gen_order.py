@@ -136,12 +136,18 @@ def span_case(out, build, seed, firsts):
     case.feed(0, "stopbit")
     trimmed, long_gap, half = firsts
     high = long_gap >> 32
+
+    # Units from P0+10 + 2^63 on precede P0+10
+    middle = 10 + (1 << 63)
     runs = {
         "trimmed_start": (trimmed, [(0, 10), (10, 7), (20, 10)], [(14, 6)]),
         "long_gap": (long_gap, [(0, 10), (((high + 2) << 32) + 2 - long_gap, 5)],
                      [(((high + 1) << 32) - 4 - long_gap, 8)]),
-        "half_distance": (half, [(0, 10), (8 + (1 << 63), 5)], [(8, 4)]),
+        "half_distance": (half, [(0, 10), (middle - 2, 5)], [(middle - 2, 5), (middle - 2, 5)]),
         "half_exact": (half, [(0, 10), (8 + (1 << 63), 1)], [(8, 4)]),
+        "half_one": (half, [(0, 10), (middle - 1, 4)], []),
+        "half_far": (half, [(0, 10), (middle, 5), (middle + 5, 5), (10, 5)], []),
+        "half_gap": (half, [(0, 10), (20, 10), (middle, 5), (middle + 5, 5), (middle - 3, 5)], []),
     }
 
     def packet(unit, count):

@@ -177,8 +177,8 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 ## Known issues
 
 Four seeds of `loss_random` (3, 4, 10 and 15, all of the large build) and
-`seq64_half` in both builds are the only tests on the known-issue list of
-the top-level suite. Each row
+`seq64_half`, `seq64_half_one` and `seq64_half_gap` in both builds are the
+only tests on the known-issue list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -210,12 +210,16 @@ Faults and gaps that the `loss_random` seeds show:
 - In large seed 10 the block emits a unit in order where the model emits
   it with the out-of-order flag. The cause is not placed.
 
-Fault that `seq64_half` shows:
+Faults that `seq64_half`, `seq64_half_one` and `seq64_half_gap` show:
 
 - A packet whose first units lie just under 2^63 units ahead of the next
   expected unit, and whose last units lie past that distance, is dropped as
   a duplicate. Its first units are useful, so the block should store them
   behind a gap, as the reference model does.
+- While a gap is open, a packet from 2^63 units past the next expected unit
+  is stored behind a new gap, although its units precede that unit and lie
+  in no gap, so it should be a duplicate. The tracker's checker
+  `a_cut_top_emitted` then fails at the first gap's abandon deadline.
 
 Faults found by reasoning or by a test that still passes:
 

@@ -1639,9 +1639,10 @@ Requirements and review findings
    * - Units 2^63 or more past ``P`` count as emitted
      - ``seq64_half``, ``seq64_half_one``, ``seq64_half_far`` and
        ``seq64_half_gap``, with 64-bit sequences only. A 32-bit sequence is
-       extended to less than 2^31 units from ``P`` and a packet covers fewer
-       than 2^32 units, so no unit of a 32-bit feed reaches 2^63 units past
-       ``P``
+       extended to within 2^31 units of ``P``, ``FIRST_SEQ`` or the old
+       session's ``P``, and a packet covers fewer than 2^32 units, so no
+       unit of a 32-bit feed comes near 2^63 units past the unit it is
+       compared with
    * - Match table against tshark's decode, VLAN tags
      - Every traffic test except ``overload``, and ``match``
    * - IPv4 checksum and bad message counts

@@ -79,12 +79,13 @@ module pfh_output_chk #(
   assign live = accepted && feed_known && kind == KindMessage && !flags[FlagOutOfOrder];
   assign session = accepted && feed_known && kind == KindSession;
 
-  // Compare serially against the feed's last live record. The index orders
-  // records of one unit only under per-packet numbering, so under per-message
-  // numbering a repeated unit fails whatever its index.
-  assign delta = sequence_now - last_sequence[slot];
-  assign increases = !have[slot] ||
-      (delta != '0 && !delta[SeqW-1]) ||
+  // Compare serially against the feed's last live record, which precedes the
+  // new unit when bit 63 of their difference is set. A run can end 2^63 units
+  // past a unit emitted before a gap record, and that unit precedes it too.
+  // The index orders records of one unit only under per-packet numbering, so
+  // under per-message numbering a repeated unit fails whatever its index.
+  assign delta = last_sequence[slot] - sequence_now;
+  assign increases = !have[slot] || delta[SeqW-1] ||
       (per_packet[slot] && delta == '0 && index > last_index[slot]);
 
   // Capture register writes from the slave ports

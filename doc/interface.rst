@@ -714,7 +714,8 @@ Only one session change can be pending. A packet of a third session
 during it is dropped as late.
 
 While the change is pending, a packet of the new session is decided against
-the units of the new session in the same way as in a current session. A unit
+the units of the new session in the same way as in a current session, with
+the new session's first unit in place of ``P``. A unit
 is held from the decision that stores it, so a copy from the other line whose
 units are all held already, or lie before the new session's first unit, is
 dropped and counted as a duplicate at its own decision. It takes no store

@@ -176,9 +176,8 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-Four seeds of `loss_random` (3, 4, 10 and 15, all of the large build) and
-`seq64_half`, `seq64_half_one` and `seq64_half_gap` in both builds are the
-only tests on the known-issue list of the top-level suite. Each row
+Four seeds of `loss_random` (3, 4, 10 and 15, all of the large build) are
+the only tests on the known-issue list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -209,17 +208,6 @@ Faults and gaps that the `loss_random` seeds show:
   pending session's gaps run. The cause is not placed further.
 - In large seed 10 the block emits a unit in order where the model emits
   it with the out-of-order flag. The cause is not placed.
-
-Faults that `seq64_half`, `seq64_half_one` and `seq64_half_gap` show:
-
-- A packet whose first units lie just under 2^63 units ahead of the next
-  expected unit, and whose last units lie past that distance, is dropped as
-  a duplicate. Its first units are useful, so the block should store them
-  behind a gap, as the reference model does.
-- While a gap is open, a packet from 2^63 units past the next expected unit
-  is stored behind a new gap, although its units precede that unit and lie
-  in no gap, so it should be a duplicate. The tracker's checker
-  `a_cut_top_emitted` then fails at the first gap's abandon deadline.
 
 Faults found by reasoning or by a test that still passes:
 
@@ -365,6 +353,15 @@ Faults found by reasoning or by a test that still passes:
   is checked, together with `a_line_lag`, which asserts that no line head
   is shown more than the 12 cycles after its stamp for which a recovered
   head is held back.
+- The tracker keeps the end of the newest drain in order (`drain_top`) and
+  compares it serially with the flight window. It moves with every drain,
+  but not with in-order packets emitted in cut-through, so after 2^63 units
+  emitted in direct mode with no drain between them it would read as ahead
+  of the window. The checker `a_drain_top_emitted` would then fail, and
+  fills would be stored as if a drain were under way. No test reaches it,
+  because it needs 2^63 units of in-order traffic. The end
+  of the newest cut-through packet follows the window instead whenever no
+  such packet is in flight.
 - The model comparison fails on a record that the model expects and the
   block never emits only in the last epoch of a test. In an earlier epoch,
   one that a reset ends, such records are noted as in flight at the reset

@@ -1524,8 +1524,8 @@ struct Model::Impl {
     for (const auto& range : useful) fs.pending_units[range.first] = range.second;
   }
 
-  // Units of a packet that lie at or past the new session's start and that
-  // no stored packet of the pending session holds yet
+  // Units of a packet that lie less than 2^63 past the new session's start,
+  // not before it, and that no stored packet of the pending session holds yet
   std::vector<std::pair<uint64_t, uint64_t>> unheld_new_units(const FeedState& fs,
                                                                const Packet& packet) const {
     std::vector<std::pair<uint64_t, uint64_t>> ranges;

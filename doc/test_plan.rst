@@ -1255,6 +1255,16 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        P0+29, a gap record for P0+30 to M-4 and M-3 to M-1, each gap
        requested once in that order, with two duplicates and two gap records
        counted. The first part of ``seq64_span`` follows after a reset
+   * - ``seq64_half_moved``
+     - As ``seq64_half``, but line B sends P0+8 to P0+11 before its copy of
+       the five far units, so P0+10 and P0+11 are emitted from line B and
+       ``P`` moves to P0+12. Line B's copy must then be stored with the run
+       F+2 and F+3, which follow P0+12, while F+4 lies 2^63 units past it
+       and is dropped, so no duplicate is counted and ``STATE`` reads 0x100.
+       After the deadlines the records must be P0 to P0+11, a gap record for
+       P0+12 to F-1, F and F+1 from line A and F+2 and F+3 from line B, with
+       ``NEXT_SEQ`` at F+4 and one request naming the gap. The first part of
+       ``seq64_span`` follows after a reset
    * - ``abandon_after_request``
      - The bin64 pair case of 40 packets on feeds 0 and 1 (feed 0 in the
        small build), under the stall policy with a hold of 2,500 and an
@@ -1637,8 +1647,9 @@ Requirements and review findings
        across a 2^32 boundary, ``seq64_span`` and ``seq64_half`` for packets and
        gap ends across boundaries and 2^63 units apart
    * - Units 2^63 or more past ``P`` count as emitted
-     - ``seq64_half``, ``seq64_half_one``, ``seq64_half_far`` and
-       ``seq64_half_gap``, with 64-bit sequences only. A 32-bit sequence is
+     - ``seq64_half``, ``seq64_half_one``, ``seq64_half_far``,
+       ``seq64_half_gap`` and ``seq64_half_moved``, with 64-bit sequences
+       only. A 32-bit sequence is
        extended to within 2^31 units of ``P``, ``FIRST_SEQ`` or the old
        session's ``P``, and a packet covers fewer than 2^32 units, so no
        unit of a 32-bit feed comes near 2^63 units past the unit it is

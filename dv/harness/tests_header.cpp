@@ -1074,6 +1074,43 @@ void run_half_gap(Bench &bench, bool first_part) {
   expect_counters(bench, part.name, half_counters(2, 0, 2));
 }
 
+
+// As half_distance, but line B fills P0+10 and P0+11 first, so P moves to P0+12 and the middle to F+4. Line
+// B's copy of the five units from F then gives the run F+2 and F+3.
+void run_half_moved(Bench &bench, bool first_part) {
+  SpanPart part{"half_moved"};
+  if (!start_span_part(bench, part, first_part)) return;
+  const FeedFormat &format = *find_format(bench.case_formats.at(kFeed));
+  uint64_t p0 = part.p0;
+  uint64_t far = middle_unit(p0) - 2;
+  printf("  P0 0x%" PRIx64 ", five units from F 0x%" PRIx64 "\n", p0, far);
+
+  // Store F and F+1 behind one gap from P0+10, then emit P0+10 and P0+11 from line B
+  LineFrame first, ahead, fill, copy;
+  if (!send_span(bench, part, 0, 0, 10, first, {0, p0 + 10, true})) return;
+  if (!send_span(bench, part, 0, far - p0, 5, ahead, {1, p0 + 10, false})) return;
+  part.opened = header_cycle(ahead, format);
+  if (!send_span(bench, part, 1, 8, 4, fill, {1, p0 + 12, false})) return;
+
+  // Store F+2 and F+3, which now follow P, and drop F+4, which lies 2^63 units past it
+  if (!send_span(bench, part, 1, far - p0, 5, copy, {1, p0 + 12, false})) return;
+  expect_state_word(bench, part.name + ": after line B's copy of the far packet", 0x100);
+  expect_counters(bench, part.name + ": after line B's copy of the far packet", half_counters(0, 0, 0));
+  run_past_deadlines(bench, part.name, part.opened, copy);
+  expect_state(bench, part.name + ": after the abandon deadline", 0, far + 4, true);
+
+  std::vector<ExpectedRecord> expected;
+  add_messages(expected, p0, 10, first);
+  add_messages(expected, p0 + 10, 2, fill);
+  expected.push_back({PFH_KIND_GAP, p0 + 12, PFH_SOURCE_NONE, 0, far - (p0 + 12)});
+  add_messages(expected, far, 2, ahead);
+  add_messages(expected, far + 2, 2, copy);
+  expect_epoch_records(bench, part.epoch, expected, part.name);
+  expect_requests(bench, part.epoch, {{p0 + 12, far - (p0 + 12)}}, part.name);
+  expect_deadlines(bench, part, part.opened, p0 + 12);
+  expect_counters(bench, part.name, half_counters(0, 0, 1));
+}
+
 }  // namespace
 
 // A packet 2^32 + 12 units ahead shares its low word with a unit of the open gap
@@ -1140,6 +1177,13 @@ void test_seq64_half_gap(Bench &bench) {
   final_checks(bench);
 }
 
+// The far packet of seq64_half with P moved on by a fill before the other line's copy, then trimmed_start
+void test_seq64_half_moved(Bench &bench) {
+  run_half_moved(bench, true);
+  run_trimmed_start(bench, false);
+  final_checks(bench);
+}
+
 const std::vector<TestEntry> &header_tests() {
   static const std::vector<TestEntry> tests = {
       {"pause_first", test_pause_first},
@@ -1155,6 +1199,7 @@ const std::vector<TestEntry> &header_tests() {
       {"seq64_half_one", test_seq64_half_one},
       {"seq64_half_far", test_seq64_half_far},
       {"seq64_half_gap", test_seq64_half_gap},
+      {"seq64_half_moved", test_seq64_half_moved},
   };
   return tests;
 }

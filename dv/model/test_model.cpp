@@ -1177,6 +1177,37 @@ void test_half_range_far(bool gap_open) {
   check_copies(model, 2, 0, name + ": at the end");
 }
 
+// A fill moves P on before the other line's copy of a packet across P + 2^63, which then gives two more units
+void test_half_range_moved() {
+  const std::string name = "run up to P + 2^63 after P moved";
+  std::printf("%s\n", name.c_str());
+  const uint64_t p0 = 0x300000100ull;
+  const uint64_t far = p0 + 8 + kHalfRange;
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 3000, 6000);
+
+  send(model, 0, p0, 10, 1000);
+  send(model, 0, far, 5, 1300);
+  send(model, 1, p0 + 8, 4, 1600);
+  send(model, 1, far, 5, 1900);
+  model.advance_to(2300);
+  check_value(model.open_gaps(0), 1, name + ": one gap from P0+12");
+  check(model.next_sequence(0) == p0 + 12, name + ": P at P0+12");
+  check_copies(model, 0, 0, name + ": before the deadlines");
+
+  uint64_t decided = last_beat(far, 5, 1300);
+  model.advance_to(decided + 8000);
+  std::vector<pfh::Record> expected;
+  add_expected(expected, 0, p0, 0, 10, 1000);
+  add_expected(expected, 1, p0 + 8, 2, 2, 1600);
+  expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_ABANDON, p0 + 12, far - (p0 + 12)));
+  add_expected(expected, 0, far, 0, 2, 1300);
+  add_expected(expected, 1, far, 2, 2, 1900);
+  expect_records(model, expected, name + ": records");
+  check(model.next_sequence(0) == far + 4, name + ": P at F+4");
+  check_copies(model, 0, 0, name + ": at the end");
+}
+
 // A copy of a pending session whose units are held or lie 2^63 or more past its first unit is a duplicate
 void test_half_range_pending() {
   const std::string name = "pending session units from its start + 2^63";
@@ -3473,6 +3504,7 @@ int main() {
   test_half_range_one();
   test_half_range_far(false);
   test_half_range_far(true);
+  test_half_range_moved();
   test_half_range_pending();
   test_boundary_fill();
   test_boundary_abandon();

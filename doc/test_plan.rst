@@ -1265,6 +1265,18 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        P0+12 to F-1, F and F+1 from line A and F+2 and F+3 from line B, with
        ``NEXT_SEQ`` at F+4 and one request naming the gap. The first part of
        ``seq64_span`` follows after a reset
+   * - ``seq64_half_publish``
+     - ``seq64_half`` under the publish-through policy, with line B's first
+       packet P0+10 to P0+14 instead of the early copy. At the hold deadline
+       the gap from P0+10 is requested (2^63 - 2 units) and published with
+       a gap record of cause hold expiry, F and F+1 drain and ``NEXT_SEQ``
+       must read F+2, so the gap's start lies 2^63 units behind ``P``. Line
+       B's packet, sent before the abandon deadline, lies in the published
+       gap and must be emitted with the out-of-order flag. At the abandon
+       deadline an abandoned-gap record must name P0+15 to F-1, and line
+       B's copy of the far packet must then give F+2 to F+4 in order. No
+       duplicate or late copy may be counted, and two gap records must be.
+       The first part of ``seq64_span`` follows after a reset
    * - ``abandon_after_request``
      - The bin64 pair case of 40 packets on feeds 0 and 1 (feed 0 in the
        small build), under the stall policy with a hold of 2,500 and an
@@ -1648,8 +1660,8 @@ Requirements and review findings
        gap ends across boundaries and 2^63 units apart
    * - Units 2^63 or more past ``P`` count as emitted
      - ``seq64_half``, ``seq64_half_one``, ``seq64_half_far``,
-       ``seq64_half_gap`` and ``seq64_half_moved``, with 64-bit sequences
-       only. A 32-bit sequence is
+       ``seq64_half_gap``, ``seq64_half_moved`` and ``seq64_half_publish``,
+       with 64-bit sequences only. A 32-bit sequence is
        extended to within 2^31 units of ``P``, ``FIRST_SEQ`` or the old
        session's ``P``, and a packet covers fewer than 2^32 units, so no
        unit of a 32-bit feed comes near 2^63 units past the unit it is

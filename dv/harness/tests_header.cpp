@@ -364,6 +364,8 @@ struct ExpectedRecord {
   unsigned source = 0;
   uint64_t time = 0;
   uint64_t count = 0;  // gap records only
+  unsigned flags = 0;
+  unsigned cause = PFH_CAUSE_ABANDON;
 };
 
 // Compare one reset epoch's records of the feed with a list worked from the specification
@@ -384,9 +386,9 @@ void expect_epoch_records(Bench &bench, unsigned epoch, const std::vector<Expect
       const ExpectedRecord &want = expected[i];
       bool same = record.kind() == want.kind && record.sequence() == want.sequence;
       if (want.kind == PFH_KIND_MESSAGE)
-        same = same && record.source() == want.source && record.time() == want.time && record.flags() == 0;
+        same = same && record.source() == want.source && record.time() == want.time && record.flags() == want.flags;
       else
-        same = same && record.index() == PFH_CAUSE_ABANDON && record.source() == PFH_SOURCE_NONE &&
+        same = same && record.index() == want.cause && record.source() == PFH_SOURCE_NONE &&
                record.field64(24) == want.sequence && record.field64(32) == want.count;
       if (!same) problem = "got " + record.describe();
     }
@@ -408,9 +410,10 @@ void add_messages(std::vector<ExpectedRecord> &list, uint64_t first, uint64_t co
     list.push_back({PFH_KIND_MESSAGE, unit, frame.line, frame.tod});
 }
 
-// Configure the loaded case's feed under the stall policy, with no recovery answers and the lines at line rate
-bool stall_setup(Bench &bench, uint32_t hold, uint32_t abandon) {
-  if (!bench.standard_setup(0, hold, abandon)) return false;
+// Configure the loaded case's feed under the stall policy, or another given in FEED_CTRL bits, with no recovery
+// answers and the lines at line rate
+bool stall_setup(Bench &bench, uint32_t hold, uint32_t abandon, uint32_t policy = 0) {
+  if (!bench.standard_setup(policy, hold, abandon)) return false;
   bench.server.settings.enabled = false;
   MacSettings pacing;
   pacing.gbps = line_gbps(bench);
@@ -726,7 +729,7 @@ struct SpanPart {
 };
 
 // Reset, set FIRST_SEQ to the part's P0 and configure feed 0 under the stall policy
-bool start_span_part(Bench &bench, SpanPart &part, bool first_part) {
+bool start_span_part(Bench &bench, SpanPart &part, bool first_part, uint32_t policy = 0) {
   bench.reset();
   if (first_part && !bench.load_case("seq64_span")) return false;
   part.epoch = unsigned(bench.log.reset_low_cycles.size());
@@ -744,10 +747,10 @@ bool start_span_part(Bench &bench, SpanPart &part, bool first_part) {
 
   char text[160];
   snprintf(text, sizeof text, "%s: configuring feed 0 with FIRST_SEQ 0x%" PRIx64 ", HOLD 10,000, ABANDON 20,000 and "
-           "the stall policy", part.name.c_str(), part.p0);
+           "the %s policy", part.name.c_str(), part.p0, policy & PFH_FEED_CTRL_PUBLISH ? "publish-through" : "stall");
   bench.note(text);
   bench.case_params["first_seq"] = std::to_string(part.p0);
-  return stall_setup(bench, kBoundaryHold, kBoundaryAbandon);
+  return stall_setup(bench, kBoundaryHold, kBoundaryAbandon, policy);
 }
 
 // Send the part's next frame of a line alone, once it is checked to carry the step's units, and compare the
@@ -1111,6 +1114,62 @@ void run_half_moved(Bench &bench, bool first_part) {
   expect_counters(bench, part.name, half_counters(0, 0, 1));
 }
 
+
+// half_distance under publish-through. The hold deadline publishes the gap and P moves to F+2, so the gap's
+// start lies 2^63 units behind P. Line B's P0+10 to P0+14 lie in the gap and are emitted out of order, and
+// line B's copy of the far packet after the abandon deadline gives F+2 to F+4.
+void run_half_publish(Bench &bench, bool first_part) {
+  SpanPart part{"half_publish"};
+  if (!start_span_part(bench, part, first_part, PFH_FEED_CTRL_PUBLISH)) return;
+  const FeedFormat &format = *find_format(bench.case_formats.at(kFeed));
+  uint64_t p0 = part.p0;
+  uint64_t far = middle_unit(p0) - 2;
+  printf("  P0 0x%" PRIx64 ", five units from F 0x%" PRIx64 "\n", p0, far);
+
+  // Store F and F+1 behind one gap from P0+10, and run past the hold deadline
+  LineFrame first, ahead, fill, later;
+  if (!send_span(bench, part, 0, 0, 10, first, {0, p0 + 10, true})) return;
+  if (!send_span(bench, part, 0, far - p0, 5, ahead, {1, p0 + 10, false})) return;
+  part.opened = header_cycle(ahead, format);
+  uint64_t published = part.opened + kBoundaryHold + 1000;
+  if (bench.cycle() < published) bench.run(published - bench.cycle());
+  bench.drain(kQuietCycles, kTrialLimit);
+  uint64_t next = bench.read64(PFH_REG_NEXT_SEQ_LO(kFeed));
+  printf("  %s: after the hold deadline: NEXT_SEQ 0x%" PRIx64 "\n", part.name.c_str(), next);
+  if (next != far + 2) bench.fail(part.name + ": after the hold deadline: NEXT_SEQ 0x" + hex64(next) + ", expected F+2");
+
+  // Fill the head of the published gap from line B, ahead of the abandon deadline
+  size_t index = part.next_frame[1]++;
+  const auto &frames = bench.case_lines.at(1);
+  if (index >= frames.size() || !carries_units(format, frames[index], p0 + 10, 5))
+    bench.abort_test(part.name + ": the case has no frame of P0+10 to P0+14 on line B");
+  if (!send_alone(bench, 1, frames[index].bytes, fill)) {
+    bench.fail(part.name + ": line B's fill was not sent or the block did not go quiet");
+    return;
+  }
+  if (header_cycle(fill, format) + 128 > part.opened + kBoundaryAbandon)
+    bench.fail(part.name + ": the fill came too close to the abandon deadline for the case to hold");
+  uint64_t past = part.opened + kBoundaryAbandon + 2000;
+  if (bench.cycle() < past) bench.run(past - bench.cycle());
+  bench.drain(2000, 100000);
+
+  // Emit F+2 to F+4 from line B's copy, as they follow P
+  if (!send_span(bench, part, 1, far - p0, 5, later, {0, far + 5, true})) return;
+  bench.drain(kQuietCycles, kTrialLimit);
+
+  std::vector<ExpectedRecord> expected;
+  add_messages(expected, p0, 10, first);
+  expected.push_back({PFH_KIND_GAP, p0 + 10, PFH_SOURCE_NONE, 0, far - (p0 + 10), 0, PFH_CAUSE_HOLD_EXPIRY});
+  add_messages(expected, far, 2, ahead);
+  for (uint64_t unit = p0 + 10; unit < p0 + 15; ++unit)
+    expected.push_back({PFH_KIND_MESSAGE, unit, fill.line, fill.tod, 0, PFH_FLAG_OUT_OF_ORDER});
+  expected.push_back({PFH_KIND_ABANDON, p0 + 15, PFH_SOURCE_NONE, 0, far - (p0 + 15)});
+  add_messages(expected, far + 2, 3, later);
+  expect_epoch_records(bench, part.epoch, expected, part.name);
+  expect_requests(bench, part.epoch, {{p0 + 10, far - (p0 + 10)}}, part.name);
+  expect_counters(bench, part.name, half_counters(0, 0, 2));
+}
+
 }  // namespace
 
 // A packet 2^32 + 12 units ahead shares its low word with a unit of the open gap
@@ -1184,6 +1243,13 @@ void test_seq64_half_moved(Bench &bench) {
   final_checks(bench);
 }
 
+// seq64_half under publish-through, then trimmed_start
+void test_seq64_half_publish(Bench &bench) {
+  run_half_publish(bench, true);
+  run_trimmed_start(bench, false);
+  final_checks(bench);
+}
+
 const std::vector<TestEntry> &header_tests() {
   static const std::vector<TestEntry> tests = {
       {"pause_first", test_pause_first},
@@ -1200,6 +1266,7 @@ const std::vector<TestEntry> &header_tests() {
       {"seq64_half_far", test_seq64_half_far},
       {"seq64_half_gap", test_seq64_half_gap},
       {"seq64_half_moved", test_seq64_half_moved},
+      {"seq64_half_publish", test_seq64_half_publish},
   };
   return tests;
 }

@@ -177,9 +177,9 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 ## Known issues
 
 Four seeds of `loss_random` (3, 4, 10 and 15, all of the large build) and
-`seq64_half`, `seq64_half_one`, `seq64_half_gap` and `seq64_half_moved` in
-both builds are the only tests on the known-issue list of the top-level
-suite. Each row
+`seq64_half`, `seq64_half_one`, `seq64_half_gap`, `seq64_half_moved` and
+`seq64_half_publish` in both builds are the only tests on the known-issue
+list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -211,8 +211,7 @@ Faults and gaps that the `loss_random` seeds show:
 - In large seed 10 the block emits a unit in order where the model emits
   it with the out-of-order flag. The cause is not placed.
 
-Faults that `seq64_half`, `seq64_half_one`, `seq64_half_gap` and
-`seq64_half_moved` show:
+Faults that the `seq64_half` tests show:
 
 - A packet whose first units lie just under 2^63 units ahead of the next
   expected unit, and whose last units lie past that distance, is dropped as

@@ -1208,6 +1208,46 @@ void test_half_range_moved() {
   check_copies(model, 0, 0, name + ": at the end");
 }
 
+// Under publish-through P passes the published gap, whose start then lies 2^63 units behind P
+void test_half_range_publish() {
+  const std::string name = "published gap 2^63 behind P";
+  std::printf("%s\n", name.c_str());
+  const uint64_t p0 = 0x300000100ull;
+  const uint64_t p = p0 + 10;
+  const uint64_t far = p + kHalfRange - 2;
+  pfh::Model model(pfh::Build::small());
+  configure(model, PFH_FEED_CTRL_PUBLISH, 3000, 6000);
+
+  // Publish the gap at its hold deadline and drain F and F+1
+  send(model, 0, p0, 10, 1000);
+  send(model, 0, far, 5, 1300);
+  uint64_t decided = last_beat(far, 5, 1300);
+  model.advance_to(decided + 4000);
+  check(model.next_sequence(0) == far + 2, name + ": P at F+2");
+
+  // Fill the gap's head out of order, then give F+2 to F+4 from a copy after the abandon deadline
+  uint64_t fill = decided + 4200;
+  send(model, 1, p, 5, fill);
+  model.advance_to(decided + 7000);
+  uint64_t again = decided + 7200;
+  send(model, 1, far, 5, again);
+  model.advance_to(again + 1000);
+
+  std::vector<pfh::Record> expected;
+  add_expected(expected, 0, p0, 0, 10, 1000);
+  expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, p, far - p));
+  add_expected(expected, 0, far, 0, 2, 1300);
+  for (unsigned i = 0; i < 5; ++i) expected.push_back(expected_message(1, p + i, i, fill, PFH_FLAG_OUT_OF_ORDER));
+  expected.push_back(expected_inserted(PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, p + 5, far - (p + 5)));
+  add_expected(expected, 1, far, 2, 3, again);
+  expect_records(model, expected, name + ": records");
+  check(model.requests(0).size() == 1 && model.requests(0).front() == pfh::Request{0, 0, p, far - p},
+        name + ": one request for the gap");
+  check(model.next_sequence(0) == far + 5, name + ": P at F+5");
+  check_copies(model, 0, 0, name);
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 2, name + ": gap records counted");
+}
+
 // A copy of a pending session whose units are held or lie 2^63 or more past its first unit is a duplicate
 void test_half_range_pending() {
   const std::string name = "pending session units from its start + 2^63";
@@ -3505,6 +3545,7 @@ int main() {
   test_half_range_far(false);
   test_half_range_far(true);
   test_half_range_moved();
+  test_half_range_publish();
   test_half_range_pending();
   test_boundary_fill();
   test_boundary_abandon();

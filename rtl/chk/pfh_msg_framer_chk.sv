@@ -37,6 +37,10 @@ module pfh_msg_framer_chk
     input logic                        emit_msg,
     input logic                        emit_ins,
     input logic                        act_end,
+    input logic                        act_fault,
+    input logic                        end_load,
+    input logic                        frame_record,
+    input ticket_t                     output_ticket,
     input logic                        tail_record,
     input logic                        empty_unit,
     input logic                        discard,
@@ -56,6 +60,15 @@ module pfh_msg_framer_chk
   logic    [OPEN_W-1:0] open_packets;
   logic                 packet_start;
   logic                 end_fire;
+  logic                 any_start;
+  logic                 end_owed;
+  logic                 packet_ended;
+  logic                 fault_owed;
+  logic                 end_room;
+  logic                 short_waiting;
+  logic                 short_loaded;
+  ticket_t              short_ticket;
+  logic                 short_left;
 
   // Stream rules on every port
   a_in_stable :
@@ -162,6 +175,78 @@ module pfh_msg_framer_chk
   a_end_matches_packet :
   assert property (@(posedge clk) disable iff (!rst_n) open_packets <= OPEN_W'(3));
 
+  // Exactly one end report for each packet and fence, made before the next one starts
+  assign any_start = in_valid && in_ready && in_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_owed     <= 1'b0;
+      packet_ended <= 1'b0;
+    end else begin
+      if (any_start) begin
+        end_owed     <= packet_start;
+        packet_ended <= 1'b0;
+      end else if (end_load) begin
+        end_owed     <= 1'b0;
+        packet_ended <= 1'b1;
+      end
+    end
+  end
+
+  a_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n) end_load |-> end_owed);
+
+  a_end_before_next :
+  assert property (@(posedge clk) disable iff (!rst_n) any_start |-> !end_owed || end_load);
+
+  // A packet places no record after its end report
+  a_no_record_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n) packet_ended |-> !emit_msg && !emit_ins);
+
+  // A framing fault reports the end with its error record, or in the first cycle the end register
+  // is free
+  assign end_room = !end_valid || end_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault_owed <= 1'b0;
+    end else if (end_load) begin
+      fault_owed <= 1'b0;
+    end else if (act_fault) begin
+      fault_owed <= 1'b1;
+    end
+  end
+
+  a_fault_end :
+  assert property (@(posedge clk) disable iff (!rst_n) (act_fault || fault_owed) && end_room |-> end_load);
+
+  // A packet that ends on a fault or a frame error is taken by the tracker no later than the
+  // cycle its last record can be accepted at the output, which is the cycle after the record
+  // sequencer takes its ticket
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      short_waiting <= 1'b0;
+      short_loaded  <= 1'b0;
+      short_ticket  <= '0;
+    end else if (act_fault || (act_end && frame_record)) begin
+      short_waiting <= 1'b1;
+      short_loaded  <= end_load;
+      short_ticket  <= ticket;
+    end else begin
+      if (end_load) short_loaded <= 1'b1;
+      if (short_loaded && end_fire) begin
+        short_waiting <= 1'b0;
+        short_loaded  <= 1'b0;
+      end
+    end
+  end
+
+  assign short_left = ticket_t'(output_ticket - short_ticket - 1'b1) < ticket_t'(1 << (TICKET_W - 1));
+
+  a_short_end_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) short_waiting && short_left |->
+      short_loaded && end_fire);
+
   a_end_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       end_valid && !end_report.fence |-> end_report.next_idx >= end_report.first_idx
@@ -198,6 +283,10 @@ bind pfh_msg_framer pfh_msg_framer_chk #(
     .emit_msg        (emit_msg),
     .emit_ins        (emit_ins),
     .act_end         (act_end),
+    .act_fault       (act_fault),
+    .end_load        (end_load),
+    .frame_record    (frame_record),
+    .output_ticket   (flush.output_ticket),
     .tail_record     (tail_record),
     .empty_unit      (empty_unit),
     .discard         (discard),

@@ -80,6 +80,7 @@ module pfh_msg_framer
   logic        [   MSG_DW-1:0] place_next;
   logic        [   MSG_DW-1:0] msg_bytes;
   logic                        fault_seen;
+  logic                        end_sent;
   idx_t                        done_next_idx;
   logic                        tail_check;
   logic                        tail_armed;
@@ -115,6 +116,8 @@ module pfh_msg_framer
   logic                        act_complete;
   logic                        act_fault;
   logic                        act_end;
+  logic                        act_fault_end;
+  logic                        end_load;
   logic                        frame_record;
   logic                        tail_record;
   logic        [         15:0] fault_cause;
@@ -317,6 +320,7 @@ module pfh_msg_framer
     act_complete = 1'b0;
     act_fault = 1'b0;
     act_end = 1'b0;
+    act_fault_end = 1'b0;
     frame_record = 1'b0;
     tail_record = 1'b0;
     fault_cause = CAUSE_LEN_PAST_END;
@@ -329,6 +333,8 @@ module pfh_msg_framer
         act_insert  = ctx.insert && ins_free;
         act_fence   = ctx.fence && end_free;
         release_old = act_insert || act_fence;
+      end else if (end_sent) begin
+        release_old = 1'b1;
       end else if (discard) begin
         act_end     = old_last && end_free;
         release_old = !old_last || act_end;
@@ -346,6 +352,7 @@ module pfh_msg_framer
           end else if (head_valid && old_last) begin
             act_fault = ins_free;
           end
+          act_fault_end = act_fault && end_free;
           // Keep the beat until a pending fault is reported, so that a fault found before the
           // last beat is never overtaken by a frame error on that beat.
           release_old = !old_last && !walk_hold
@@ -353,6 +360,10 @@ module pfh_msg_framer
               && !(act_complete && second_valid && second_fault)
               && !(head_valid && head_fault && !act_fault && !fault_in_bad_beat);
         end
+      end else if (fault_seen) begin
+        // Keep the last beat until the fault's end is reported, so that the context still names
+        // this packet
+        release_old = !old_last || act_fault_end;
       end else begin
         // An empty unit has nothing to frame, so it gives no record for a frame error or for bytes
         // after its header
@@ -362,7 +373,14 @@ module pfh_msg_framer
         release_old  = !old_last || act_end;
       end
     end
+
+    // Report a fault's end as soon as the end register is free, whether or not a beat is waiting
+    if (fault_seen && !end_sent && (asm_state == ASM_DONE)) begin
+      act_fault_end = end_free;
+    end
   end
+
+  assign end_load = act_end || act_fault_end || act_fence;
 
   assign emit_msg = act_complete && asm_in_range && !head_oversize;
   assign emit_ins = act_insert || act_fault || (act_complete && asm_in_range && head_oversize)
@@ -422,7 +440,7 @@ module pfh_msg_framer
     end_next.seq          = ctx.seq;
     end_next.first_idx    = ctx.first_idx;
     end_next.last_idx     = ctx.last_idx;
-    end_next.frame_error  = old_error && !act_fence;
+    end_next.frame_error  = old_error && act_end;
     if (act_fence) begin
       end_next.next_idx = ctx.first_idx;
     end else if (discard) begin
@@ -484,6 +502,7 @@ module pfh_msg_framer
       asm_in_range  <= 1'b0;
       asm_start     <= '0;
       fault_seen    <= 1'b0;
+      end_sent      <= 1'b0;
       tail_armed    <= 1'b0;
       done_next_idx <= '0;
       seq_fresh     <= 1'b0;
@@ -493,7 +512,8 @@ module pfh_msg_framer
       bank_latched  <= 1'b0;
     end else begin
       // A disabled feed's fence is discarded, so stop waiting for it once the last packet is out
-      discard   <= discard_next && (feed_cfg.enable || packet_open || old_valid || new_valid);
+      discard <= (act_fault_end ? end_next.short_end : discard_next)
+          && (feed_cfg.enable || packet_open || old_valid || new_valid);
       seq_fresh <= load && in.first;
       if (emit_msg || emit_ins) begin
         ticket <= ticket + 1'b1;
@@ -502,7 +522,7 @@ module pfh_msg_framer
       if (emit_msg) begin
         bank_valid   <= 1'b1;
         bank_latched <= bank_now;
-      end else if (act_end) begin
+      end else if (act_end || act_fault_end) begin
         bank_valid <= 1'b0;
       end
 
@@ -521,6 +541,9 @@ module pfh_msg_framer
         fault_seen    <= 1'b1;
         done_next_idx <= give_back_idx;
       end
+      if (act_fault_end) begin
+        end_sent <= 1'b1;
+      end
 
       if (load && in.first) begin
         asm_state    <= start_empty ? ASM_DONE : ASM_RUN;
@@ -528,6 +551,7 @@ module pfh_msg_framer
         asm_in_range <= (in.meta.first_idx == '0);
         asm_start    <= POS_W'(feed_cfg.hdr_len);
         fault_seen   <= 1'b0;
+        end_sent     <= 1'b0;
         tail_armed   <= 1'b0;
         bank_valid   <= 1'b0;
       end
@@ -567,7 +591,7 @@ module pfh_msg_framer
       end else if (ins.ready) begin
         ins_valid_q <= 1'b0;
       end
-      if (act_end || act_fence) begin
+      if (end_load) begin
         end_valid_q <= 1'b1;
       end else if (end_rep.ready) begin
         end_valid_q <= 1'b0;
@@ -583,7 +607,7 @@ module pfh_msg_framer
     if (emit_ins) begin
       ins_meta_q <= ins_next;
     end
-    if (act_end || act_fence) begin
+    if (end_load) begin
       end_report_q <= end_next;
     end
   end

@@ -486,8 +486,8 @@ is under way from the step that queues held packets for emission (a store
 of an in-order packet or of such a fill, a gap that closes or is declared
 with a held run behind it, or the end of a session change) until the last
 packet queued by the newest such step has ended, and also while a fill of
-a published gap stored by this rule has not yet ended. A packet has ended
-by the cycle in which its last record is accepted at ``m_rec_tdata``, so a
+a published gap stored by this rule has not yet ended. A packet ends when
+the tracker takes its end report (see `End of an emitted packet`_), so a
 fill decided while the last records of a drain are still leaving can find
 the drain under way or not. During a drain such a fill is handled as
 follows:
@@ -544,13 +544,13 @@ deadline is sent at the deadline itself, whatever lies in front. An action
 that issues a gap record or moves ``P`` past a gap (every action but
 a recovery request under the stall policy) may in addition wait until every
 packet of the feed that was emitted before the deadline fell due has ended,
-and then acts within 64 cycles. A packet has ended by the cycle in which its
-last record is accepted at ``m_rec_tdata``. From the cycle the deadline
+and then acts within 64 cycles. From the cycle the deadline
 falls due until it acts, no packet of the feed is emitted and no packet
 whose units lie in one of the feed's gaps is decided, so the feed's records
 are the same as if the deadline had acted at once. Outside that wait, and
-unless it is deferred or waits for the last byte of a packet to be stored
-(its own or one whose header completed earlier), a decision follows the
+unless it is deferred, waits for the last byte of a packet to be stored
+(its own or one whose header completed earlier), or waits for the
+give-back of a packet of the feed that ended short, a decision follows the
 header completion of its packet by at most 64 cycles, so a test must keep
 every packet at least 128 cycles away from a deadline it wants to race.
 Under publish-through a hold deadline also sends its recovery request, so it
@@ -590,24 +590,41 @@ and a published gap gets an abandoned-gap record.
 End of an emitted packet
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every emitted or drained packet reports its end to the tracker. A packet
-that ends before its accepted run is complete (frame error, a framing error,
-or a count that disagrees with the lengths) gives the rest back:
+Every emitted or drained packet reports its end to the tracker once, and
+the packet ends when the tracker takes that report. A packet whose walk
+stops at a framing fault reports its end in the cycle its error record is
+placed. The rest of its bytes are then read and dropped without a record.
+Every other packet reports its end when its last byte is read, together
+with its frame error or count mismatch record if it has one.
+
+A packet that ends short has ended by the cycle in which its last record is
+accepted at ``m_rec_tdata``, and so has a packet whose accepted range
+reaches its last message. A packet whose accepted range ends before its last
+message can end later, once its last byte has been read, because a frame
+error on that byte would still add a record.
+
+A packet that ends before its accepted run is complete (frame error, a
+framing error, or a count that disagrees with the lengths) gives the rest
+back:
 
 1. Every packet already queued behind it for the same feed, emitted or
    drained, is discarded without records and gives its range back too.
    The tracker marks the end of the discarded stretch with one fence per
    short end, and the given-back reports of discarded packets add none.
+   From the short end until the tracker takes the give-back at that
+   fence, no packet of the feed is decided.
 2. ``P`` returns to the first unit given back.
 3. The given-back units are then treated like units that were never seen.
    A copy already waiting (deferred) or arriving later fills them in order,
    otherwise they form a gap of their own, in front of the oldest gap, with
-   fresh deadlines. These start when the tracker takes the give-back, up
-   to 8 cycles after the short packet's end for each block of the drained
-   packets discarded behind it. If the oldest gap was being filled, the
-   units join it instead and take its deadlines, so a gap whose fills keep
-   ending short reaches its abandon deadline no later than ``ABANDON``
-   cycles after it first opened. When that gap's hold deadline has already
+   fresh deadlines. These start when the tracker takes the give-back. That
+   happens once the rest of the short packet has been read, which lasts
+   until its last byte has arrived for an emitted packet and up to 8 cycles
+   a block for a drained one, and then up to 8 cycles for each block of
+   the drained packets discarded behind it. If the oldest gap was being
+   filled, the units join it instead and take its deadlines, so a gap whose
+   fills keep ending short reaches its abandon deadline no later than
+   ``ABANDON`` cycles after it first opened. When that gap's hold deadline has already
    passed, it acts at once on the joined gap, so the given-back units are
    requested.
 
@@ -840,11 +857,15 @@ unit after the range when everything was released. Under per-packet
 numbering the counts in these bodies are 0 or 1, because the packet is one
 unit.
 
-A framing fault found before the last beat keeps its own error record, and
-the frame error record follows it. A zero length is found as soon as its
-length field is read. A length past end and a count mismatch are found only
+A zero length is found as soon as its length field is read. It ends the
+packet with its own error record, so a frame-error flag on the last beat
+then adds no record. A length past end and a count mismatch count as found
 at the end of the payload, so under the frame-error flag they give no record
-of their own. A frame cut short at the filter is still framed against its
+of their own. This includes a message shorter than its own length field,
+which the walk meets earlier. A packet emitted without the out-of-order
+flag places that error record at its last beat, and a drained packet or an
+out-of-order emit, which cannot carry the frame-error flag, places it at
+once. A frame cut short at the filter is still framed against its
 UDP length, so a message that runs past the cut shows only in the frame
 error record.
 

@@ -12,7 +12,7 @@ interface pfh_flush_if;
 
   modport gap(output request_valid);
 
-  modport framer(output framer_busy, output framer_ticket);
+  modport framer(output framer_busy, output framer_ticket, input output_ticket);
 
   modport record_seq(output output_ticket);
 

@@ -95,7 +95,10 @@ module pfh_msg_framer
   logic                        head_fault;
   logic        [         15:0] head_cause;
   logic        [   BEAT_W-1:0] head_trigger;
-  logic                        fault_in_bad_beat;
+  logic                        late_fault;
+  logic                        may_frame_error;
+  logic                        fault_replaced;
+  logic                        fault_waits;
   logic        [    POS_W-1:0] head_end;
   logic        [MSG_LEN_W-1:0] head_len;
   logic                        head_oversize;
@@ -326,8 +329,19 @@ module pfh_msg_framer
     fault_cause = CAUSE_LEN_PAST_END;
     release_old = 1'b0;
     head_ends_here = head_valid && !head_fault && (head_end <= old_end);
-    fault_in_bad_beat = new_valid && new_last && new_error && (head_trigger == new_no);
+    // A length past end or a count mismatch counts as found at the end of the payload, so a frame
+    // error replaces it. A packet that can still carry one waits for its last beat.
+    late_fault = (head_cause != CAUSE_ZERO_LEN);
+    may_frame_error = !ctx.from_store && !ctx.flags[FLAG_OUT_OF_ORDER];
+    fault_replaced = new_valid && new_last && new_error && (late_fault || (head_trigger == new_no));
+    fault_waits = late_fault && may_frame_error && !(new_valid && new_last) && !old_last;
     second_ends_here = second_valid && !second_fault && (second_end <= old_end);
+
+    // Report a fault's end as soon as the end register is free, whether or not a beat is waiting
+    if (fault_seen && !end_sent && (asm_state == ASM_DONE)) begin
+      act_fault_end = end_free;
+    end
+
     if (old_valid) begin
       if (!ctx_data) begin
         act_insert  = ctx.insert && ins_free;
@@ -345,7 +359,7 @@ module pfh_msg_framer
           release_old  = act_end;
         end else begin
           if (head_valid && head_fault) begin
-            act_fault   = ins_free && !fault_in_bad_beat;
+            act_fault   = ins_free && !fault_replaced && !fault_waits;
             fault_cause = head_cause;
           end else if (head_ends_here) begin
             act_complete = !asm_in_range || (head_oversize ? ins_free : msg_free);
@@ -358,7 +372,7 @@ module pfh_msg_framer
           release_old = !old_last && !walk_hold
               && !(act_complete ? second_ends_here : head_ends_here)
               && !(act_complete && second_valid && second_fault)
-              && !(head_valid && head_fault && !act_fault && !fault_in_bad_beat);
+              && !(head_valid && head_fault && !act_fault && !fault_replaced && !fault_waits);
         end
       end else if (fault_seen) begin
         // Keep the last beat until the fault's end is reported, so that the context still names
@@ -372,11 +386,6 @@ module pfh_msg_framer
         act_end      = old_last && end_free && (!(frame_record || tail_record) || ins_free);
         release_old  = !old_last || act_end;
       end
-    end
-
-    // Report a fault's end as soon as the end register is free, whether or not a beat is waiting
-    if (fault_seen && !end_sent && (asm_state == ASM_DONE)) begin
-      act_fault_end = end_free;
     end
   end
 

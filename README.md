@@ -219,6 +219,20 @@ Fault that `seq64_half` shows:
 
 Faults found by reasoning or by a test that still passes:
 
+- A packet whose accepted range ends before its last message reports its
+  end only when its last byte is read, because a frame error on that byte
+  still adds a record. Its units stay in flight until then, so a deferred
+  copy, the drain behind a fill or a declaration can wait past the
+  departure of its last record, for as long as the rest of the packet takes
+  to arrive. No test measures this wait.
+- From a short end until the tracker takes the give-back, no packet of the
+  feed is decided. When an emitted packet stops at a framing fault in its
+  first message, this wait lasts until its last byte arrives, about 280
+  cycles for a 2,048-byte payload at 25 Gb/s, and the other line's FIFO
+  holds what arrives meanwhile. No test fills a line FIFO this way.
+- The pipeline protocol model ends a packet only after its last unit, so
+  the end that a framing fault reports before the rest of its packet has
+  been read is not model-checked.
 - A store decision that crosses `HIGH_WATER` during a drain, with an
   unpublished gap left, holds back every emit and store of the feed until
   its quota declaration acts, and the declaration waits for the feed's

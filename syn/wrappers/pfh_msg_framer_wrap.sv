@@ -39,7 +39,8 @@ module pfh_msg_framer_wrap
     output slot_t                         issue_slot,
     output logic                          issue_bank,
     output logic                          framer_busy,
-    output ticket_t                       framer_ticket
+    output ticket_t                       framer_ticket,
+    input  ticket_t                       output_ticket
 );
 
   pfh_path_if in ();
@@ -54,37 +55,38 @@ module pfh_msg_framer_wrap
   pfh_flush_if flush ();
 
   // Connect packet path
-  assign in.valid          = in_valid;
-  assign in.data           = in_data;
-  assign in.nbytes         = in_nbytes;
-  assign in.first          = in_first;
-  assign in.last           = in_last;
-  assign in.error          = in_error;
-  assign in.meta           = in_meta;
-  assign in_ready          = in.ready;
+  assign in.valid            = in_valid;
+  assign in.data             = in_data;
+  assign in.nbytes           = in_nbytes;
+  assign in.first            = in_first;
+  assign in.last             = in_last;
+  assign in.error            = in_error;
+  assign in.meta             = in_meta;
+  assign in_ready            = in.ready;
 
   // Connect framed outputs
-  assign msg_valid         = msg.valid;
-  assign msg.ready         = msg_ready;
-  assign msg_meta          = msg.meta;
-  assign msg_data          = msg.data;
-  assign ins_valid         = ins.valid;
-  assign ins.ready         = ins_ready;
-  assign ins_meta          = ins.meta;
-  assign end_valid         = end_rep.valid;
-  assign end_rep.ready     = end_ready;
-  assign end_report        = end_rep.report;
+  assign msg_valid           = msg.valid;
+  assign msg.ready           = msg_ready;
+  assign msg_meta            = msg.meta;
+  assign msg_data            = msg.data;
+  assign ins_valid           = ins.valid;
+  assign ins.ready           = ins_ready;
+  assign ins_meta            = ins.meta;
+  assign end_valid           = end_rep.valid;
+  assign end_rep.ready       = end_ready;
+  assign end_report          = end_rep.report;
 
   // Connect bank use
-  assign ucode.active_bank = active_bank;
-  assign pkt_busy          = bank_use.pkt_busy;
-  assign pkt_slot          = bank_use.pkt_slot;
-  assign pkt_bank          = bank_use.pkt_bank;
-  assign issue_valid       = bank_use.issue_valid;
-  assign issue_slot        = bank_use.issue_slot;
-  assign issue_bank        = bank_use.issue_bank;
-  assign framer_busy       = flush.framer_busy;
-  assign framer_ticket     = flush.framer_ticket;
+  assign ucode.active_bank   = active_bank;
+  assign pkt_busy            = bank_use.pkt_busy;
+  assign pkt_slot            = bank_use.pkt_slot;
+  assign pkt_bank            = bank_use.pkt_bank;
+  assign issue_valid         = bank_use.issue_valid;
+  assign issue_slot          = bank_use.issue_slot;
+  assign issue_bank          = bank_use.issue_bank;
+  assign framer_busy         = flush.framer_busy;
+  assign framer_ticket       = flush.framer_ticket;
+  assign flush.output_ticket = output_ticket;
 
   pfh_msg_framer u_framer (
       .clk     (clk),

@@ -990,6 +990,47 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        packets. The old session must end with frames 0 to 45 and one gap
        record for frame 20, followed by one session record and the new
        session's packets
+   * - ``short_end_behind``
+     - Feed 0 under the stall policy with a hold of 4,000 and an abandon
+       time of 9,000 cycles, ``FIRST_SEEN`` set and no recovery answers. A
+       20-byte header (session at 0, a 64-bit big-endian sequence at 4 and
+       the count at 12) carries ``bin64`` messages of 100 to 120 bytes under
+       per-message numbering. After A's first units, B's packet X of 12
+       units has a first message whose length field reads 1, shorter than
+       the field itself, and is stored behind a gap of two units. A's packet
+       Y is stored behind X, and B's fill of the gap drains both. X's only
+       record is its length past end error record giving back its 12 units.
+       A's packet Z completes its header 30 cycles after that record left,
+       and B then sends X, Y and Z again in three packets. Y must come from
+       B's copy, and Z, decided after X ended, from A with message indices 0
+       to 3
+   * - ``short_end_behind_late``
+     - ``short_end_behind`` with Z's header 70 cycles after the error record
+   * - ``short_end_long``
+     - ``short_end_behind`` with a 2,048-byte X and Z's header 20 cycles
+       after the error record
+   * - ``short_end_cut_same``
+     - A's packet S of 18 units (about 2,000 bytes) is emitted in cut-through
+       in direct mode, and its tenth message has a length field of 1. A's
+       next packet completes its header 30 cycles after S's error record
+       left, and B then sends S's given-back units and the next packet's
+       again. The next packet must supply its own records
+   * - ``short_end_cut_other``
+     - ``short_end_cut_same`` with the next packet on B and the later copies
+       on A. The error record leaves before S's last beat, so the next
+       packet is decided while S's last beats still arrive
+   * - ``short_end_cut_zero``
+     - ``short_end_cut_other`` with a tenth message of zero length
+   * - ``short_end_cut_error``
+     - ``short_end_cut_other`` with the frame-error flag on S's last beat.
+       The only error record must be the frame error record naming the nine
+       released units, and the next packet follows it
+   * - ``short_end_packet``
+     - ``short_end_behind`` under per-packet numbering with the ``bin64``
+       format, run twice. X breaks at its first message in the first round,
+       so it and Y are given back and Z must supply its own records. X
+       breaks at its sixth message in the second round, so its five messages,
+       Y and Z stand and B's later copies are duplicates
    * - ``table_give_back``
      - Publish-through with the ``le32`` format, a hold of 1,500 and an
        abandon time of 20,000 cycles, and no recovery answers. Both lines

@@ -527,6 +527,23 @@ struct Model::Impl {
       take_end(f);
       flush(f);
     }
+    take_early_end(f);
+  }
+
+  // A packet has ended by the departure of its last record, which can come
+  // before its last beat when a framing fault ends it early. The head packet
+  // is then framed at once, so that a packet decided after that departure
+  // is not queued behind it. Only a packet that gives units back is taken,
+  // because any other end leaves the same records at its last beat.
+  void take_early_end(unsigned f) {
+    FeedState& fs = feeds[f];
+    if (fs.out.empty() || !fs.out.front().is_packet || fs.out.front().ending) return;
+    const OutItem& item = fs.out.front();
+    if (!before(now(), item.ready) || item.packet->frame_error) return;
+    FrameResult dry = frame(f, item, true);
+    if (!dry.give_back || departed_count[f] < released_count[f] + dry.records) return;
+    resolve_head(f);
+    flush(f);
   }
 
   void clear_departures(unsigned f) {
@@ -1891,6 +1908,7 @@ struct Model::Impl {
   struct FrameResult {
     bool give_back = false;
     uint64_t back_from = 0;
+    unsigned records = 0;
   };
 
   Record message_header(unsigned f, const OutItem& item, unsigned kind) {
@@ -1950,6 +1968,7 @@ struct Model::Impl {
         record.set_body_word(1, before(back_from, end) ? end - back_from : 0);
       }
       if (!dry) insert_direct(f, record, departure);
+      ++result.records;
       if (gives_back && before(back_from, end)) {
         result.give_back = true;
         result.back_from = back_from;
@@ -1977,12 +1996,14 @@ struct Model::Impl {
         return result;
       }
       int64_t length = 0;
+      size_t field_span = 0;
       if (r.len_width() == PFH_LEN_FIXED) {
         length = r.len_adjust();
       } else {
         static const unsigned widths[] = {0, 1, 2, 4};
         unsigned width = widths[r.len_width()];
-        size_t field_end = position + r.len_offset() + width;
+        field_span = r.len_offset() + width;
+        size_t field_end = position + field_span;
         if (packet.frame_error && field_end > release_limit) {
           fault(PFH_CAUSE_FRAME_ERROR, unit);
           return result;
@@ -1996,6 +2017,12 @@ struct Model::Impl {
       }
       if (choice::kNonPositiveLengthIsZero ? length <= 0 : length == 0) {
         fault(PFH_CAUSE_ZERO_LEN, unit);
+        return result;
+      }
+
+      // A message shorter than its own length field is a length past end, which a frame error replaces
+      if (length < int64_t(field_span)) {
+        fault(packet.frame_error ? PFH_CAUSE_FRAME_ERROR : PFH_CAUSE_LEN_PAST_END, unit);
         return result;
       }
       if (packet.frame_error && position + size_t(length) > release_limit) {
@@ -2016,6 +2043,7 @@ struct Model::Impl {
           record.set_body_word(0, unit);
           record.set_body_word(1, 0);
           if (!dry) insert_direct(f, record, departure);
+          ++result.records;
           if (!per_packet || released == 0) ++released;
         }
         position += size_t(length);
@@ -2040,6 +2068,7 @@ struct Model::Impl {
           for (unsigned i = 0; i < PFH_REC_BODY_BYTES; ++i) record.bytes[PFH_REC_BODY + i] = outcome.body[i];
         }
         if (!dry) insert_direct(f, record, engine_use);
+        ++result.records;
         if (!per_packet || released == 0) ++released;
       }
       position += size_t(length);
@@ -2057,6 +2086,7 @@ struct Model::Impl {
       record.set_body_word(0, end);
       record.set_body_word(1, 0);
       if (!dry) insert_direct(f, record, departure);
+      ++result.records;
     }
     return result;
   }

@@ -300,6 +300,7 @@ void recover(pfh::Model& model, uint64_t sequence, unsigned count, uint64_t star
 
 struct Options {
   bool session = false;
+  uint32_t framing = 0;
   bool narrow_sequence = false;
   uint32_t quota = 0;
   uint32_t high_water = PFH_HIGH_WATER_RESET;
@@ -319,7 +320,8 @@ void configure(pfh::Model& model, uint32_t policy, uint32_t hold, uint32_t aband
     model.write_reg(PFH_REG_HDR_SEQ(0), PFH_HDR_FIELD(0, true, true, true));
   model.write_reg(PFH_REG_HDR_COUNT(0), PFH_HDR_FIELD(8, false, true, true));
   unsigned hdr_len = options.session ? 16 : 12;
-  model.write_reg(PFH_REG_FRAMING(0), PFH_FRAMING(hdr_len, 0, PFH_LEN_1BYTE, false, 0));
+  model.write_reg(PFH_REG_FRAMING(0),
+                  options.framing ? options.framing : PFH_FRAMING(hdr_len, 0, PFH_LEN_1BYTE, false, 0));
   model.write_reg(PFH_REG_MSG(0), PFH_MSG(2, 0));
   model.write_reg(PFH_REG_HOLD(0), hold);
   model.write_reg(PFH_REG_ABANDON(0), abandon);
@@ -877,6 +879,84 @@ void test_framing() {
   check_value(model.feed_counters(0)[PFH_CNT_PACKETS], 10, "malformed and heartbeat counted as packets");
   check_value(model.next_sequence(0), 209, "P unchanged by malformed and heartbeat");
   check(model.records(0).empty(), "no record from malformed or heartbeat");
+}
+
+// A message shorter than its own length field, with and without a frame error
+
+std::vector<uint8_t> far_length_message(uint32_t value, uint8_t length) {
+  std::vector<uint8_t> bytes = message(0x41, value);
+  bytes.push_back(length);
+  return bytes;
+}
+
+void test_short_length_field() {
+  std::printf("message shorter than its length field\n");
+  for (bool frame_error : {false, true}) {
+    std::string name = frame_error ? "short length field under a frame error" : "short length field";
+    pfh::Model model(pfh::Build::small());
+    Options options;
+    options.framing = PFH_FRAMING(12, 6, PFH_LEN_1BYTE, false, 0);
+    configure(model, 0, 100000, 200000, options);
+
+    // Message 301 says 5 bytes, short of the byte at offset 6 that holds its length
+    std::vector<uint8_t> bytes = frame(payload(300, {far_length_message(300, 7), far_length_message(301, 5),
+                                                     far_length_message(302, 7), far_length_message(303, 7),
+                                                     far_length_message(304, 7)}));
+    model.line_frame(0, bytes, beats(bytes.size(), 1000), frame_error, 0x1000 + 1000);
+    model.advance_to(2000);
+    pfh::Record fault = frame_error ? expected_error(0, PFH_CAUSE_FRAME_ERROR, 301, 1000, 300, 1)
+                                    : expected_error(0, PFH_CAUSE_LEN_PAST_END, 301, 1000, 301, 4);
+    if (frame_error) fault.set_flags(PFH_FLAG_FRAME_ERROR);
+    expect_records(model, {expected_message(0, 300, 0, 1000), fault}, name + ": records");
+    check_value(model.next_sequence(0), 301, name + ": P returns to the message");
+  }
+}
+
+// A cut-through packet whose records end at a framing fault before its last beat
+
+std::vector<uint8_t> far_length_frame(uint64_t first, unsigned count, int broken = -1) {
+  std::vector<std::vector<uint8_t>> list;
+  for (unsigned i = 0; i < count; ++i)
+    list.push_back(far_length_message(uint32_t(first + i), int(i) == broken ? 5 : 7));
+  return frame(payload(first, list));
+}
+
+void run_early_short_end(bool next_after) {
+  std::string name = std::string("early short end, next header ") + (next_after ? "after" : "before") +
+                     " the error record leaves";
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  Options options;
+  options.framing = PFH_FRAMING(12, 6, PFH_LEN_1BYTE, false, 0);
+  configure(model, 0, 1000, 5000, options);
+
+  // A's 100 to 119 breaks at 102, and its two messages and error record leave by cycle 1012, before its last beat
+  std::vector<uint8_t> broken = far_length_frame(100, 20, 2);
+  model.line_frame(0, broken, beats(broken.size(), 1000), false, 0x1000 + 1000);
+  uint64_t next_start = next_after ? 1010 : 1002;
+  std::vector<uint8_t> next = far_length_frame(120, 2);
+  model.line_frame(1, next, beats(next.size(), next_start), false, 0x1000 + next_start);
+  model.advance_to(1012);
+  for (unsigned k = 0; k < 3; ++k) model.record_left(0);
+
+  // A sends 102 to 121 again
+  std::vector<uint8_t> again = far_length_frame(102, 20);
+  model.line_frame(0, again, beats(again.size(), 1500), false, 0x1000 + 1500);
+  model.advance_to(3000);
+
+  std::vector<unsigned> sources;
+  for (const pfh::Record& record : model.records(0))
+    if (record.kind() == PFH_KIND_MESSAGE) sources.push_back(record.source());
+  std::vector<unsigned> expected(22, 0);
+  if (next_after) expected[20] = expected[21] = 1;
+  check(sources == expected, name + ": sources of units 100 to 121");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, name + ": no gap record");
+}
+
+void test_early_short_end() {
+  std::printf("early short end\n");
+  run_early_short_end(false);
+  run_early_short_end(true);
 }
 
 // Feed packets counter
@@ -3294,6 +3374,7 @@ int main() {
   test_stall_abandon_request();
   test_deadline_window();
   test_framing();
+  test_short_length_field();
   test_feed_packets();
   test_per_packet();
   test_wrap();
@@ -3334,6 +3415,7 @@ int main() {
   test_session_during_fill();
   test_redecision_window();
   test_late_short_end();
+  test_early_short_end();
   test_quota_after();
   test_early_end_in_block();
   test_fill_end();

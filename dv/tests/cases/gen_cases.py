@@ -803,6 +803,10 @@ def main():
     # Write the case of more fills stored behind a drain
     from gen_drain_more import write_cases as write_drain_more_cases
     write_drain_more_cases(args.out, args.seed + 90)
+
+    # Write the cases of short ends ahead of later packets
+    from gen_short_end import write_cases as write_short_end_cases
+    write_short_end_cases(args.out, args.seed + 100)
     return 0
 
 

@@ -1636,7 +1636,8 @@ Requirements and review findings
    * - First copy wins on either line, duplicates dropped
      - ``in_order``, ``duplicates``, ``same_cycle``, and ``pause_first``,
        ``pause_sweep``, ``pause_recovered`` and ``pause_trailer`` for lines
-       that pause after the header beat
+       that pause after the header beat, and the ``short_end`` tests for a
+       packet decided after a short packet's last record has left
    * - Trimming at message granularity
      - ``trim``
    * - 32-bit sequence wrap

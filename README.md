@@ -176,9 +176,10 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-Four seeds of `loss_random` (3, 4, 10 and 15, all of the large build) and
-`seq64_half` in both builds are the only tests on the known-issue list of
-the top-level suite. Each row
+Four seeds of `loss_random` (3, 4, 10 and 15, all of the large build),
+`seq64_half` in both builds and every `short_end` test but
+`short_end_cut_same` and the small build of `short_end_long` are the only
+tests on the known-issue list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -216,6 +217,24 @@ Fault that `seq64_half` shows:
   expected unit, and whose last units lie past that distance, is dropped as
   a duplicate. Its first units are useful, so the block should store them
   behind a gap, as the reference model does.
+
+Faults that the `short_end` tests show:
+
+- A packet that ends short through a framing fault found before its last
+  beat reports its end only once its last beat has been read, tens of
+  cycles after its error record has left. A packet of the feed decided in
+  between is queued behind it and discarded, so a later copy wins. This
+  holds for a stored packet at its drain (`short_end_behind`,
+  `short_end_behind_late`, `short_end_long` and `short_end_packet`) and
+  for a packet emitted in cut-through whose error record leaves before its
+  last beat (`short_end_cut_other` and `short_end_cut_zero`).
+  `short_end_cut_same` and the small build of `short_end_long` pass,
+  because there the next packet is decided after the end.
+- A message shorter than its own length field in a packet emitted in
+  cut-through gives a length past end record before the last beat, and a
+  frame error record follows it when the last beat carries the frame-error
+  flag (`short_end_cut_error`). The specification gives such a packet only
+  the frame error record.
 
 Faults found by reasoning or by a test that still passes:
 

@@ -176,10 +176,9 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-Four seeds of `loss_random` (3, 4, 10 and 15, all of the large build),
-`seq64_half` in both builds and every `short_end` test but
-`short_end_cut_same` and the small build of `short_end_long` are the only
-tests on the known-issue list of the top-level suite. Each row
+Four seeds of `loss_random` (3, 4, 10 and 15, all of the large build) and
+`seq64_half` in both builds are the only tests on the known-issue list of
+the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -218,24 +217,6 @@ Fault that `seq64_half` shows:
   a duplicate. Its first units are useful, so the block should store them
   behind a gap, as the reference model does.
 
-Faults that the `short_end` tests show:
-
-- A packet that ends short through a framing fault found before its last
-  beat reports its end only once its last beat has been read, tens of
-  cycles after its error record has left. A packet of the feed decided in
-  between is queued behind it and discarded, so a later copy wins. This
-  holds for a stored packet at its drain (`short_end_behind`,
-  `short_end_behind_late`, `short_end_long` and `short_end_packet`) and
-  for a packet emitted in cut-through whose error record leaves before its
-  last beat (`short_end_cut_other` and `short_end_cut_zero`).
-  `short_end_cut_same` and the small build of `short_end_long` pass,
-  because there the next packet is decided after the end.
-- A message shorter than its own length field in a packet emitted in
-  cut-through gives a length past end record before the last beat, and a
-  frame error record follows it when the last beat carries the frame-error
-  flag (`short_end_cut_error`). The specification gives such a packet only
-  the frame error record.
-
 Faults found by reasoning or by a test that still passes:
 
 - A packet whose accepted range ends before its last message reports its
@@ -244,6 +225,13 @@ Faults found by reasoning or by a test that still passes:
   copy, the drain behind a fill or a declaration can wait past the
   departure of its last record, for as long as the rest of the packet takes
   to arrive. No test measures this wait.
+- A packet emitted without the out-of-order flag that holds a message
+  shorter than its own length field places its error record, and ends, only
+  at its last beat, because a frame error there would replace that record.
+  A packet of the feed decided before then is queued behind it and
+  discarded, so the other line's first copy of its units loses to a later
+  copy, as the specification allows. `short_end_cut_other` runs this case
+  and checks the records against the model, not that the first copy wins.
 - From a short end until the tracker takes the give-back, no packet of the
   feed is decided. When an emitted packet stops at a framing fault in its
   first message, this wait lasts until its last byte arrives, about 280

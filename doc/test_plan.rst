@@ -1017,10 +1017,12 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        again. The next packet must supply its own records
    * - ``short_end_cut_other``
      - ``short_end_cut_same`` with the next packet on B and the later copies
-       on A. The error record leaves before S's last beat, so the next
-       packet is decided while S's last beats still arrive
+       on A. S's length past end record is placed at its last beat, because
+       a frame error there would replace it
    * - ``short_end_cut_zero``
-     - ``short_end_cut_other`` with a tenth message of zero length
+     - ``short_end_cut_other`` with a tenth message of zero length. Its error
+       record leaves before S's last beat, so the next packet is decided
+       while S's last beats still arrive
    * - ``short_end_cut_error``
      - ``short_end_cut_other`` with the frame-error flag on S's last beat.
        The only error record must be the frame error record naming the nine

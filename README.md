@@ -230,8 +230,9 @@ Faults found by reasoning or by a test that still passes:
   at its last beat, because a frame error there would replace that record.
   A packet of the feed decided before then is queued behind it and
   discarded, so the other line's first copy of its units loses to a later
-  copy, as the specification allows. `short_end_cut_other` runs this case
-  and checks the records against the model, not that the first copy wins.
+  copy, as the specification allows. `short_end_cut_other` starts the next
+  header after that record has left, which is then after the last beat, so
+  no test decides a packet inside this window.
 - From a short end until the tracker takes the give-back, no packet of the
   feed is decided. When an emitted packet stops at a framing fault in its
   first message, this wait lasts until its last byte arrives, about 280

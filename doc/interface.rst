@@ -624,9 +624,9 @@ back:
    the drained packets discarded behind it. If the oldest gap was being
    filled, the units join it instead and take its deadlines, so a gap whose
    fills keep ending short reaches its abandon deadline no later than
-   ``ABANDON`` cycles after it first opened. When that gap's hold deadline has already
-   passed, it acts at once on the joined gap, so the given-back units are
-   requested.
+   ``ABANDON`` cycles after it first opened. When that gap's hold deadline
+   has already passed, it acts at once on the joined gap, so the
+   given-back units are requested.
 
 When the gap table already holds 16 entries, counting the gaps of a pending
 session, the given-back units cannot form a gap of their own. They join the

@@ -211,6 +211,28 @@ Faults and gaps that the `loss_random` seeds show:
 
 Faults found by reasoning or by a test that still passes:
 
+- A packet whose accepted range ends before its last message reports its
+  end only when its last byte is read, because a frame error on that byte
+  still adds a record. Its units stay in flight until then, so a deferred
+  copy, the drain behind a fill or a declaration can wait past the
+  departure of its last record, for as long as the rest of the packet takes
+  to arrive. No test measures this wait.
+- A packet emitted without the out-of-order flag that holds a message
+  shorter than its own length field places its error record, and ends, only
+  at its last beat, because a frame error there would replace that record.
+  A packet of the feed decided before then is queued behind it and
+  discarded, so the other line's first copy of its units loses to a later
+  copy, as the specification allows. `short_end_cut_other` starts the next
+  header after that record has left, which is then after the last beat, so
+  no test decides a packet inside this window.
+- From a short end until the tracker takes the give-back, no packet of the
+  feed is decided. When an emitted packet stops at a framing fault in its
+  first message, this wait lasts until its last byte arrives, about 280
+  cycles for a 2,048-byte payload at 25 Gb/s, and the other line's FIFO
+  holds what arrives meanwhile. No test fills a line FIFO this way.
+- The pipeline protocol model ends a packet only after its last unit, so
+  the end that a framing fault reports before the rest of its packet has
+  been read is not model-checked.
 - A store decision that crosses `HIGH_WATER` during a drain, with an
   unpublished gap left, holds back every emit and store of the feed until
   its quota declaration acts, and the declaration waits for the feed's

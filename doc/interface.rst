@@ -413,8 +413,8 @@ several ranges. Messages outside every accepted range are dropped.
      - The run fills part of a published gap
      - Emitted with the out-of-order flag once its last byte has arrived, or stored and drained with that flag during a drain
    * - Defer
-     - The run overlaps units of an emitted or drained packet that has not yet ended, and an in-order packet of the feed emitted in cut-through has not yet ended
-     - Decided again when that packet ends
+     - The run overlaps units of an emitted or drained packet that has not yet ended, and an in-order packet of the feed emitted in cut-through has not yet ended, or the run is a fill that must follow a declaration that is due (see `Waiting declarations`_)
+     - Decided again when that packet ends or the declaration acts
 
 An in-order packet emitted in cut-through (an Emit verdict) is the only
 kind that is decided before its last byte has arrived, so it is the only
@@ -430,7 +430,8 @@ is also deferred when the only one in flight was emitted behind the drain.
 
 Outside the deadline and last-byte waits described under `Gaps, timers and
 policies`_, a deferred copy is decided again at most 64 cycles after the
-packet it waits for has ended. A packet emitted behind a drain starts only
+packet it waits for has ended, and a fill deferred behind a declaration at
+most 64 cycles after the declaration has acted. A packet emitted behind a drain starts only
 when the drain ahead of it has ended, and fewer than ``DRAIN_THRESHOLD``
 blocks were left to drain when it was decided, unless it is a fill that did
 not fit in the quota (see `Held mode and the reorder store`_). A copy
@@ -511,10 +512,14 @@ follows:
 Without a drain under way, a fill is emitted as the verdict table says.
 
 When a store decision leaves fewer than ``HIGH_WATER`` blocks of the
-feed's quota free, the oldest gap that has held data
-behind it is declared at once with a gap record of cause quota, and the
+feed's quota free, a quota declaration falls due for the oldest gap that
+has held data behind it. The gap gets a gap record of cause quota, and the
 held run behind it drains, including the packet whose decision triggered
-it when that packet lies behind the gap. A stored fill that closes the last
+it when that packet lies behind the gap. The declaration acts as described
+under `Waiting declarations`_, so during a drain it can act only when the
+drain has ended, while the feed's other packets are decided as if it had
+acted already. If the oldest gap is being filled, the declaration names the
+gap behind it, which becomes the oldest when the fill ends. A stored fill that closes the last
 unpublished gap of the session leaves no gap to declare. Under the stall policy the declared gap is given up, as at its abandon
 deadline, and under publish-through it becomes published. A packet that still does not fit
 is dropped and counted as dropped on its feed, and its units stay missing as
@@ -543,16 +548,16 @@ not pass a unit that is still missing. The recovery request of a hold
 deadline is sent at the deadline itself, whatever lies in front. An action
 that issues a gap record or moves ``P`` past a gap (every action but
 a recovery request under the stall policy) may in addition wait until every
-packet of the feed that was emitted before the deadline fell due has ended,
-and then acts within 64 cycles. A packet has ended by the cycle in which its
-last record is accepted at ``m_rec_tdata``. From the cycle the deadline
-falls due until it acts, no packet of the feed is emitted and no packet
-whose units lie in one of the feed's gaps is decided, so the feed's records
-are the same as if the deadline had acted at once. Outside that wait, and
-unless it is deferred or waits for the last byte of a packet to be stored
-(its own or one whose header completed earlier), a decision follows the
-header completion of its packet by at most 64 cycles, so a test must keep
-every packet at least 128 cycles away from a deadline it wants to race.
+packet of the feed that was emitted or queued for draining before the
+deadline fell due has ended, and then acts within 64 cycles. A packet has
+ended by the cycle in which its last record is accepted at
+``m_rec_tdata``. The feed's records are the same as if the deadline had
+acted when it fell due, because the packets decided meanwhile follow the
+rules under `Waiting declarations`_. Unless it is deferred, waits as
+described there, or waits for the last byte of a packet to be stored (its
+own or one whose header completed earlier), a decision follows the header
+completion of its packet by at most 64 cycles, so a test must keep every
+packet at least 128 cycles away from a deadline it wants to race.
 Under publish-through a hold deadline also sends its recovery request, so it
 falls due only once the request queue of four entries has room. A gap
 published early by a quota declaration still sends its request at its own
@@ -585,7 +590,57 @@ What follows depends on the feed's policy.
 
 A 17th gap first declares the feed's oldest gap with cause gap table full.
 A gap that was not yet published gets a gap record that gives its units up,
-and a published gap gets an abandoned-gap record.
+and a published gap gets an abandoned-gap record. The packet that needs the
+17th gap is decided again once the declaration has acted.
+
+Waiting declarations
+~~~~~~~~~~~~~~~~~~~~
+
+A declaration is due from the cycle its rule is met: a hold or abandon
+deadline falls due, a store decision leaves fewer than ``HIGH_WATER``
+blocks free, a packet needs a 17th gap, or a session change ends. A
+declaration that issues a gap record or moves ``P`` past a gap acts only
+when no emitted unit of the feed is in flight (see `End of an emitted
+packet`_). While a drain of the feed is under way, that is when the whole
+drain has ended, which can take as long as draining the feed's quota. The
+abandoned-gap record that a full gap table or a session end gives a
+published oldest gap does not wait, and neither does a quota declaration
+that finds no gap left to declare.
+
+Until a due declaration acts, the feed's packets are decided as if it had
+acted when it fell due:
+
+- Some declarations give their gap up: a quota declaration under the
+  stall policy, an abandon deadline, a full gap table, and the end of a
+  session change, which gives up every gap of the old session. The units
+  of such a gap count as abandoned from the cycle the declaration falls
+  due. A copy whose only useful units lie there is dropped as late at its
+  decision, and a packet with other useful units is decided for those. No
+  packet fills, splits or closes the gap.
+- While the end of a session change is due, a packet of the old session
+  that would be emitted or stored is dropped as late.
+- Stores go on. A packet beyond the highest unit seen and a fill of a gap
+  that no declaration names are stored as usual.
+- A fill whose records would be placed at its decision (a fill of the
+  oldest gap that is not published, or of a published gap) and a fill of
+  a gap that the declaration publishes (a hold deadline or a quota
+  declaration under publish-through) are deferred, because their records
+  must follow the declaration's record. They hold back only the later
+  packets of their own source, for as long as the declaration waits.
+- An in-order packet that would be emitted in cut-through or stored to
+  drain at once waits in header order. This can happen only while no
+  unpublished gap is open, and the declarations that can be due then do
+  not wait for the flight window, so it waits at most 64 cycles.
+- The packet that needs a 17th gap waits in header order until the
+  declaration has acted, and the feed's later packets wait with it. During
+  a drain this wait can last until the drain has ended.
+
+A packet of the feed that ends short during the wait gives its units back
+in front of the oldest gap, as described under `End of an emitted
+packet`_. Each declaration that is still due then acts on the gap that its
+rule names at that time. When that is no longer the gap it named before,
+that gap stays open with its deadlines, and the copies of its units that
+were dropped as late meanwhile are not taken back.
 
 End of an emitted packet
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -629,7 +684,8 @@ session change that falls due before then ends without them.
 A declaration that issues a gap record, or that moves ``P`` past a gap,
 waits until no emitted unit of the feed is still in flight, so a later
 give-back never reaches a unit that already has a gap record. The bound
-under `Gaps, timers and policies`_ includes this wait.
+under `Gaps, timers and policies`_ includes this wait, and `Waiting
+declarations`_ gives the decisions made during it.
 
 So a frame error on the leading line never publishes a gap when the other
 line delivers the units within the hold time.
@@ -701,7 +757,8 @@ behind it. At the end of that time, or earlier once nothing of the old
 session is missing, the remaining gaps of the old session are declared
 with cause session, its held data drains, a session record is emitted and
 the new session follows, starting at ``FIRST_SEQ`` or at its first packet's
-sequence. If a store decision of the new session passes the high-water mark
+sequence. From the cycle this end falls due, no packet of the old session
+is emitted or stored (see `Waiting declarations`_). If a store decision of the new session passes the high-water mark
 (see `Held mode and the reorder store`_) while
 nothing but the session boundary is left to declare, the old session ends
 at once in the same way. A packet of the session closed last is dropped as

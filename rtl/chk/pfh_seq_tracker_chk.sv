@@ -56,6 +56,8 @@ module pfh_seq_tracker_chk
     input cmd_t               push1_cmd,
 
     input logic declare_due,
+    input logic given_up_moved,
+    input logic store_held,
     input logic commit_stage,
     input logic summary_match,
     input logic hit_match,
@@ -224,6 +226,14 @@ module pfh_seq_tracker_chk
   a_declare_bound :
   assert property (@(posedge clk) disable iff (!rst_n) declare_wait < 7'(DECLARE_BOUND));
 
+  // No packet fills, splits or closes a gap that a due declaration gives up
+  a_given_up_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !given_up_moved);
+
+  // A store that is not in order goes on while a declaration is due
+  a_store_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !store_held);
+
   // The commit stage reads the table summary and the gap hits taken in the compare cycle, which
   // holds only while nothing but the commit writes the gap table
   a_commit_summary :
@@ -375,6 +385,18 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
                      (push0_cmd.ins.kind == REC_GAP)),
     .window_empty(window_empty),
     .declare_due(declare_due),
+    .given_up_moved(packet_commit &&
+                    ((gap.rm_valid && give_up_q[gap.rm_index]) ||
+                     (gap.wr_valid && give_up_q[gap.wr_index] &&
+                      ((gap.wr_first != gap.first[gap.wr_index]) ||
+                       (gap.wr_stop != gap.stop[gap.wr_index]) ||
+                       (gap.wr_state != gap.state[gap.wr_index]))))),
+    .store_held(packet_commit && commit_declare_due && verdict.room[cur_pos] &&
+                store.handle_valid && !in_flight && !publish_hit &&
+                !(need_insert && commit_summary.table_full) &&
+                ((outcome == OUT_NONE) || (outcome == OUT_DEFER)) &&
+                ((hit_any && (run == RUN_FILL)) || (run == RUN_APPEND) || (run == RUN_NEW_GAP) ||
+                 (run == RUN_NEW_SESSION) || (run == RUN_NEW_AHEAD))),
     .commit_stage(stage == STAGE_COMMIT),
     .summary_match(commit_summary == live_summary),
     .hit_match(gap.clear || ({hit_any, hit_index, hit_more} == {hit_any_d, hit_index_d, hit_more_d})),

@@ -17,7 +17,12 @@ module pfh_seq_tracker_cover
     input logic                    enable,
     input logic       [SEQ_W-1:28] pointer_top,
     input logic       [SEQ_W-1:28] pointer_top_next,
-    input logic                    lost_set
+    input logic                    lost_set,
+    input drop_e                   drop_kind,
+    input logic                    given_up,
+    input logic                    declare_due,
+    input logic                    window_empty,
+    input logic                    in_flight
 );
 
   // Emit a packet from a later message than its first
@@ -49,6 +54,21 @@ module pfh_seq_tracker_cover
   c_table_full_give_up :
   cover property (@(posedge clk) rst_n && lost_set);
 
+  // Drop a copy as late for units that a due declaration gives up
+  c_given_up_late :
+  cover property (@(posedge clk) rst_n && packet_commit && (outcome == OUT_DROP) &&
+      (drop_kind == DROP_LATE) && given_up);
+
+  // Store a packet while a declaration waits for a drain
+  c_store_while_due :
+  cover property (@(posedge clk) rst_n && packet_commit && (outcome == OUT_STORE) && declare_due &&
+      !window_empty);
+
+  // Defer a fill behind a due declaration
+  c_defer_while_due :
+  cover property (@(posedge clk) rst_n && packet_commit && (outcome == OUT_DEFER) && declare_due &&
+      !in_flight);
+
 endmodule
 
 bind pfh_seq_tracker pfh_seq_tracker_cover u_cover (
@@ -65,5 +85,10 @@ bind pfh_seq_tracker pfh_seq_tracker_cover u_cover (
     .enable          (fcfg.enable),
     .pointer_top     (next_seq[pfh_pkg::SEQ_W-1:28]),
     .pointer_top_next(next_seq_d[pfh_pkg::SEQ_W-1:28]),
-    .lost_set        (lost_set)
+    .lost_set        (lost_set),
+    .drop_kind       (drop_kind),
+    .given_up        (given_up),
+    .declare_due     (commit_declare_due),
+    .window_empty    (window_empty),
+    .in_flight       (in_flight)
 );

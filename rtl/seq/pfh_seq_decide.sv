@@ -50,6 +50,8 @@ module pfh_seq_decide
     input logic cur_frame_error,
     input logic handle_valid,
     input logic hold_back,
+    input logic publish_hit,
+    input logic closing,
 
     output logic fill_start,
     output logic fill_stop,
@@ -203,10 +205,24 @@ module pfh_seq_decide
       outcome = OUT_NONE;
     end
 
-    // Wait for a due declaration before emitting or filling a gap
-    if (hold_back && ((outcome == OUT_EMIT) ||
-                      ((outcome == OUT_STORE) && (hit_any || (run == RUN_IN_ORDER))))) begin
-      outcome = OUT_NONE;
+    // Give up the old session's units while its end is due
+    if (closing && same_session &&
+        ((outcome == OUT_EMIT) || (outcome == OUT_STORE) || (outcome == OUT_WAIT) ||
+         (outcome == OUT_DEFER))) begin
+      outcome   = OUT_DROP;
+      drop_kind = DROP_LATE;
+    end
+
+    // Keep records behind a due declaration. A fill that would be placed ahead of its record, or
+    // that fills a gap it publishes, waits as a deferred packet so that only its own source
+    // waits. An in-order emit or store that would lengthen the flight window waits in header
+    // order, which happens only while no gap holds the feed, so the declaration is short.
+    if (hold_back && ((outcome == OUT_EMIT) || (outcome == OUT_STORE))) begin
+      if (publish_hit || (run == RUN_PUBLISHED) || (run == RUN_HEAD_FILL)) begin
+        outcome = OUT_DEFER;
+      end else if ((run == RUN_DIRECT) || (run == RUN_IN_ORDER)) begin
+        outcome = OUT_NONE;
+      end
     end
   end
 

@@ -23,6 +23,8 @@ module pfh_seq_event
     input logic [4:0] old_count,
     input logic head_valid,
     input logic [3:0] head_index,
+    input logic head2_valid,
+    input logic [3:0] head2_index,
     input logic [1:0] gap_state[GAPS_PER_FEED],
     input logic [GAPS_PER_FEED-1:0] gap_abandon_due,
     input logic [GAPS_PER_FEED-1:0] gap_hold_due,
@@ -39,17 +41,21 @@ module pfh_seq_event
     output logic [3:0] ev_index_q,
     output logic ev_hold,
     output logic declare_due,
-    output logic commit_declare_due
+    output logic commit_declare_due,
+    output logic [GAPS_PER_FEED-1:0] give_up_mask,
+    output logic [GAPS_PER_FEED-1:0] publish_mask,
+    output logic closing
 );
 
   localparam int unsigned GAPS = GAPS_PER_FEED;
 
-  // Name the declarations that wait for an empty flight window
+  // Terms of the declarations that can fall due
   typedef struct packed {
     logic session_end_due;
     logic session_end_ready;
     logic head_abandon_due;
     logic head_publish_due;
+    logic quota_due;
   } due_t;
 
   function automatic due_t due_terms(logic [4:0] count, logic valid, logic [3:0] index);
@@ -62,16 +68,16 @@ module pfh_seq_event
         (gap_state[index] == GAP_REQUESTED) && gap_abandon_due[index];
     due.head_publish_due = (policy == POLICY_PUBLISH) && valid && gap_hold_due[index] &&
         ((gap_state[index] == GAP_REQUESTED) || ((gap_state[index] == GAP_OPEN) && gap_req_room));
+    due.quota_due = quota_pending && valid;
     return due;
   endfunction
 
-  // Decide whether a declaration is due. It acts once no emitted unit is in flight, and until
-  // then no packet is emitted and no gap is filled, so that the feed's records come out as if
-  // it had acted at once and new emissions cannot keep it waiting.
+  // Decide whether a declaration is due. Until it acts, no decision places records ahead of it,
+  // so that the feed's records come out as if it had acted at once.
   function automatic logic declare(due_t due);
     if (!enable || give_back || fencing || !session_valid) return 1'b0;
     if (due.session_end_due) return due.session_end_ready;
-    return table_full_pending || quota_pending || due.head_abandon_due || due.head_publish_due;
+    return table_full_pending || due.quota_due || due.head_abandon_due || due.head_publish_due;
   endfunction
 
   due_t live_due;
@@ -89,6 +95,39 @@ module pfh_seq_event
   assign head_publish_due = live_due.head_publish_due;
   assign declare_due = declare(live_due);
   assign commit_declare_due = declare(commit_due);
+
+  // Name the gaps that the due declarations will give up or publish. A quota declaration that
+  // finds the oldest gap being filled acts on the gap behind it, because the fill closes the
+  // oldest gap before the declaration can act.
+  logic quota_on_head;
+  logic [3:0] quota_index;
+  logic quota_found;
+
+  assign quota_on_head = gap_state[head_index] != GAP_FILLING;
+  assign quota_index = quota_on_head ? head_index : head2_index;
+  assign quota_found = quota_pending && head_valid && (quota_on_head || head2_valid);
+  assign closing = enable && session_valid && session_end_due && session_end_ready;
+
+  // Give up a published oldest gap without waiting, as its record moves no pointer
+  logic first_published;
+
+  assign first_published = (old_count != '0) && (gap_state[0] == GAP_PUBLISHED);
+
+  always_comb begin
+    give_up_mask = '0;
+    publish_mask = '0;
+    if (enable && session_valid) begin
+      if (closing) give_up_mask = is_current;
+      if (table_full_pending && is_current[0] && (gap_state[0] != GAP_FILLING))
+        give_up_mask[0] = 1'b1;
+      if (head_abandon_due) give_up_mask[head_index] = 1'b1;
+      if (head_publish_due) publish_mask[head_index] = 1'b1;
+      if (quota_found) begin
+        if (policy == POLICY_PUBLISH) publish_mask[quota_index] = 1'b1;
+        else give_up_mask[quota_index] = 1'b1;
+      end
+    end
+  end
 
   // Event candidate, dropped in the cycle after a commit because the table moves
   event_e ev_next;
@@ -132,14 +171,17 @@ module pfh_seq_event
       // A hold deadline that falls due with the abandon deadline still sends its request first
       ev_next = EV_REQUEST;
       ev_next_index = req_index;
+    end else if (session_end_due) begin
+      if (session_end_ready && (window_empty || first_published)) ev_next = EV_SESSION_END;
+    end else if (table_full_pending && (window_empty || first_published || (old_count == '0)))
+    begin
+      ev_next = EV_TABLE_FULL;
+    end else if (quota_pending && !head_valid) begin
+      ev_next = EV_QUOTA;
     end else if (!window_empty) begin
       // Declare only with no emitted unit in flight, so a later give-back never holds units
       // that already have a gap record
       ev_next = EV_NONE;
-    end else if (session_end_due) begin
-      if (session_end_ready) ev_next = EV_SESSION_END;
-    end else if (table_full_pending) begin
-      ev_next = EV_TABLE_FULL;
     end else if (head_abandon_due) begin
       ev_next = EV_HEAD_ABANDON;
       ev_next_index = head_index;

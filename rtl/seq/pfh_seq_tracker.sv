@@ -232,6 +232,9 @@ module pfh_seq_tracker
   logic declare_due;
   /* verilator lint_on UNUSEDSIGNAL */
   logic commit_declare_due;
+  logic [GAPS-1:0] give_up_mask;
+  logic [GAPS-1:0] publish_mask;
+  logic closing;
 
   assign window_empty = (flight_lo == next_seq);
 
@@ -253,6 +256,8 @@ module pfh_seq_tracker
       .old_count         (old_count),
       .head_valid        (head_valid),
       .head_index        (head_index),
+      .head2_valid       (head2_valid),
+      .head2_index       (head2_index),
       .gap_state         (gap.state),
       .gap_abandon_due   (gap.abandon_due),
       .gap_hold_due      (gap.hold_due),
@@ -266,8 +271,29 @@ module pfh_seq_tracker
       .ev_index_q        (ev_index_q),
       .ev_hold           (ev_hold),
       .declare_due       (declare_due),
-      .commit_declare_due(commit_declare_due)
+      .commit_declare_due(commit_declare_due),
+      .give_up_mask      (give_up_mask),
+      .publish_mask      (publish_mask),
+      .closing           (closing)
   );
+
+  // Gaps under a due declaration, taken in the load stage so that they hold through the compare
+  // and commit stages. Only a commit moves the table, and one always lies between them.
+  logic [GAPS-1:0] give_up_q;
+  logic [GAPS-1:0] publish_q;
+  logic closing_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      give_up_q <= '0;
+      publish_q <= '0;
+      closing_q <= 1'b0;
+    end else if (stage == STAGE_LOAD) begin
+      give_up_q <= give_up_mask;
+      publish_q <= publish_mask;
+      closing_q <= closing;
+    end
+  end
 
   // Command queue and flush
   logic [QUEUE_CNT_W-1:0] queue_count;
@@ -504,6 +530,8 @@ module pfh_seq_tracker
   end
 
   // Gaps that the packet's range meets, and the lowest of them
+  // Units of a gap under a due give-up declaration count as abandoned already
+  logic [GAPS-1:0] meet_d;
   logic [GAPS-1:0] hit_d;
   logic hit_any_d;
   logic [3:0] hit_index_d;
@@ -511,6 +539,8 @@ module pfh_seq_tracker
   logic hit_any;
   logic [3:0] hit_index;
   logic hit_more;
+  logic given_up;
+  logic publish_hit;
 
   always_comb begin
     logic same_session_d;
@@ -522,8 +552,9 @@ module pfh_seq_tracker
     for (int i = GAPS - 1; i >= 0; i--) begin
       first_before_b = bound_first(first_high[i], stop_step, gap.first[i][31:0] < cur_b[31:0]);
       a_before_stop = unit_first(stop_high[i], 1'b0, cur_a[31:0] < gap.stop[i][31:0]);
-      hit_d[i] = !gap.clear && gap.valid[i] && (gap.newer[i] != same_session_d) &&
+      meet_d[i] = !gap.clear && gap.valid[i] && (gap.newer[i] != same_session_d) &&
           first_before_b && a_before_stop && (gap.state[i] != GAP_FILLING);
+      hit_d[i] = meet_d[i] && !give_up_q[i];
       if (hit_d[i]) begin
         hit_any_d   = 1'b1;
         hit_index_d = 4'(i);
@@ -545,6 +576,8 @@ module pfh_seq_tracker
       hit_any <= hit_any_d;
       hit_index <= hit_index_d;
       hit_more <= hit_more_d;
+      given_up <= |(meet_d & give_up_q);
+      publish_hit <= |(hit_d & publish_q);
       a_lt_top <= seq_before(cur_a, top_seq);
       top_lt_a <= seq_before(top_seq, cur_a);
       top_lt_b <= seq_before(top_seq, cur_b);
@@ -632,7 +665,7 @@ module pfh_seq_tracker
       .head_index(commit_summary.head_index),
       .head_valid(commit_summary.head_valid),
       .held_blocks(held_blocks),
-      .in_abandoned(in_abandoned),
+      .in_abandoned(in_abandoned || given_up),
       .in_flight(in_flight),
       .drain_busy(drain_busy),
       .new_lt_a(new_lt_a),
@@ -653,6 +686,8 @@ module pfh_seq_tracker
       .cur_frame_error(desc.frame_error[cur_pos]),
       .handle_valid(store.handle_valid),
       .hold_back(commit_declare_due),
+      .publish_hit(publish_hit),
+      .closing(closing_q),
       .fill_start(fill_start),
       .fill_stop(fill_stop),
       .run_first(run_first),

@@ -28,6 +28,7 @@ int main(int argc, char **argv) {
   tests.insert(tests.end(), skew_tests().begin(), skew_tests().end());
   tests.insert(tests.end(), drain_wait_tests().begin(), drain_wait_tests().end());
   tests.insert(tests.end(), drain_more_tests().begin(), drain_more_tests().end());
+  tests.insert(tests.end(), drain_declare_tests().begin(), drain_declare_tests().end());
 
   // List the tests
   if (test.empty() || test == "list") {

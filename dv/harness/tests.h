@@ -39,3 +39,4 @@ const std::vector<TestEntry> &header_tests();
 const std::vector<TestEntry> &skew_tests();
 const std::vector<TestEntry> &drain_wait_tests();
 const std::vector<TestEntry> &drain_more_tests();
+const std::vector<TestEntry> &drain_declare_tests();

@@ -10,6 +10,7 @@
 #include <set>
 #include <sstream>
 
+#include "drain_helpers.h"
 #include "frame_parse.h"
 #include "tests.h"
 
@@ -145,10 +146,13 @@ FeedUnits feed_units(Bench &bench, unsigned feed, unsigned line_a, const std::se
 // Every unit a line delivered leaves exactly once, live and in order, and no
 // gap or abandoned-gap record names it. Units lost on both lines are never
 // sent again, so they are never emitted, and each one below the last
-// delivered unit is named by a gap record.
-void check_delivery(Bench &bench, unsigned feed, const FeedUnits &units) {
+// delivered unit is named by a gap record. A gap record of cause quota may
+// give up units of the second set, which only the lagging line delivered,
+// and those are then never emitted.
+void check_delivery(Bench &bench, unsigned feed, const FeedUnits &units,
+                    const std::set<uint64_t> &quota_may_give_up = {}) {
   std::map<uint64_t, unsigned> seen;
-  std::set<uint64_t> covered;
+  std::set<uint64_t> covered, given_up;
   uint64_t last = 0;
   unsigned reports = 0, gap_records = 0, out_of_order = 0;
   const Record *first_named = nullptr;
@@ -179,6 +183,10 @@ void check_delivery(Bench &bench, unsigned feed, const FeedUnits &units) {
       for (uint64_t unit = first; unit < first + count && unit - first < 100000; ++unit) {
         if (units.lost_both.count(unit)) covered.insert(unit);
         if (!units.delivered.count(unit)) continue;
+        if (record.index() == PFH_CAUSE_QUOTA && quota_may_give_up.count(unit)) {
+          given_up.insert(unit);
+          continue;
+        }
         if (!named++) named_first = unit;
       }
       if (named) {
@@ -197,9 +205,12 @@ void check_delivery(Bench &bench, unsigned feed, const FeedUnits &units) {
   // Count what is missing and what repeats
   size_t missing = 0, repeated = 0;
   uint64_t first_missing = 0;
+  size_t emitted_given_up = 0;
   for (auto &entry : units.delivered) {
     auto found = seen.find(entry.first);
-    if (found == seen.end()) {
+    if (given_up.count(entry.first)) {
+      emitted_given_up += found != seen.end();
+    } else if (found == seen.end()) {
       if (!missing++) first_missing = entry.first;
     } else if (found->second > 1) {
       ++repeated;
@@ -209,8 +220,11 @@ void check_delivery(Bench &bench, unsigned feed, const FeedUnits &units) {
   for (uint64_t unit : units.lost_both)
     if (unit < units.last_delivered && !covered.count(unit)) ++uncovered;
   printf("  feed %u: %zu messages delivered by a line, %zu missing, %zu repeated, %u out of order, %zu units lost on "
-         "both lines, %u gap records\n",
-         feed, units.delivered.size(), missing, repeated, out_of_order, units.lost_both.size(), gap_records);
+         "both lines, %u gap records, %zu units given up for the quota\n",
+         feed, units.delivered.size(), missing, repeated, out_of_order, units.lost_both.size(), gap_records,
+         given_up.size());
+  if (emitted_given_up)
+    report(std::to_string(emitted_given_up) + " units given up by a gap record of cause quota were emitted as well");
   if (missing) {
     unsigned frame = units.delivered.at(first_missing);
     printf("  feed %u: first unit a line delivered and never emitted is %" PRIu64 ", of frame %u\n", feed,
@@ -223,6 +237,85 @@ void check_delivery(Bench &bench, unsigned feed, const FeedUnits &units) {
            feed, first_named_unit, first_named->accept_cycle);
   if (repeated) report(std::to_string(repeated) + " messages a line delivered were emitted more than once");
   if (uncovered) report(std::to_string(uncovered) + " units lost on both lines are named by no gap record");
+}
+
+// Read the packets and dropped counters of the polled lines in turn until
+// every line is idle, reporting progress as the lines run
+std::map<unsigned, std::vector<CountRead>> poll_lines(Bench &bench, const std::vector<unsigned> &polled,
+                                                      uint64_t start) {
+  std::map<unsigned, std::vector<CountRead>> reads;
+  std::map<unsigned, uint32_t> reported;
+  bench.axil.settings = AxilSettings{0, 0, 0};
+  uint64_t next_report = bench.cycle() + 5000;
+  for (size_t turn = 0;; ++turn) {
+    bool busy = false;
+    for (auto &mac : bench.macs) busy |= !mac->idle();
+    if (!busy) break;
+    if (bench.cycle() > start + 400000) bench.abort_test("the lines did not finish");
+    unsigned line = polled[(turn / 2) % polled.size()];
+    bool drops = turn % 2;
+    uint32_t value = bench.read(PFH_REG_SRC_CNT_LO(line, drops ? PFH_CNT_DROPPED : PFH_CNT_PACKETS));
+    reads[line].push_back({bench.log.accesses.back().address_cycle, drops, value});
+    if (drops && value != reported[line]) {
+      if (!reported[line])
+        printf("  cycle %" PRIu64 ": line %u dropped its first frame for lack of FIFO room\n",
+               reads[line].back().cycle, line);
+      reported[line] = value;
+    }
+    if (bench.cycle() >= next_report) {
+      printf("  cycle %" PRIu64 ": %zu frames sent, %zu records, %zu requests\n", bench.cycle(),
+             bench.log.frames.size(), bench.records.size(), bench.log.requests.size());
+      next_report += 5000;
+    }
+  }
+  bench.axil.settings = AxilSettings();
+  printf("  lines finished at cycle %" PRIu64 ", %zu records so far\n", bench.cycle(), bench.records.size());
+  return reads;
+}
+
+// Fail for every frame a line dropped, and place the drops of the polled
+// lines for the model
+void check_line_drops(Bench &bench, std::map<unsigned, std::vector<CountRead>> &reads,
+                      const std::map<unsigned, std::set<unsigned>> &lost) {
+  bench.note("reading the line counters");
+  for (auto &line : bench.case_lines) {
+    unsigned index = line.first;
+    unsigned feed = bench.shape.lines == 8 ? index / 2 : 0;
+    uint64_t dropped = bench.read64(PFH_REG_SRC_CNT_LO(index, PFH_CNT_DROPPED));
+    uint64_t malformed = bench.read64(PFH_REG_SRC_CNT_LO(index, PFH_CNT_MALFORMED));
+    uint64_t packets = bench.read64(PFH_REG_SRC_CNT_LO(index, PFH_CNT_PACKETS));
+    if (bench.macs[index]->overrun_cycles)
+      bench.fail("s_line_tready was low with a beat waiting on line " + std::to_string(index));
+    if (malformed) bench.fail("line " + std::to_string(index) + " counted " + std::to_string(malformed) + " malformed frames");
+    if (!dropped) continue;
+    bench.fail("feed " + std::to_string(feed) + " line " + std::to_string(index) + " dropped " +
+               std::to_string(dropped) + " frames for lack of FIFO room");
+    if (reads.count(index) && place_drop_runs(bench, index, reads[index], uint32_t(packets), uint32_t(dropped))) continue;
+    printf("  line %u: the counter reads do not place its %" PRIu64 " drops, so the model takes them as a count\n",
+           index, dropped);
+    for (auto &frame : bench.log.frames)
+      if (frame.line == index) frame.no_fifo_room = false;
+    bench.line_feed[index] = feed;
+    bench.unplaced_drops[index] = dropped;
+  }
+  for (unsigned feed = 0; feed < bench.shape.feeds; ++feed) {
+    uint64_t dropped = bench.read64(PFH_REG_FEED_CNT_LO(feed, PFH_CNT_DROPPED));
+    if (dropped)
+      bench.fail("feed " + std::to_string(feed) + " dropped " + std::to_string(dropped) +
+                 " packets for lack of store room");
+  }
+
+  // Report the first frame that found no FIFO room
+  for (auto &frame : bench.log.frames) {
+    if (!frame.no_fifo_room) continue;
+    unsigned feed = bench.shape.lines == 8 ? frame.line / 2 : 0;
+    const FeedFormat &line_format = *find_format(bench.case_formats.at(feed));
+    printf("  first frame without FIFO room: line %u frame %u (%s of feed %u), first beat at cycle %" PRIu64
+           ", %s on the other line\n",
+           frame.line, frame.number, unit_span(frame_units(line_format, bench.case_lines.at(frame.line).at(frame.number))).c_str(),
+           feed, frame.beat_cycles.front(), lost.count(frame.line ^ 1) && lost.at(frame.line ^ 1).count(frame.number) ? "lost" : "delivered");
+    break;
+  }
 }
 
 void run_skew_drain(Bench &bench, bool publish) {
@@ -318,75 +411,9 @@ void run_skew_drain(Bench &bench, bool publish) {
   std::vector<unsigned> polled;
   for (auto &line : bench.case_lines)
     if (line.first % 2) polled.push_back(line.first);
-  std::map<unsigned, std::vector<CountRead>> reads;
-  std::map<unsigned, uint32_t> reported;
-  bench.axil.settings = AxilSettings{0, 0, 0};
-  uint64_t next_report = bench.cycle() + 5000;
-  for (size_t turn = 0;; ++turn) {
-    bool busy = false;
-    for (auto &mac : bench.macs) busy |= !mac->idle();
-    if (!busy) break;
-    if (bench.cycle() > start + 400000) bench.abort_test("the lines did not finish");
-    unsigned line = polled[(turn / 2) % polled.size()];
-    bool drops = turn % 2;
-    uint32_t value = bench.read(PFH_REG_SRC_CNT_LO(line, drops ? PFH_CNT_DROPPED : PFH_CNT_PACKETS));
-    reads[line].push_back({bench.log.accesses.back().address_cycle, drops, value});
-    if (drops && value != reported[line]) {
-      if (!reported[line])
-        printf("  cycle %" PRIu64 ": line %u dropped its first frame for lack of FIFO room\n",
-               reads[line].back().cycle, line);
-      reported[line] = value;
-    }
-    if (bench.cycle() >= next_report) {
-      printf("  cycle %" PRIu64 ": %zu frames sent, %zu records, %zu requests\n", bench.cycle(),
-             bench.log.frames.size(), bench.records.size(), bench.log.requests.size());
-      next_report += 5000;
-    }
-  }
-  bench.axil.settings = AxilSettings();
-  printf("  lines finished at cycle %" PRIu64 ", %zu records so far\n", bench.cycle(), bench.records.size());
+  std::map<unsigned, std::vector<CountRead>> reads = poll_lines(bench, polled, start);
   bench.drain(abandon + 2000, 4 * uint64_t(abandon) + 100000);
-
-  // Check the line counters and place the drops for the model
-  bench.note("reading the line counters");
-  for (auto &line : bench.case_lines) {
-    unsigned index = line.first;
-    unsigned feed = bench.shape.lines == 8 ? index / 2 : 0;
-    uint64_t dropped = bench.read64(PFH_REG_SRC_CNT_LO(index, PFH_CNT_DROPPED));
-    uint64_t malformed = bench.read64(PFH_REG_SRC_CNT_LO(index, PFH_CNT_MALFORMED));
-    uint64_t packets = bench.read64(PFH_REG_SRC_CNT_LO(index, PFH_CNT_PACKETS));
-    if (bench.macs[index]->overrun_cycles)
-      bench.fail("s_line_tready was low with a beat waiting on line " + std::to_string(index));
-    if (malformed) bench.fail("line " + std::to_string(index) + " counted " + std::to_string(malformed) + " malformed frames");
-    if (!dropped) continue;
-    bench.fail("feed " + std::to_string(feed) + " line " + std::to_string(index) + " dropped " +
-               std::to_string(dropped) + " frames for lack of FIFO room");
-    if (index % 2 && place_drop_runs(bench, index, reads[index], uint32_t(packets), uint32_t(dropped))) continue;
-    printf("  line %u: the counter reads do not place its %" PRIu64 " drops, so the model takes them as a count\n",
-           index, dropped);
-    for (auto &frame : bench.log.frames)
-      if (frame.line == index) frame.no_fifo_room = false;
-    bench.line_feed[index] = feed;
-    bench.unplaced_drops[index] = dropped;
-  }
-  for (unsigned feed = 0; feed < bench.shape.feeds; ++feed) {
-    uint64_t dropped = bench.read64(PFH_REG_FEED_CNT_LO(feed, PFH_CNT_DROPPED));
-    if (dropped)
-      bench.fail("feed " + std::to_string(feed) + " dropped " + std::to_string(dropped) +
-                 " packets for lack of store room");
-  }
-
-  // Report the first frame that found no FIFO room
-  for (auto &frame : bench.log.frames) {
-    if (!frame.no_fifo_room) continue;
-    unsigned feed = bench.shape.lines == 8 ? frame.line / 2 : 0;
-    const FeedFormat &line_format = *find_format(bench.case_formats.at(feed));
-    printf("  first frame without FIFO room: line %u frame %u (%s of feed %u), first beat at cycle %" PRIu64
-           ", %s on the other line\n",
-           frame.line, frame.number, unit_span(frame_units(line_format, bench.case_lines.at(frame.line).at(frame.number))).c_str(),
-           feed, frame.beat_cycles.front(), lost[frame.line ^ 1].count(frame.number) ? "lost" : "delivered");
-    break;
-  }
+  check_line_drops(bench, reads, lost);
 
   // Report each episode at the ports and check that it reaches its scenario
   for (unsigned k = 0; k < episodes.size(); ++k) {
@@ -432,6 +459,151 @@ void run_skew_drain(Bench &bench, bool publish) {
   }
 }
 
+// Feed 0 crosses HIGH_WATER behind two frames lost on both lines, each time
+// declaring the oldest gap, and a gap that A alone loses just before the
+// second crossing is declared by a store during the second drain
+void test_quota_drain_declare(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("quota_drain")) return;
+  const uint32_t hold = uint32_t(case_param(bench, "hold"));
+  const uint32_t abandon = uint32_t(case_param(bench, "abandon"));
+  const uint64_t skew = case_param(bench, "b_skew_cycles");
+  const std::vector<uint64_t> both = case_list(bench, "lost_both");
+  const unsigned apart = unsigned(case_param(bench, "a_only_apart"));
+  const unsigned tail = unsigned(case_param(bench, "tail_frames"));
+  bench.note("configuring");
+  if (!bench.standard_setup(PFH_FEED_CTRL_FIRST_SEEN, hold, abandon)) return;
+  bench.server.settings.enabled = false;
+  bench.server.settings.ready = 1.0;
+  bench.sink_ready = 1.0;
+  const uint32_t quota = bench.read(PFH_REG_QUOTA(0)) & 0x1FFF;
+  const uint32_t high_water = bench.read(PFH_REG_HIGH_WATER(0)) & 0x1FFF;
+  printf("  stall policy on every feed, hold %u, abandon %u, QUOTA %u and HIGH_WATER %u at reset, no recovered "
+         "packets, B lags by %" PRIu64 " cycles\n",
+         hold, abandon, quota, high_water, skew);
+
+  // Find the stores that cross HIGH_WATER from the frames' store blocks. The
+  // second crossing counts only the run behind the second gap, because the
+  // run in front of it has drained by then. Frames that A alone loses are
+  // stored from B's copy after the crossing, so they do not count.
+  const auto &frames = bench.case_lines.at(0);
+  const FeedFormat &format = *find_format(bench.case_formats.at(0));
+  const unsigned first_gap = unsigned(both.at(0)), second_gap = unsigned(both.at(1));
+  auto crossing_from = [&](unsigned from, const std::set<unsigned> &skip) {
+    uint32_t held = 0;
+    for (unsigned n = from; n < frames.size(); ++n) {
+      if (skip.count(n)) continue;
+      held += drain::blocks_of(frames[n].bytes);
+      if (held + high_water > quota) return n;
+    }
+    bench.abort_test("the case never crosses HIGH_WATER");
+  };
+  auto last_byte = [&](unsigned n) {
+    return double(frame_start(frames, n)) + double(frames[n].bytes.size()) * 8.0 / line_gbps(bench) * kCyclesPerNs;
+  };
+  const unsigned first_crossing = crossing_from(first_gap + 1, {second_gap});
+  unsigned second_crossing = crossing_from(second_gap + 1, {});
+  if (first_crossing <= second_gap || second_crossing < second_gap + 12)
+    bench.abort_test("the crossings do not follow the second gap, so the case misses its scenario");
+
+  // A alone loses two frames in front of the second crossing. B's copy of
+  // the first is to be stored within a few cycles of the crossing store, so
+  // that a store crosses once more before the drain frees its blocks, and
+  // declares the second frame's gap before B's copy of it arrives.
+  unsigned a_only = 0;
+  double closest = 1e9;
+  for (unsigned k = second_crossing - 8; k + apart + 1 < second_crossing; ++k) {
+    unsigned crossing = crossing_from(second_gap + 1, {k, k + apart});
+    if (crossing <= k + apart + 1) continue;
+    double apart = last_byte(k) + double(skew) - last_byte(crossing);
+    if (std::abs(apart) < std::abs(closest)) {
+      closest = apart;
+      a_only = k;
+      second_crossing = crossing;
+    }
+  }
+  if (!a_only) bench.abort_test("no frame in front of the second crossing suits the scenario");
+  const unsigned declared = a_only + apart;
+  const unsigned end = std::min<unsigned>(unsigned(frames.size()), second_crossing + tail);
+  printf("  the stores of frames %u and %u should cross HIGH_WATER. A alone loses frames %u (%s) and %u (%s, from "
+         "cycle %" PRIu64 " of the lines), and B's copy of frame %u ends %.0f cycles after A's frame %u\n",
+         first_crossing, second_crossing, a_only, unit_span(frame_units(format, frames[a_only])).c_str(), declared,
+         unit_span(frame_units(format, frames[declared])).c_str(), frame_start(frames, declared), a_only, closest,
+         second_crossing);
+
+  // Lose 1% of every line's frames at random, independently per line, away
+  // from the frames that make the scenario
+  std::set<unsigned> kept;
+  for (unsigned n : {first_gap, first_gap + 1, second_gap, second_gap + 1}) kept.insert(n);
+  for (unsigned n = a_only - 4; n <= second_crossing + 4; ++n) kept.insert(n);
+  std::map<unsigned, std::set<unsigned>> lost;
+  for (auto &line : bench.case_lines) {
+    std::mt19937_64 draw(bench.seed * 0x9E3779B97F4A7C15ull + line.first + 1);
+    std::vector<unsigned> order;
+    for (unsigned n = 0; n < end; ++n)
+      if (line.first >= 2 || !kept.count(n)) order.push_back(n);
+    std::shuffle(order.begin(), order.end(), draw);
+    order.resize(size_t(std::lround(kLineLoss * end)));
+    lost[line.first].insert(order.begin(), order.end());
+  }
+  lost[0].insert({first_gap, second_gap, a_only, declared});
+  lost[1].insert({first_gap, second_gap});
+  for (auto &line : lost)
+    printf("  line %u loses %zu of frames 0 to %u\n", line.first, line.second.size(), end - 1);
+
+  // Send every line at line rate, B behind A
+  const uint64_t start = bench.cycle() + 16;
+  for (auto &line : bench.case_lines) {
+    MacSettings mac;
+    mac.gbps = line_gbps(bench);
+    mac.lose = lost[line.first];
+    if (line.first % 2) mac.skew_cycles = skew;
+    bench.macs[line.first]->load(line.second, mac, start, 0, end);
+  }
+  printf("  lines start at cycle %" PRIu64 "\n", start);
+  bench.note("sending frames and reading feed 0's line counters");
+  std::map<unsigned, std::vector<CountRead>> reads = poll_lines(bench, {0, 1}, start);
+  bench.drain(abandon + 2000, 4 * uint64_t(abandon) + 100000);
+  check_line_drops(bench, reads, lost);
+
+  // Report the quota declarations and B's copies of the frames A lost
+  const std::vector<uint64_t> declared_units = frame_units(format, frames[declared]);
+  for (auto &record : bench.records)
+    if (record.feed() == 0 && record.kind() == PFH_KIND_GAP)
+      printf("  feed 0 gap record of cause %u for units %" PRIu64 " to %" PRIu64 " left at cycle %" PRIu64 "\n",
+             record.index(), record.field64(PFH_REC_BODY),
+             record.field64(PFH_REC_BODY) + record.field64(PFH_REC_BODY + 8) - 1, record.accept_cycle);
+  for (auto &frame : bench.log.frames)
+    if ((frame.line == 0 && frame.number == second_crossing) ||
+        (frame.line == 1 && (frame.number == a_only || frame.number == declared)))
+      printf("  line %u's frame %u began at cycle %" PRIu64 ", its last beat came at %" PRIu64 " and it %s\n",
+             frame.line, frame.number, frame.beat_cycles.front(), frame.beat_cycles.back(),
+             frame.no_fifo_room ? "found no FIFO room" : "was admitted");
+
+  // Check delivery on every feed from the stimulus. On feed 0 a gap record
+  // of cause quota may give up units that only B delivered.
+  bench.note("checking delivery");
+  for (auto &entry : bench.case_formats) {
+    unsigned feed = entry.first;
+    unsigned line_a = bench.shape.lines == 8 ? 2 * feed : 0;
+    const FeedFormat &feed_format = *find_format(entry.second);
+    std::set<uint64_t> b_only;
+    for (unsigned n : lost[line_a])
+      if (n < end && !lost[line_a + 1].count(n))
+        for (uint64_t unit : frame_units(feed_format, bench.case_lines.at(line_a).at(n))) b_only.insert(unit);
+    check_delivery(bench, feed, feed_units(bench, feed, line_a, lost[line_a], lost[line_a + 1], end),
+                   feed == 0 ? b_only : std::set<uint64_t>());
+  }
+  final_checks(bench);
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.feed() == 0 && r.kind() == PFH_KIND_GAP && r.index() == PFH_CAUSE_QUOTA &&
+               r.field64(PFH_REC_BODY) == declared_units.front();
+      },
+      "gap record of cause quota for the second frame that A alone lost");
+}
+
 void test_skew_drain_stall(Bench &bench) { run_skew_drain(bench, false); }
 void test_skew_drain_publish(Bench &bench) { run_skew_drain(bench, true); }
 
@@ -441,6 +613,7 @@ const std::vector<TestEntry> &skew_tests() {
   static const std::vector<TestEntry> tests = {
       {"skew_drain_stall", test_skew_drain_stall},
       {"skew_drain_publish", test_skew_drain_publish},
+      {"quota_drain_declare", test_quota_drain_declare},
   };
   return tests;
 }

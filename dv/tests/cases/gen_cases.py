@@ -803,6 +803,10 @@ def main():
     # Write the case of more fills stored behind a drain
     from gen_drain_more import write_cases as write_drain_more_cases
     write_drain_more_cases(args.out, args.seed + 90)
+
+    # Write the cases of declarations that fall due during a drain
+    from gen_drain_declare import write_cases as write_drain_declare_cases
+    write_drain_declare_cases(args.out, args.seed + 100)
     return 0
 
 

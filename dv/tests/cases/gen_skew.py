@@ -56,6 +56,38 @@ def skew_drain_case(out, build, seed, packets):
     case.write()
 
 
+def quota_drain_case(out, build, seed, packets):
+    rng = random.Random(seed)
+    case = Case(out, build, "quota_drain")
+    case.nano = True
+    case.params["first_seq"] = 1
+    feeds = range(4) if build == "large" else range(1)
+    gbps = 25.0 if build == "large" else 10.0
+    for feed in feeds:
+        case.feed(feed, "stopbit")
+        payloads = []
+        unit = 1
+        for _ in range(packets):
+            messages = [padded_message(rng) for _ in range(rng.randint(1, 5))]
+            payloads.append(stopbit_packet(7, unit, messages))
+            unit += len(messages)
+        line_pair(case, build, feed, payloads, gbps)
+        case.copies[feed] = [frame(feed, "A", p) for p in payloads]
+
+    # Feed 0 loses two frames on both lines, so that two quota declarations
+    # follow each other. A alone then loses two frames this far apart, placed
+    # by the test from the frames' store blocks just ahead of the second
+    # crossing.
+    case.params["hold"] = 3000
+    case.params["abandon"] = 20000
+    case.params["b_skew_cycles"] = 100
+    case.params["lost_both"] = "40,100"
+    case.params["a_only_apart"] = 2
+    case.params["tail_frames"] = 300 if build == "large" else 120
+    case.write()
+
+
 def write_cases(out, seed):
     for build in ("large", "small"):
         skew_drain_case(out, build, seed + (0 if build == "large" else 1000), 800 if build == "large" else 340)
+        quota_drain_case(out, build, seed + (2000 if build == "large" else 3000), 900 if build == "large" else 420)

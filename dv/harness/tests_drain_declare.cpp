@@ -1,0 +1,415 @@
+// Declarations that fall due during a long drain
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <functional>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "drain_helpers.h"
+#include "frame_parse.h"
+#include "tests.h"
+
+extern "C" {
+#include "pfh_regs.h"
+}
+
+namespace {
+
+using namespace drain;
+
+constexpr unsigned kFeed = 0;
+
+struct Context {
+  const std::vector<PcapFrame> *frames_a = nullptr;
+  const std::vector<PcapFrame> *frames_b = nullptr;
+  const FeedFormat *format = nullptr;
+  uint64_t skew = 0;
+  unsigned lost = 0, fill = 0, flow = 0, packets = 0;
+  uint32_t hold = 0, abandon = 0, long_abandon = 0;
+
+  std::vector<uint64_t> units(unsigned frame) const { return units_of(*format, (*frames_a)[frame].bytes); }
+  uint32_t blocks(unsigned first, unsigned end, const std::set<unsigned> &skip = {}) const {
+    uint32_t total = 0;
+    for (unsigned n = first; n < end; ++n)
+      if (!skip.count(n)) total += blocks_of((*frames_a)[n].bytes);
+    return total;
+  }
+};
+
+Context load_context(Bench &bench) {
+  Context context;
+  context.frames_a = &bench.case_lines.at(line_a_of(kFeed));
+  context.frames_b = &bench.case_lines.at(line_b_of(kFeed));
+  context.format = find_format(bench.case_formats.at(kFeed));
+  context.skew = case_param(bench, "b_skew_cycles");
+  context.lost = unsigned(case_param(bench, "lost_both"));
+  context.fill = unsigned(case_param(bench, "fill"));
+  context.flow = unsigned(case_param(bench, "flow_frames"));
+  context.packets = unsigned(case_param(bench, "packets"));
+  context.hold = uint32_t(case_param(bench, "hold"));
+  context.abandon = uint32_t(case_param(bench, "abandon"));
+  context.long_abandon = uint32_t(case_param(bench, "long_abandon"));
+  return context;
+}
+
+// Send frames [first, end) on A and [first_b, end) on B, both at line rate
+// with B lagging, and wait until both lines are idle
+void send_both(Bench &bench, const Context &context, unsigned first, unsigned end, unsigned first_b,
+               const std::set<unsigned> &lose_a = {}) {
+  send_frames(bench, line_a_of(kFeed), first, end, lose_a);
+  if (first_b < end) {
+    MacSettings lagging;
+    lagging.gbps = line_gbps(bench);
+    lagging.skew_cycles = context.skew;
+    bench.macs[line_b_of(kFeed)]->load(*context.frames_b, lagging, bench.cycle() + 16, first_b, end);
+  }
+  wait_idle(bench, 300);
+}
+
+MacSettings lagging_line(Bench &bench, const Context &context) {
+  MacSettings lagging;
+  lagging.gbps = line_gbps(bench);
+  lagging.lose = {context.lost};
+  lagging.skew_cycles = context.skew;
+  return lagging;
+}
+
+// Check that the frames sent while the drain is held still were all taken in
+void expect_flow(Bench &bench, uint32_t held, uint32_t expected, const std::string &what, bool line_b = true) {
+  expect_held(bench, held, expected, what + ", so a packet waited for the drain");
+  expect_no_line_drop(bench, kFeed, line_a_of(kFeed));
+  if (line_b) expect_no_line_drop(bench, kFeed, line_b_of(kFeed));
+  uint64_t dropped = bench.read64(PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_DROPPED));
+  if (dropped) bench.fail("feed 0 counted " + std::to_string(dropped) + " packets dropped for lack of store room");
+}
+
+// Release the record output, send the rest on both lines and let the block go quiet
+void finish_lines(Bench &bench, const Context &context, unsigned next_a, unsigned next_b, unsigned end,
+                  uint64_t settle) {
+  bench.note("releasing the record output and sending the rest");
+  bench.sink_ready = 1.0;
+  send_both(bench, context, next_a, end, next_b);
+  bench.run(settle);
+  bench.drain(2000, 400000);
+  expect_no_line_drop(bench, kFeed, line_a_of(kFeed));
+  expect_no_line_drop(bench, kFeed, line_b_of(kFeed));
+}
+
+// Index of the first record of the feed that matches, or the record count
+size_t find_record(const Bench &bench, const std::function<bool(const Record &)> &match) {
+  const unsigned epoch = unsigned(bench.log.reset_low_cycles.size());
+  for (size_t n = 0; n < bench.records.size(); ++n)
+    if (bench.records[n].feed() == kFeed && bench.records[n].epoch == epoch && match(bench.records[n])) return n;
+  return bench.records.size();
+}
+
+// A store crosses HIGH_WATER behind a frame lost on both lines, and its
+// drain is held still by the record output. A alone then loses a frame, and
+// a store behind it crosses again, so its gap is declared during the drain.
+// B's copy of that frame comes after the crossing and is late, and the
+// frames of both lines behind it must be stored while the drain waits.
+void test_declare_quota(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("drain_declare")) return;
+  const Context context = load_context(bench);
+  const uint32_t quota = uint32_t(case_param(bench, "quota"));
+  const uint32_t high_water = uint32_t(case_param(bench, "high_water"));
+  const unsigned lost = context.lost;
+  bench.note("configuring, stall policy, QUOTA " + std::to_string(quota) + ", HIGH_WATER " + std::to_string(high_water));
+  if (!setup_feeds(bench, 0, context.hold, context.long_abandon,
+                   {{PFH_REG_QUOTA(kFeed), quota}, {PFH_REG_HIGH_WATER(kFeed), high_water}}))
+    bench.abort_test("configuration refused");
+  bench.server.settings.enabled = false;
+
+  // Find the first store of the held run that leaves fewer than HIGH_WATER blocks free
+  unsigned crossing = lost + 1;
+  while (crossing < context.packets && context.blocks(lost + 1, crossing + 1) + high_water <= quota) ++crossing;
+  if (crossing + context.flow + 8 > context.packets) bench.abort_test("the case is too short for the quota");
+  printf("  the store of frame %u should cross HIGH_WATER, %u blocks behind the gap\n", crossing,
+         context.blocks(lost + 1, crossing + 1));
+
+  // Send up to the crossing and stall the output once its gap record has left
+  bench.note("sending frames 0 to " + std::to_string(crossing + 1) + " on both lines, both losing frame " +
+             std::to_string(lost));
+  const unsigned line_b = line_b_of(kFeed);
+  send_frames(bench, line_a_of(kFeed), 0, crossing + 2, {lost});
+  bench.macs[line_b]->load(*context.frames_b, lagging_line(bench, context), bench.cycle() + 16, 0, crossing + 2);
+  const unsigned epoch = unsigned(bench.log.reset_low_cycles.size());
+  bench.run_until(
+      [&] {
+        for (auto &record : bench.records)
+          if (record.kind() == PFH_KIND_GAP && record.epoch == epoch) {
+            bench.sink_ready = 0.0;
+            return true;
+          }
+        return false;
+      },
+      200000, "the gap record of the first crossing");
+  const std::vector<uint64_t> first_gap = context.units(lost);
+  const size_t first_record = find_record(bench, [](const Record &r) { return r.kind() == PFH_KIND_GAP; });
+  if (bench.records[first_record].index() != PFH_CAUSE_QUOTA ||
+      bench.records[first_record].field64(PFH_REC_BODY) != first_gap.front())
+    bench.fail("the first gap record is not the quota declaration of frame " + std::to_string(lost) +
+               ", so the case misses its scenario: " + bench.records[first_record].describe());
+  wait_idle(bench, 500);
+  const uint32_t stalled = read_held(bench, "with the output stalled");
+  bench.run(300);
+  if (read_held(bench, "300 cycles later") != stalled)
+    bench.fail("HELD still moves with the record output stalled, so the case misses its scenario");
+
+  // Open a gap that A alone loses, and store behind it up to the next crossing
+  const unsigned alone = crossing + 2;
+  unsigned behind_end = alone + 1;
+  while (behind_end < context.packets && stalled + context.blocks(alone + 1, behind_end) + high_water <= quota)
+    ++behind_end;
+  bench.note("A loses frame " + std::to_string(alone) + " and sends frames " + std::to_string(alone + 1) + " to " +
+             std::to_string(behind_end - 1) + ", the last of which should cross HIGH_WATER");
+  send_frames(bench, line_a_of(kFeed), alone + 1, behind_end);
+  wait_idle(bench, 300);
+  const uint32_t behind = context.blocks(alone + 1, behind_end);
+  expect_held(bench, read_held(bench, "after A's frames behind the gap"), stalled + behind,
+              "after A's frames behind the gap, so a store waited for the drain");
+
+  // B's copy of the lost frame comes after the crossing, and both lines go on at line rate
+  const unsigned flow_end = behind_end + context.flow;
+  if (flow_end + 8 > context.packets) bench.abort_test("the case is too short for the frames behind the gap");
+  bench.note("B sends frames " + std::to_string(alone) + " to " + std::to_string(flow_end - 1) + " and A frames " +
+             std::to_string(behind_end) + " to " + std::to_string(flow_end - 1) + ", the output still stalled");
+  send_both(bench, context, behind_end, flow_end, alone);
+  const uint32_t flowed = context.blocks(alone + 1, flow_end);
+  if (stalled + flowed > quota) bench.fail("the frames sent during the stall do not fit in the quota");
+  expect_flow(bench, read_held(bench, "after both lines' frames"), stalled + flowed, "after both lines' frames");
+  const uint64_t late = bench.read64(PFH_REG_SRC_CNT_LO(line_b, PFH_CNT_LATE));
+  printf("  line B counted %" PRIu64 " late copies\n", late);
+  if (late != 1) bench.fail("line B counted " + std::to_string(late) + " late copies, expected its copy of frame " +
+                            std::to_string(alone));
+
+  finish_lines(bench, context, flow_end, flow_end, context.packets, 2000);
+
+  // Work out the records from the stimulus
+  Expected expected;
+  add_line_units(bench, kFeed, *context.format, expected);
+  const std::vector<uint64_t> declared = context.units(alone);
+  for (uint64_t unit : declared) expected.delivered.erase(unit);
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_QUOTA, first_gap.front(), first_gap.size()});
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_QUOTA, declared.front(), declared.size()});
+  check_units(bench, kFeed, expected);
+  final_checks(bench);
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.kind() == PFH_KIND_GAP && r.index() == PFH_CAUSE_QUOTA && r.field64(PFH_REC_BODY) == declared.front();
+      },
+      "gap record of cause quota for the frame that A alone lost");
+}
+
+// Common start of the other declarations: a frame lost on both lines is
+// given up or published at its deadline, and its drain is held still
+uint32_t start_stalled(Bench &bench, const Context &context, bool publish, uint32_t abandon) {
+  uint32_t held_run = context.blocks(context.lost + 1, context.fill);
+  StallSetup setup{publish ? PFH_FEED_CTRL_PUBLISH : 0u, context.hold, abandon, {}, context.lost, context.fill,
+                   lagging_line(bench, context), held_run};
+  return stall_drain(bench, setup);
+}
+
+// An abandon deadline under the stall policy falls due during the drain.
+// Nothing behind it lies in a gap, so it must all be decided meanwhile.
+void test_declare_abandon(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("drain_declare")) return;
+  const Context context = load_context(bench);
+  const unsigned next = context.fill;
+  const uint32_t stalled = start_stalled(bench, context, false, context.abandon);
+
+  bench.note("both lines lose frame " + std::to_string(next) + ", A sends frame " + std::to_string(next + 1));
+  send_frames(bench, line_a_of(kFeed), next + 1, next + 2);
+  wait_idle(bench, 300);
+  expect_held(bench, read_held(bench, "after A's frame behind the gap"), stalled + context.blocks(next + 1, next + 2),
+              "after A's frame behind the gap");
+  bench.note("waiting past the gap's abandon deadline with the output stalled");
+  bench.run(context.abandon + 300);
+
+  const unsigned flow_end = next + 2 + context.flow;
+  bench.note("both lines send frames " + std::to_string(next + 2) + " to " + std::to_string(flow_end - 1));
+  send_both(bench, context, next + 2, flow_end, next + 1);
+  expect_flow(bench, read_held(bench, "after both lines' frames"), stalled + context.blocks(next + 1, flow_end),
+              "after both lines' frames");
+
+  finish_lines(bench, context, flow_end, flow_end, context.packets, 2000);
+  Expected expected;
+  add_line_units(bench, kFeed, *context.format, expected);
+  const std::vector<uint64_t> first_gap = context.units(context.lost), second_gap = context.units(next);
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_ABANDON, first_gap.front(), first_gap.size()});
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_ABANDON, second_gap.front(), second_gap.size()});
+  check_units(bench, kFeed, expected);
+  final_checks(bench);
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.kind() == PFH_KIND_GAP && r.index() == PFH_CAUSE_ABANDON && r.field64(PFH_REC_BODY) == second_gap.front();
+      },
+      "gap record of the second gap");
+}
+
+// A hold deadline under publish-through falls due during the drain. A's
+// frames behind the gap lie in no gap and must be stored meanwhile. B's fill
+// of the published gap comes during the drain and must leave after the gap
+// record with the out-of-order flag.
+void test_declare_hold_publish(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("drain_declare")) return;
+  const Context context = load_context(bench);
+  const unsigned next = context.fill;
+  const uint32_t stalled = start_stalled(bench, context, true, context.long_abandon);
+
+  bench.note("both lines lose frame " + std::to_string(next) + " for now, A sends frame " + std::to_string(next + 1));
+  send_frames(bench, line_a_of(kFeed), next + 1, next + 2);
+  wait_idle(bench, 300);
+  expect_held(bench, read_held(bench, "after A's frame behind the gap"), stalled + context.blocks(next + 1, next + 2),
+              "after A's frame behind the gap");
+  bench.note("waiting past the gap's hold deadline with the output stalled");
+  bench.run(context.hold + 300);
+
+  const unsigned flow_end = next + 2 + context.flow;
+  bench.note("A sends frames " + std::to_string(next + 2) + " to " + std::to_string(flow_end - 1));
+  send_both(bench, context, next + 2, flow_end, flow_end);
+  expect_flow(bench, read_held(bench, "after A's frames"), stalled + context.blocks(next + 1, flow_end),
+              "after A's frames", false);
+  bench.note("B sends its copy of frame " + std::to_string(next) + ", a fill of the published gap");
+  bench.macs[line_b_of(kFeed)]->append((*context.frames_b)[next].bytes, bench.cycle() + 16, false);
+  wait_idle(bench, 300);
+  read_held(bench, "after B's fill");
+
+  finish_lines(bench, context, flow_end, next + 1, context.packets, context.long_abandon + 1000);
+  Expected expected;
+  add_line_units(bench, kFeed, *context.format, expected);
+  const std::vector<uint64_t> first_gap = context.units(context.lost), second_gap = context.units(next);
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, first_gap.front(), first_gap.size()});
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, second_gap.front(), second_gap.size()});
+  expected.gaps.push_back({PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, first_gap.front(), first_gap.size()});
+  expected.out_of_order.insert(second_gap.begin(), second_gap.end());
+  check_units(bench, kFeed, expected);
+
+  // Check that the fill's records follow the gap record
+  const size_t gap = find_record(bench, [&](const Record &r) {
+    return r.kind() == PFH_KIND_GAP && r.field64(PFH_REC_BODY) == second_gap.front();
+  });
+  const size_t filled = find_record(bench, [&](const Record &r) {
+    return r.kind() == PFH_KIND_MESSAGE && r.sequence() == second_gap.front();
+  });
+  printf("  gap record of frame %u at record %zu, first record of B's fill at record %zu\n", next, gap, filled);
+  if (gap >= bench.records.size() || filled >= bench.records.size() || filled < gap)
+    bench.fail("the records of B's fill of the published gap do not follow its gap record");
+  final_checks(bench);
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.kind() == PFH_KIND_MESSAGE && r.sequence() == second_gap.front() && r.source() == line_b_of(kFeed) &&
+               (r.flags() & PFH_FLAG_OUT_OF_ORDER);
+      },
+      "out-of-order record of B's fill");
+}
+
+// A session change starts during the drain, and nothing of the old session
+// is missing, so its end falls due at once. The next session's packets lie
+// in no gap and must be stored while the end waits.
+void test_declare_session(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("drain_declare")) return;
+  const Context context = load_context(bench);
+  const unsigned next_session = unsigned(case_param(bench, "next_session"));
+  const unsigned session_count = unsigned(case_param(bench, "next_session_count"));
+  const uint32_t stalled = start_stalled(bench, context, false, context.abandon);
+
+  const unsigned flow_end = next_session + context.flow;
+  bench.note("both lines send frames " + std::to_string(next_session) + " to " + std::to_string(flow_end - 1) +
+             " of the next session");
+  send_both(bench, context, next_session, flow_end, next_session);
+  expect_flow(bench, read_held(bench, "after the next session's frames"),
+              stalled + context.blocks(next_session, flow_end), "after the next session's frames");
+
+  finish_lines(bench, context, flow_end, flow_end, next_session + session_count, 2000);
+  const size_t session = find_record(bench, [](const Record &r) { return r.kind() == PFH_KIND_SESSION; });
+  if (session == bench.records.size()) bench.abort_test("feed 0 emitted no session record");
+  printf("  session record at record %zu, cycle %" PRIu64 "\n", session, bench.records[session].valid_cycle);
+
+  // Check the old session, then the new one
+  Expected old_session;
+  const std::vector<uint64_t> first_gap = context.units(context.lost);
+  old_session.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_ABANDON, first_gap.front(), first_gap.size()});
+  for (unsigned n = 0; n < context.fill; ++n)
+    if (n != context.lost)
+      for (uint64_t unit : context.units(n)) old_session.delivered.insert(unit);
+  old_session.end_record = session;
+  check_units(bench, kFeed, old_session);
+  Expected new_session;
+  for (unsigned n = next_session; n < next_session + session_count; ++n)
+    for (uint64_t unit : context.units(n)) new_session.delivered.insert(unit);
+  new_session.first_record = session + 1;
+  check_units(bench, kFeed, new_session);
+  final_checks(bench);
+  expect_model_reaches(bench, [](const Record &r) { return r.kind() == PFH_KIND_SESSION; }, "session record");
+}
+
+// A alone opens 17 gaps during the drain, so the 17th declares the oldest
+// with cause gap table full. B's copies of the 17 frames come afterwards.
+void test_declare_table_full(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("drain_declare")) return;
+  const Context context = load_context(bench);
+  const unsigned next = context.fill;
+  const uint32_t stalled = start_stalled(bench, context, false, context.long_abandon);
+
+  std::set<unsigned> gaps;
+  for (unsigned k = 0; k < 17; ++k) gaps.insert(next + 2 * k);
+  const unsigned opened_end = next + 34;
+  bench.note("A sends frames " + std::to_string(next) + " to " + std::to_string(opened_end - 1) +
+             ", losing every other one from frame " + std::to_string(next));
+  send_frames(bench, line_a_of(kFeed), next, opened_end, gaps);
+  wait_idle(bench, 300);
+  const uint32_t opened = read_held(bench, "after the 17 gaps");
+  printf("  HELD would read %u with every frame behind the gaps stored\n",
+         stalled + context.blocks(next, opened_end, gaps));
+
+  const unsigned flow_end = opened_end + context.flow;
+  bench.note("A sends frames " + std::to_string(opened_end) + " to " + std::to_string(flow_end - 1));
+  send_frames(bench, line_a_of(kFeed), opened_end, flow_end);
+  wait_idle(bench, 300);
+  printf("  HELD reads %u blocks more after A's frames, %u with every frame stored\n",
+         read_held(bench, "after A's frames") - opened, context.blocks(opened_end, flow_end));
+  bench.note("B sends its copies of the 17 frames");
+  for (unsigned n : gaps) bench.macs[line_b_of(kFeed)]->append((*context.frames_b)[n].bytes, bench.cycle() + 16, false);
+  wait_idle(bench, 300);
+
+  finish_lines(bench, context, flow_end, flow_end, context.packets, 2000);
+  Expected expected;
+  add_line_units(bench, kFeed, *context.format, expected);
+  const std::vector<uint64_t> first_gap = context.units(context.lost), oldest = context.units(next);
+  for (uint64_t unit : oldest) expected.delivered.erase(unit);
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_ABANDON, first_gap.front(), first_gap.size()});
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_TABLE_FULL, oldest.front(), oldest.size()});
+  check_units(bench, kFeed, expected);
+  final_checks(bench);
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.kind() == PFH_KIND_GAP && r.index() == PFH_CAUSE_TABLE_FULL && r.field64(PFH_REC_BODY) == oldest.front();
+      },
+      "gap record of cause gap table full");
+}
+
+}  // namespace
+
+const std::vector<TestEntry> &drain_declare_tests() {
+  static const std::vector<TestEntry> tests = {
+      {"declare_quota", test_declare_quota},
+      {"declare_abandon", test_declare_abandon},
+      {"declare_hold_publish", test_declare_hold_publish},
+      {"declare_session", test_declare_session},
+      {"declare_table_full", test_declare_table_full},
+  };
+  return tests;
+}

@@ -795,3 +795,67 @@ built by working cases through the RTL, with these findings.
      - Minor
      - The specification refers to the full-table rule.
      - Not covered. Worked through the RTL only.
+
+Declarations during a drain
+---------------------------
+
+A declaration that falls due while a drain of its feed is under way still
+waits for the drain to end, but the feed's packets are now decided meanwhile
+as if it had acted. The gaps that it gives up count as abandoned, stores go
+on, and fills whose records must follow its record are deferred. The change
+was worked through the RTL by cases, with these findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Stall policy, a quota declaration falls due while the oldest gap is
+       being filled by an in-order fill. The fill then closes the gap, and
+       the declaration acts on the gap behind it only after the drain that
+       follows. A fill of that gap stored in between would change the gap
+       the declaration gives up.
+     - Minor
+     - The quota declaration names the gap behind the one being filled, so
+       its units count as abandoned from the start.
+     - Not covered. Worked through the RTL only.
+   * - Stall policy, a gap under a due quota declaration reaches its hold
+       deadline while the drain runs. The gap was requested although, as
+       if the declaration had acted, it was already given up.
+     - Minor
+     - A gap that a due declaration gives up sends no request.
+     - ``quota_drain_declare`` and ``declare_quota`` in the large build
+       count the requests against the model.
+   * - A quota declaration that finds no unpublished gap left, and the
+       abandoned-gap record that a full table or a session end gives a
+       published oldest gap, waited for the drain although they move no
+       pointer. An in-order packet decided meanwhile waited with them in
+       header order.
+     - Minor
+     - They act without waiting for the flight window, so an in-order
+       packet waits at most 64 cycles behind a due declaration.
+     - Not covered. Worked through the RTL only.
+   * - A fill deferred behind a due declaration that acts while no packet
+       of the feed is in flight has no packet end to release it.
+     - Major
+     - Every gap event commit releases the deferred packets.
+     - Not covered in that form. ``declare_hold_publish`` in both builds
+       defers a fill of the published gap until the declaration acts.
+   * - A packet ends short while a declaration waits. The given-back units
+       open a gap in front of the one the declaration named, and the
+       declaration then names another gap or none. The copies of the first
+       gap that were dropped as late are not taken back.
+     - Minor
+     - None. The specification states the outcome, and the README lists
+       it.
+     - Not covered. Worked through the RTL only.
+   * - The packet that needs a 17th gap still waits in header order for
+       the table-full declaration, and so for the drain, because no entry
+       can be freed before the declaration acts.
+     - Major
+     - None yet. The specification states the wait, and the README lists
+       it.
+     - ``declare_table_full`` in both builds, a listed known issue.

@@ -616,7 +616,8 @@ acted when it fell due:
   of such a gap count as abandoned from the cycle the declaration falls
   due. A copy whose only useful units lie there is dropped as late at its
   decision, and a packet with other useful units is decided for those. No
-  packet fills, splits or closes the gap.
+  packet fills, splits or closes the gap, and its hold deadline sends no
+  request any more.
 - While the end of a session change is due, a packet of the old session
   that would be emitted or stored is dropped as late.
 - Stores go on. A packet beyond the highest unit seen and a fill of a gap

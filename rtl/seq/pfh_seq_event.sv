@@ -129,6 +129,15 @@ module pfh_seq_event
     end
   end
 
+  // Keep the request search off the give-up terms with a registered copy. A request chosen in
+  // the cycle a give-up falls due races it as any deadline does.
+  logic [GAPS-1:0] give_up_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) give_up_q <= '0;
+    else give_up_q <= give_up_mask;
+  end
+
   // Event candidate, dropped in the cycle after a commit because the table moves
   event_e ev_next;
   logic [3:0] ev_next_index;
@@ -150,7 +159,8 @@ module pfh_seq_event
         pub_found = 1'b1;
         pub_index = 4'(i);
       end
-      if (is_current[i] && gap_hold_due[i] &&
+      // A gap that a due declaration gives up is requested no more
+      if (is_current[i] && !give_up_q[i] && gap_hold_due[i] &&
           ((gap_state[i] == GAP_OPEN) || ((gap_state[i] == GAP_PUBLISHED) && gap_owed[i]))) begin
         req_found = 1'b1;
         req_index = 4'(i);

@@ -219,12 +219,23 @@ Fault that `seq64_half` shows:
 
 Faults found by reasoning or by a test that still passes:
 
-- A store decision that crosses `HIGH_WATER` during a drain, with an
-  unpublished gap left, holds back every emit and store of the feed until
-  its quota declaration acts, and the declaration waits for the feed's
-  packets in flight, so the line FIFOs can still fill behind a long drain.
-  Fills stored behind a drain add to the held blocks, so this point is
-  reached a little sooner. No test drives it.
+- A declaration that falls due during a drain acts only when the drain has
+  ended. Meanwhile a fill that must follow its record (a fill of a gap that
+  it publishes under publish-through, or of a published gap) is deferred.
+  Only the fill's own source waits, but it can wait for the whole drain,
+  and that line's FIFO can fill and drop frames meanwhile. A deferred fill
+  is also decided again at every packet end of the feed, which takes
+  decision slots during the drain.
+- A packet that needs a 17th gap waits in header order until the
+  table-full declaration acts. When the oldest gap is not published, that
+  is when the drain under way has ended, so every later packet of the feed
+  waits with it and the line FIFOs can fill behind a long drain.
+- When a packet ends short while a declaration waits, the given-back units
+  open a gap in front of the oldest one, and the declaration then acts on
+  the gap its rule names at that time. Copies of the gap it named before
+  that were dropped as late are not taken back, and that gap stays open
+  with its deadlines. This was worked through the RTL only, and no test
+  drives it.
 - A fill that does not fit in the quota is emitted behind the drain, so a
   copy deferred behind it can wait for the whole drain, as the
   specification states. `wait_quota` checks that the fill is emitted, not

@@ -23,8 +23,6 @@ module pfh_seq_event
     input logic [4:0] old_count,
     input logic head_valid,
     input logic [3:0] head_index,
-    input logic head2_valid,
-    input logic [3:0] head2_index,
     input logic [1:0] gap_state[GAPS_PER_FEED],
     input logic [GAPS_PER_FEED-1:0] gap_abandon_due,
     input logic [GAPS_PER_FEED-1:0] gap_hold_due,
@@ -96,47 +94,56 @@ module pfh_seq_event
   assign declare_due = declare(live_due);
   assign commit_declare_due = declare(commit_due);
 
-  // Name the gaps that the due declarations will give up or publish. A quota declaration that
-  // finds the oldest gap being filled acts on the gap behind it, because the fill closes the
-  // oldest gap before the declaration can act.
-  logic quota_on_head;
-  logic [3:0] quota_index;
-  logic quota_found;
+  // Name the gaps that the due declarations will give up or publish. A quota declaration acts on
+  // the oldest gap that is neither published nor being filled, because a fill in flight closes
+  // its gap before the declaration can act.
+  logic [GAPS-1:0] first_open;
+  logic [GAPS-1:0] quota_mask;
 
-  assign quota_on_head = gap_state[head_index] != GAP_FILLING;
-  assign quota_index = quota_on_head ? head_index : head2_index;
-  assign quota_found = quota_pending && head_valid && (quota_on_head || head2_valid);
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int i = 0; i < GAPS; i++) begin
+      first_open[i] = is_current[i] && (gap_state[i] != GAP_PUBLISHED) &&
+          (gap_state[i] != GAP_FILLING) && !seen;
+      seen = seen || first_open[i];
+    end
+  end
+
+  assign quota_mask = quota_pending ? first_open : '0;
   assign closing = enable && session_valid && session_end_due && session_end_ready;
+
+  // Find the gaps given up without the oldest one's deadline terms, for the request search. A
+  // session end with no gap left names none, so its count term is not needed here.
+  logic closing_gaps;
+  logic [GAPS-1:0] unrequested;
+
+  assign closing_gaps = (session_ending || (pending && gap_boundary_due)) &&
+      (gap_state[0] != GAP_FILLING);
+
+  always_comb begin
+    unrequested = '0;
+    if (enable && session_valid) begin
+      if (closing_gaps) unrequested = is_current;
+      if (table_full_pending && (gap_state[0] != GAP_FILLING)) unrequested[0] = is_current[0];
+      if (policy == POLICY_STALL) unrequested = unrequested | quota_mask;
+    end
+  end
+
+  always_comb begin
+    give_up_mask = unrequested;
+    publish_mask = '0;
+    if (enable && session_valid) begin
+      if (head_abandon_due) give_up_mask[head_index] = 1'b1;
+      if (head_publish_due) publish_mask[head_index] = 1'b1;
+      if (policy == POLICY_PUBLISH) publish_mask = publish_mask | quota_mask;
+    end
+  end
 
   // Give up a published oldest gap without waiting, as its record moves no pointer
   logic first_published;
 
   assign first_published = (old_count != '0) && (gap_state[0] == GAP_PUBLISHED);
-
-  always_comb begin
-    give_up_mask = '0;
-    publish_mask = '0;
-    if (enable && session_valid) begin
-      if (closing) give_up_mask = is_current;
-      if (table_full_pending && is_current[0] && (gap_state[0] != GAP_FILLING))
-        give_up_mask[0] = 1'b1;
-      if (head_abandon_due) give_up_mask[head_index] = 1'b1;
-      if (head_publish_due) publish_mask[head_index] = 1'b1;
-      if (quota_found) begin
-        if (policy == POLICY_PUBLISH) publish_mask[quota_index] = 1'b1;
-        else give_up_mask[quota_index] = 1'b1;
-      end
-    end
-  end
-
-  // Keep the request search off the give-up terms with a registered copy. A request chosen in
-  // the cycle a give-up falls due races it as any deadline does.
-  logic [GAPS-1:0] give_up_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) give_up_q <= '0;
-    else give_up_q <= give_up_mask;
-  end
 
   // Event candidate, dropped in the cycle after a commit because the table moves
   event_e ev_next;
@@ -160,7 +167,7 @@ module pfh_seq_event
         pub_index = 4'(i);
       end
       // A gap that a due declaration gives up is requested no more
-      if (is_current[i] && !give_up_q[i] && gap_hold_due[i] &&
+      if (is_current[i] && !unrequested[i] && gap_hold_due[i] &&
           ((gap_state[i] == GAP_OPEN) || ((gap_state[i] == GAP_PUBLISHED) && gap_owed[i]))) begin
         req_found = 1'b1;
         req_index = 4'(i);

@@ -256,8 +256,6 @@ module pfh_seq_tracker
       .old_count         (old_count),
       .head_valid        (head_valid),
       .head_index        (head_index),
-      .head2_valid       (head2_valid),
-      .head2_index       (head2_index),
       .gap_state         (gap.state),
       .gap_abandon_due   (gap.abandon_due),
       .gap_hold_due      (gap.hold_due),

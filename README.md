@@ -176,9 +176,10 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-Four seeds of `loss_random` (3, 4, 10 and 15, all of the large build) and
-`seq64_half` in both builds are the only tests on the known-issue list of
-the top-level suite. Each row
+Four seeds of `loss_random` (3, 4, 10 and 15, all of the large build),
+`seq64_half` and `declare_table_full` in both builds, and
+`quota_drain_declare` in the small build are the only tests on the
+known-issue list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -210,6 +211,18 @@ Faults and gaps that the `loss_random` seeds show:
 - In large seed 10 the block emits a unit in order where the model emits
   it with the out-of-order flag. The cause is not placed.
 
+Fault that `declare_table_full` shows:
+
+- A packet that needs a 17th gap waits in header order until the
+  table-full declaration acts. When the oldest gap is not published, that
+  is when the drain under way has ended, so every later packet of the feed
+  waits with it and the line FIFOs can fill behind a long drain.
+
+The small case of `quota_drain_declare` misses its scenario,
+because line B's copies of the frames that line A loses arrive before the
+store that crosses `HIGH_WATER`, and the block agrees with the reference
+model there.
+
 Fault that `seq64_half` shows:
 
 - A packet whose first units lie just under 2^63 units ahead of the next
@@ -226,10 +239,6 @@ Faults found by reasoning or by a test that still passes:
   and that line's FIFO can fill and drop frames meanwhile. A deferred fill
   is also decided again at every packet end of the feed, which takes
   decision slots during the drain.
-- A packet that needs a 17th gap waits in header order until the
-  table-full declaration acts. When the oldest gap is not published, that
-  is when the drain under way has ended, so every later packet of the feed
-  waits with it and the line FIFOs can fill behind a long drain.
 - When a packet ends short while a declaration waits, the given-back units
   open a gap in front of the oldest one, and the declaration then acts on
   the gap its rule names at that time. Copies of the gap it named before

@@ -990,6 +990,84 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        packets. The old session must end with frames 0 to 45 and one gap
        record for frame 20, followed by one session record and the new
        session's packets
+   * - ``quota_drain_declare``
+     - The ``quota_drain`` case in the large build, made like ``skew_drain``
+       with 900 packets a feed, a hold of 3,000 and an abandon time of
+       20,000 cycles, ``QUOTA`` and ``HIGH_WATER`` at reset, the stall
+       policy and ``FIRST_SEEN`` on every feed, B 100 cycles behind A and 1%
+       loss per line. Feed 0 loses frames 40 and 100 on both lines. The test
+       works out from the frames' store blocks the stores that cross
+       ``HIGH_WATER`` behind each gap, and A alone loses two frames two
+       apart ahead of the second crossing, chosen so that B's copy of the
+       first ends as close as it can to the crossing store. A store then
+       crosses again while the second drain starts, and the gap of the
+       second frame is declared before B's copy of it arrives. No line may
+       count a dropped or malformed frame. Every message a line delivered
+       must leave once, live and in order, except units that only B
+       delivered and that a gap record of cause quota gives up, which must
+       then never leave. No gap record may name any other delivered unit,
+       and the model must reach the quota declaration of the second frame.
+       ``tests.list`` runs seeds 102, 1 and 2, which place the two frames
+       the same way (460 and 462). The small build is not run, because at
+       10 Gb/s B's copy cannot end within a few cycles of a later store of
+       A with a gap between them, and its drain of about 460 blocks lasts
+       about as long as 31 frames take to arrive
+   * - ``declare_quota``
+     - The ``drain_declare`` case (``le32``, one to three messages a
+       packet), stall policy, ``QUOTA`` 300 and ``HIGH_WATER`` 150. Both
+       lines lose frame 20, the store that crosses ``HIGH_WATER`` behind it
+       declares its gap, and the record output stalls once that gap record
+       has left, so the drain stays under way. A alone loses the frame after
+       the next and sends frames behind it until a store crosses again, and
+       ``HELD`` must rise by all of them. Then B sends from the lost frame
+       on and A goes on, 40 more frames at line rate. ``HELD`` must rise by
+       every frame, no line may drop one, and line B must count its copy of
+       the lost frame as late before the output is released. The records
+       must give up frame 20 and the frame A lost with cause quota, and
+       every other delivered message must leave once and in order
+   * - ``declare_abandon``
+     - ``wait_slow_fill``'s setup on the ``drain_declare`` case with the
+       reset ``DRAIN_THRESHOLD``. Both lines lose frame 44, A sends frame
+       45, and the abandon deadline of frame 44 passes while the output is
+       stalled. Both lines then send 40 frames at line rate, which lie in no
+       gap, so ``HELD`` must rise by each and no line may drop one. The
+       records must give up frames 20 and 44 at their abandon deadlines.
+       The test does not check when the gap record of frame 44 is placed,
+       which the specification lets wait for the drained packets
+   * - ``declare_hold_publish``
+     - ``declare_abandon`` under publish-through with an abandon time of
+       12,000 cycles, so the hold deadline of frame 20 starts the drain and
+       that of frame 44 falls due while it is held still. A then sends 40
+       frames, and ``HELD`` must rise by each with no drop on line A.
+       B's copy of frame 44, a fill of the published gap, follows. Its
+       records must leave after the gap record of frame 44 with the
+       out-of-order flag, and the only gap records are the hold expiry
+       records of frames 20 and 44 and the abandoned-gap record of frame
+       20. The test does not check when B's fill is decided or stored,
+       because the specification lets a packet whose units lie in a gap
+       wait until the deadline acts
+   * - ``declare_session``
+     - ``declare_abandon``'s stalled drain, after which both lines send 40
+       packets of the next session, so the change starts with nothing of
+       the old session missing and its end falls due at once. The new
+       packets lie in no gap, so ``HELD`` must rise by each and no line may
+       drop one. The old session must end with frames 0 to 43 and the gap
+       record of frame 20, followed by one session record and the new
+       session's packets. The test does not check when the session record
+       is placed against the drain, which the specification lets wait
+   * - ``declare_table_full``
+     - ``declare_abandon``'s stalled drain with an abandon time of 12,000
+       cycles. A alone loses frames 44, 46 and so on to 76 and sends the
+       frames between, so the 17th gap declares the gap of frame 44 with
+       cause gap table full. A then sends 20 frames, fewer than its line
+       FIFO holds, and after the gaps' hold deadlines B sends its copies of
+       the 17 frames. The copy of frame 44 is late, the others fill their
+       gaps, and every other delivered message must leave once and in
+       order. The gap of frame 44 is given up before its hold deadline, so
+       it must send no request. The test only prints ``HELD``, because the specification lets
+       the packet that opens the 17th gap, and its line with it, wait until
+       the declaration acts, and so it does not check that A's frames are
+       stored while the drain lasts
    * - ``table_give_back``
      - Publish-through with the ``le32`` format, a hold of 1,500 and an
        abandon time of 20,000 cycles, and no recovery answers. Both lines
@@ -1578,6 +1656,31 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        217 were admitted during the first drain, and feed 0's 1,750
        delivered messages leave once and in order
      - Passes with no drop
+   * - ``quota_drain_declare``
+     - Fails, on the known-issue list. On seed 102 feed 0 declares units 127
+       and 298 to 299 for the quota at cycles 10,720 and 12,206, and the
+       quota declaration of unit 1348 (frame 462) falls due as the second
+       drain starts. Its gap record leaves only at cycle 15,664, when that
+       drain has ended. Meanwhile lines 0 and 1 drop 112 and 113 frames for
+       lack of FIFO room, and 327 delivered units are given up at their
+       abandon deadline. Seeds 1 and 2 fail in the same way
+     - Not run
+   * - ``declare_quota``
+     - Fails, on the known-issue list. After the crossing behind frame 101
+       ``HELD`` stays at 163 blocks (222 expected), B's copy of frame 101 is
+       not counted as late, and lines 0 and 1 drop 3 and 32 frames during
+       the stall
+     - Fails in the same way, with ``HELD`` at 157 blocks (229 expected)
+   * - ``declare_table_full``
+     - Fails, on the known-issue list. The gap record of cause gap table
+       full gives up frame 44, but the block still sends the request of
+       that gap at its hold deadline, because it acts on the declaration
+       only when the drain ends. ``HELD`` shows none of A's 20 later frames
+       stored while the output is stalled
+     - Fails in the same way
+   * - ``declare_abandon``, ``declare_hold_publish``, ``declare_session``
+     - Pass, so they do not show the hold-back of the feed
+     - Pass
 
 Requirements and review findings
 --------------------------------

@@ -355,12 +355,16 @@ void test_declare_session(Bench &bench) {
 }
 
 // A alone opens 17 gaps during the drain, so the 17th declares the oldest
-// with cause gap table full. B's copies of the 17 frames come afterwards.
+// with cause gap table full. The packet that opens the 17th gap may wait for
+// that declaration, and its line with it, so A sends no more frames meanwhile
+// than its line FIFO holds. B's copies of the 17 frames come after the gaps'
+// hold deadlines.
 void test_declare_table_full(Bench &bench) {
   bench.reset();
   if (!bench.load_case("drain_declare")) return;
   const Context context = load_context(bench);
   const unsigned next = context.fill;
+  const unsigned waiting = unsigned(case_param(bench, "table_flow_frames"));
   const uint32_t stalled = start_stalled(bench, context, false, context.long_abandon);
 
   std::set<unsigned> gaps;
@@ -370,17 +374,22 @@ void test_declare_table_full(Bench &bench) {
              ", losing every other one from frame " + std::to_string(next));
   send_frames(bench, line_a_of(kFeed), next, opened_end, gaps);
   wait_idle(bench, 300);
+  const uint64_t opened_cycle = bench.cycle();
   const uint32_t opened = read_held(bench, "after the 17 gaps");
   printf("  HELD would read %u with every frame behind the gaps stored\n",
          stalled + context.blocks(next, opened_end, gaps));
 
-  const unsigned flow_end = opened_end + context.flow;
+  const unsigned flow_end = opened_end + waiting;
   bench.note("A sends frames " + std::to_string(opened_end) + " to " + std::to_string(flow_end - 1));
   send_frames(bench, line_a_of(kFeed), opened_end, flow_end);
   wait_idle(bench, 300);
   printf("  HELD reads %u blocks more after A's frames, %u with every frame stored\n",
          read_held(bench, "after A's frames") - opened, context.blocks(opened_end, flow_end));
-  bench.note("B sends its copies of the 17 frames");
+  // Send B's copies once every gap has sent its request, whenever the fills are decided
+  bench.note("waiting past the hold deadlines of the gaps, then B sends its copies of the 17 frames");
+  bench.run_until([&] { return bench.cycle() >= opened_cycle + context.hold + 300; }, uint64_t(context.hold) + 1000,
+                  "the hold deadlines");
+
   for (unsigned n : gaps) bench.macs[line_b_of(kFeed)]->append((*context.frames_b)[n].bytes, bench.cycle() + 16, false);
   wait_idle(bench, 300);
 

@@ -39,6 +39,7 @@ def declare_case(out, build, seed, packets=240, session_packets=60):
     case.params["quota"] = 300
     case.params["high_water"] = 150
     case.params["flow_frames"] = 40
+    case.params["table_flow_frames"] = 20
     case.params["b_skew_cycles"] = 100
     case.write()
 

@@ -61,9 +61,7 @@ def quota_drain_case(out, build, seed, packets):
     case = Case(out, build, "quota_drain")
     case.nano = True
     case.params["first_seq"] = 1
-    feeds = range(4) if build == "large" else range(1)
-    gbps = 25.0 if build == "large" else 10.0
-    for feed in feeds:
+    for feed in range(4):
         case.feed(feed, "stopbit")
         payloads = []
         unit = 1
@@ -71,7 +69,7 @@ def quota_drain_case(out, build, seed, packets):
             messages = [padded_message(rng) for _ in range(rng.randint(1, 5))]
             payloads.append(stopbit_packet(7, unit, messages))
             unit += len(messages)
-        line_pair(case, build, feed, payloads, gbps)
+        line_pair(case, build, feed, payloads, 25.0)
         case.copies[feed] = [frame(feed, "A", p) for p in payloads]
 
     # Feed 0 loses two frames on both lines, so that two quota declarations
@@ -83,11 +81,14 @@ def quota_drain_case(out, build, seed, packets):
     case.params["b_skew_cycles"] = 100
     case.params["lost_both"] = "40,100"
     case.params["a_only_apart"] = 2
-    case.params["tail_frames"] = 300 if build == "large" else 120
+    case.params["tail_frames"] = 300
     case.write()
 
 
 def write_cases(out, seed):
     for build in ("large", "small"):
         skew_drain_case(out, build, seed + (0 if build == "large" else 1000), 800 if build == "large" else 340)
-        quota_drain_case(out, build, seed + (2000 if build == "large" else 3000), 900 if build == "large" else 420)
+
+    # Write the quota drain case for the large build only, because at 10 Gb/s
+    # B's copy cannot end within a few cycles of a later store of A
+    quota_drain_case(out, "large", seed + 2000, 900)

@@ -1286,6 +1286,31 @@ void test_quota() {
   check_value(small_quota.feed_counters(0)[PFH_CNT_GAPS], 0, "dropped packet opened no gap");
 }
 
+// A copy of units that a quota declaration gave up is late, and the gap sends no request
+void test_quota_late_copy() {
+  std::printf("copy of units given up for the quota\n");
+  pfh::Model model(pfh::Build::small());
+  Options options;
+  options.quota = 4;
+  options.high_water = 2;
+  configure(model, 0, 1000, 3000, options);
+  send(model, 0, 100, 1, 1000);
+  send(model, 0, 102, 1, 1100);
+  send(model, 0, 103, 1, 1200);
+  send(model, 0, 104, 1, 1300);
+  send(model, 1, 101, 1, 1500);
+  send(model, 1, 105, 1, 1700);
+  model.advance_to(6000);
+  expect_records(model,
+                 {expected_message(0, 100, 0, 1000), expected_inserted(PFH_KIND_GAP, PFH_CAUSE_QUOTA, 101, 1),
+                  expected_message(0, 102, 0, 1100), expected_message(0, 103, 0, 1200),
+                  expected_message(0, 104, 0, 1300), expected_message(1, 105, 0, 1700)},
+                 "gap given up at the crossing, later units emitted");
+  check(model.requests(0).empty(), "gap given up before its hold deadline sends no request");
+  check_value(model.source_counters(1)[PFH_CNT_LATE], 1, "line 1 counts its copy as late");
+  check_value(model.feed_counters(0)[PFH_CNT_LATE], 1, "feed counts the copy as late");
+}
+
 // A gap that a quota declaration publishes is requested at its own hold deadline
 void test_quota_publish_request() {
   std::printf("store quota under publish-through\n");
@@ -3303,6 +3328,7 @@ int main() {
   test_boundary_abandon();
   test_gap_table();
   test_quota();
+  test_quota_late_copy();
   test_quota_publish_request();
   test_session();
   test_bank_swap();

@@ -1724,7 +1724,8 @@ Requirements and review findings
        ``loss_random`` with random skew, loss and policy below line rate, and
        ``lag_drain_loss``, ``skew_drain_stall`` and ``skew_drain_publish``
        for a lagging line whose fills arrive during a long drain at line
-       rate
+       rate, and ``quota_drain_declare`` for a quota declaration that falls
+       due during such a drain
    * - Gap requests, recovery and both policies
      - ``recovery_stall``, ``recovery_publish``, ``loss_random``,
        ``ooo_header_order``, ``recovered_tail_order``
@@ -1749,7 +1750,9 @@ Requirements and review findings
      - ``session_change``
    * - A full feed quota forces early gap declaration
      - ``over_quota_stall``, and ``store_envelope`` on every feed at line
-       rate. A full shared store is not yet written
+       rate. ``quota_drain_declare`` and ``declare_quota`` cover a
+       declaration that falls due during a long drain. A full shared store
+       is not yet written
    * - A bank swap between two packets of a busy feed
      - ``bank_swap``, and ``engine_order`` with four engines and output backpressure
    * - Multi-engine ordering

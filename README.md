@@ -176,10 +176,9 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-Four seeds of `loss_random` (3, 4, 10 and 15, all of the large build),
-`seq64_half` and `declare_table_full` in both builds, and
-`quota_drain_declare` in the small build are the only tests on the
-known-issue list of the top-level suite. Each row
+Four seeds of `loss_random` (3, 4, 10 and 15, all of the large build), and
+`seq64_half` and `declare_table_full` in both builds, are the only tests on
+the known-issue list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -216,12 +215,10 @@ Fault that `declare_table_full` shows:
 - A packet that needs a 17th gap waits in header order until the
   table-full declaration acts. When the oldest gap is not published, that
   is when the drain under way has ended, so every later packet of the feed
-  waits with it and the line FIFOs can fill behind a long drain.
-
-The small case of `quota_drain_declare` misses its scenario,
-because line B's copies of the frames that line A loses arrive before the
-store that crosses `HIGH_WATER`, and the block agrees with the reference
-model there.
+  waits with it and the line FIFOs can fill behind a long drain. The gap
+  that the packet opens, and its deadlines, start only then, so in
+  `declare_table_full` a copy fills that gap before its request, which the
+  reference model sends.
 
 Fault that `seq64_half` shows:
 

@@ -355,9 +355,9 @@ module pfh_seq_commit
     end
 
     // Gap controller event
-    // Release the deferred packets too, as a fill deferred behind a due declaration waits for
-    // any event and may have no packet end to wait for.
     if (event_commit) begin
+      // Release the deferred packets, because a fill deferred behind a due declaration may have
+      // no packet end left to release it
       clear_defer = 1'b1;
       unique case (cur_ev)
         EV_REQUEST: begin

@@ -39,17 +39,21 @@ module pfh_seq_event
     output logic [3:0] ev_index_q,
     output logic ev_hold,
     output logic declare_due,
-    output logic commit_declare_due
+    output logic commit_declare_due,
+    output logic [GAPS_PER_FEED-1:0] give_up_mask,
+    output logic [GAPS_PER_FEED-1:0] publish_mask,
+    output logic closing
 );
 
   localparam int unsigned GAPS = GAPS_PER_FEED;
 
-  // Name the declarations that wait for an empty flight window
+  // Terms of the declarations that can fall due
   typedef struct packed {
     logic session_end_due;
     logic session_end_ready;
     logic head_abandon_due;
     logic head_publish_due;
+    logic quota_due;
   } due_t;
 
   function automatic due_t due_terms(logic [4:0] count, logic valid, logic [3:0] index);
@@ -62,16 +66,16 @@ module pfh_seq_event
         (gap_state[index] == GAP_REQUESTED) && gap_abandon_due[index];
     due.head_publish_due = (policy == POLICY_PUBLISH) && valid && gap_hold_due[index] &&
         ((gap_state[index] == GAP_REQUESTED) || ((gap_state[index] == GAP_OPEN) && gap_req_room));
+    due.quota_due = quota_pending && valid;
     return due;
   endfunction
 
-  // Decide whether a declaration is due. It acts once no emitted unit is in flight, and until
-  // then no packet is emitted and no gap is filled, so that the feed's records come out as if
-  // it had acted at once and new emissions cannot keep it waiting.
+  // Decide whether a declaration is due. Until it acts, no decision places records ahead of it,
+  // so that the feed's records come out as if it had acted at once.
   function automatic logic declare(due_t due);
     if (!enable || give_back || fencing || !session_valid) return 1'b0;
     if (due.session_end_due) return due.session_end_ready;
-    return table_full_pending || quota_pending || due.head_abandon_due || due.head_publish_due;
+    return table_full_pending || due.quota_due || due.head_abandon_due || due.head_publish_due;
   endfunction
 
   due_t live_due;
@@ -89,6 +93,57 @@ module pfh_seq_event
   assign head_publish_due = live_due.head_publish_due;
   assign declare_due = declare(live_due);
   assign commit_declare_due = declare(commit_due);
+
+  // Name the gaps that the due declarations will give up or publish. A quota declaration acts on
+  // the oldest gap that is neither published nor being filled, because a fill in flight closes
+  // its gap before the declaration can act.
+  logic [GAPS-1:0] first_open;
+  logic [GAPS-1:0] quota_mask;
+
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int i = 0; i < GAPS; i++) begin
+      first_open[i] = is_current[i] && (gap_state[i] != GAP_PUBLISHED) &&
+          (gap_state[i] != GAP_FILLING) && !seen;
+      seen = seen || first_open[i];
+    end
+  end
+
+  assign quota_mask = quota_pending ? first_open : '0;
+  assign closing = enable && session_valid && session_end_due && session_end_ready;
+
+  // Find the gaps given up without the oldest one's deadline terms, for the request search. A
+  // session end with no gap left names none, so its count term is not needed here.
+  logic closing_gaps;
+  logic [GAPS-1:0] unrequested;
+
+  assign closing_gaps = (session_ending || (pending && gap_boundary_due)) &&
+      (gap_state[0] != GAP_FILLING);
+
+  always_comb begin
+    unrequested = '0;
+    if (enable && session_valid) begin
+      if (closing_gaps) unrequested = is_current;
+      if (table_full_pending && (gap_state[0] != GAP_FILLING)) unrequested[0] = is_current[0];
+      if (policy == POLICY_STALL) unrequested = unrequested | quota_mask;
+    end
+  end
+
+  always_comb begin
+    give_up_mask = unrequested;
+    publish_mask = '0;
+    if (enable && session_valid) begin
+      if (head_abandon_due) give_up_mask[head_index] = 1'b1;
+      if (head_publish_due) publish_mask[head_index] = 1'b1;
+      if (policy == POLICY_PUBLISH) publish_mask = publish_mask | quota_mask;
+    end
+  end
+
+  // Give up a published oldest gap without waiting, as its record moves no pointer
+  logic first_published;
+
+  assign first_published = (old_count != '0) && (gap_state[0] == GAP_PUBLISHED);
 
   // Event candidate, dropped in the cycle after a commit because the table moves
   event_e ev_next;
@@ -111,7 +166,8 @@ module pfh_seq_event
         pub_found = 1'b1;
         pub_index = 4'(i);
       end
-      if (is_current[i] && gap_hold_due[i] &&
+      // A gap that a due declaration gives up is requested no more
+      if (is_current[i] && !unrequested[i] && gap_hold_due[i] &&
           ((gap_state[i] == GAP_OPEN) || ((gap_state[i] == GAP_PUBLISHED) && gap_owed[i]))) begin
         req_found = 1'b1;
         req_index = 4'(i);
@@ -132,14 +188,17 @@ module pfh_seq_event
       // A hold deadline that falls due with the abandon deadline still sends its request first
       ev_next = EV_REQUEST;
       ev_next_index = req_index;
+    end else if (session_end_due) begin
+      if (session_end_ready && (window_empty || first_published)) ev_next = EV_SESSION_END;
+    end else if (table_full_pending && (window_empty || first_published || (old_count == '0)))
+    begin
+      ev_next = EV_TABLE_FULL;
+    end else if (quota_pending && !head_valid) begin
+      ev_next = EV_QUOTA;
     end else if (!window_empty) begin
       // Declare only with no emitted unit in flight, so a later give-back never holds units
       // that already have a gap record
       ev_next = EV_NONE;
-    end else if (session_end_due) begin
-      if (session_end_ready) ev_next = EV_SESSION_END;
-    end else if (table_full_pending) begin
-      ev_next = EV_TABLE_FULL;
     end else if (head_abandon_due) begin
       ev_next = EV_HEAD_ABANDON;
       ev_next_index = head_index;

@@ -807,6 +807,10 @@ def main():
     # Write the cases of short ends ahead of later packets
     from gen_short_end import write_cases as write_short_end_cases
     write_short_end_cases(args.out, args.seed + 100)
+
+    # Write the cases of declarations that fall due during a drain
+    from gen_drain_declare import write_cases as write_drain_declare_cases
+    write_drain_declare_cases(args.out, args.seed + 100)
     return 0
 
 

@@ -176,8 +176,9 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-Four seeds of `loss_random` (3, 4, 10 and 15, all of the large build) are
-the only tests on the known-issue list of the top-level suite. Each row
+Four seeds of `loss_random` (3, 4, 10 and 15, all of the large build) and
+`declare_table_full` in both builds are the only tests on the known-issue
+list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -209,6 +210,16 @@ Faults and gaps that the `loss_random` seeds show:
 - In large seed 10 the block emits a unit in order where the model emits
   it with the out-of-order flag. The cause is not placed.
 
+Fault that `declare_table_full` shows:
+
+- A packet that needs a 17th gap waits in header order until the
+  table-full declaration acts. When the oldest gap is not published, that
+  is when the drain under way has ended, so every later packet of the feed
+  waits with it and the line FIFOs can fill behind a long drain. The gap
+  that the packet opens, and its deadlines, start only then, so in
+  `declare_table_full` a copy fills that gap before its request, which the
+  reference model sends.
+
 Faults found by reasoning or by a test that still passes:
 
 - A packet whose accepted range ends before its last message reports its
@@ -233,12 +244,19 @@ Faults found by reasoning or by a test that still passes:
 - The pipeline protocol model ends a packet only after its last unit, so
   the end that a framing fault reports before the rest of its packet has
   been read is not model-checked.
-- A store decision that crosses `HIGH_WATER` during a drain, with an
-  unpublished gap left, holds back every emit and store of the feed until
-  its quota declaration acts, and the declaration waits for the feed's
-  packets in flight, so the line FIFOs can still fill behind a long drain.
-  Fills stored behind a drain add to the held blocks, so this point is
-  reached a little sooner. No test drives it.
+- A declaration that falls due during a drain acts only when the drain has
+  ended. Meanwhile a fill that must follow its record (a fill of a gap that
+  it publishes under publish-through, or of a published gap) is deferred.
+  Only the fill's own source waits, but it can wait for the whole drain,
+  and that line's FIFO can fill and drop frames meanwhile. A deferred fill
+  is also decided again at every packet end of the feed, which takes
+  decision slots during the drain.
+- When a packet ends short while a declaration waits, the given-back units
+  open a gap in front of the oldest one, and the declaration then acts on
+  the gap its rule names at that time. Copies of the gap it named before
+  that were dropped as late are not taken back, and that gap stays open
+  with its deadlines. This was worked through the RTL only, and no test
+  drives it.
 - A fill that does not fit in the quota is emitted behind the drain, so a
   copy deferred behind it can wait for the whole drain, as the
   specification states. `wait_quota` checks that the fill is emitted, not

@@ -605,10 +605,9 @@ module pfh_seq_tracker
       hit_any <= hit_any_d;
       hit_index <= hit_index_d;
       hit_more <= hit_more_d;
-      meet_d[i] = !gap.clear && gap.valid[i] && (gap.newer[i] != same_session_d) &&
-          (first_before_base[i] ? a_before_stop : first_before_b) &&
-          (gap.state[i] != GAP_FILLING);
-      hit_d[i] = meet_d[i] && !give_up_q[i];
+      given_up <= |(meet_d & give_up_q);
+      publish_hit <= |(hit_d & publish_q);
+      {top_useful, top_gap, top_clip} <= past_top(next_seq, top_seq, cur_a, cur_b);
       window_hit <= seq_before(
           cur_a, next_seq
       ) && seq_before(

@@ -802,7 +802,7 @@ Declarations during a drain
 A declaration that falls due while a drain of its feed is under way still
 waits for the drain to end, but the feed's packets are now decided meanwhile
 as if it had acted. The gaps that it gives up count as abandoned, stores go
-on, and fills whose records must follow its record are deferred. The change
+on, and fills whose records must follow its record wait in header order. The change
 was worked through the RTL by cases, with these findings.
 
 .. list-table::
@@ -838,12 +838,22 @@ was worked through the RTL by cases, with these findings.
      - They act without waiting for the flight window, so an in-order
        packet waits at most 64 cycles behind a due declaration.
      - Not covered. Worked through the RTL only.
-   * - A fill deferred behind a due declaration that acts while no packet
-       of the feed is in flight has no packet end to release it.
+   * - Publish-through, a fill of the gap that a due hold deadline or
+       quota declaration publishes. As if the declaration had acted, it is
+       an out-of-order emit whose records follow the gap record, so it
+       cannot be decided before the declaration acts. Deferring it, so that
+       only its own source waits, let other sources' packets pass it, which
+       the reference model does not allow (five ``loss_random`` seeds of
+       the large build failed), and a deferral behind a declaration that
+       acts with no packet in flight had no packet end to release it.
      - Major
-     - Every gap event commit releases the deferred packets.
-     - Not covered in that form. ``declare_hold_publish`` in both builds
-       defers a fill of the published gap until the declaration acts.
+     - The fill waits in header order, as before the change, so the feed
+       can still wait for the whole drain under publish-through. Storing
+       the fill at once and queuing its drain behind the gap record is
+       not built, and the README lists the wait.
+     - ``declare_hold_publish`` in both builds checks that the fill leaves
+       after the gap record with the out-of-order flag. No test checks
+       line flow during this wait.
    * - A packet ends short while a declaration waits. The given-back units
        open a gap in front of the one the declaration named, and the
        declaration then names another gap or none. The copies of the first

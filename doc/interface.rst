@@ -413,8 +413,8 @@ several ranges. Messages outside every accepted range are dropped.
      - The run fills part of a published gap
      - Emitted with the out-of-order flag once its last byte has arrived, or stored and drained with that flag during a drain
    * - Defer
-     - The run overlaps units of an emitted or drained packet that has not yet ended, and an in-order packet of the feed emitted in cut-through has not yet ended, or the run is a fill that must follow a declaration that is due (see `Waiting declarations`_)
-     - Decided again when that packet ends or the declaration acts
+     - The run overlaps units of an emitted or drained packet that has not yet ended, and an in-order packet of the feed emitted in cut-through has not yet ended
+     - Decided again when that packet ends
 
 An in-order packet emitted in cut-through (an Emit verdict) is the only
 kind that is decided before its last byte has arrived, so it is the only
@@ -430,8 +430,7 @@ is also deferred when the only one in flight was emitted behind the drain.
 
 Outside the deadline and last-byte waits described under `Gaps, timers and
 policies`_, a deferred copy is decided again at most 64 cycles after the
-packet it waits for has ended, and a fill deferred behind a declaration at
-most 64 cycles after the declaration has acted. A packet emitted behind a drain starts only
+packet it waits for has ended. A packet emitted behind a drain starts only
 when the drain ahead of it has ended, and fewer than ``DRAIN_THRESHOLD``
 blocks were left to drain when it was decided, unless it is a fill that did
 not fit in the quota (see `Held mode and the reorder store`_). A copy
@@ -625,9 +624,10 @@ acted when it fell due:
 - A fill whose records would be placed at its decision (a fill of the
   oldest gap that is not published, or of a published gap) and a fill of
   a gap that the declaration publishes (a hold deadline or a quota
-  declaration under publish-through) are deferred, because their records
-  must follow the declaration's record. They hold back only the later
-  packets of their own source, for as long as the declaration waits.
+  declaration under publish-through) wait in header order until the
+  declaration has acted, because their records must follow the
+  declaration's record. The feed's later packets wait with them, so
+  during a drain this wait can last until the drain has ended.
 - An in-order packet that would be emitted in cut-through or stored to
   drain at once waits in header order. This can happen only while no
   unpublished gap is open, and the declarations that can be due then do

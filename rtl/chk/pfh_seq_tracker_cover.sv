@@ -21,8 +21,7 @@ module pfh_seq_tracker_cover
     input drop_e                   drop_kind,
     input logic                    given_up,
     input logic                    declare_due,
-    input logic                    window_empty,
-    input logic                    in_flight
+    input logic                    window_empty
 );
 
   // Emit a packet from a later message than its first
@@ -64,11 +63,6 @@ module pfh_seq_tracker_cover
   cover property (@(posedge clk) rst_n && packet_commit && (outcome == OUT_STORE) && declare_due &&
       !window_empty);
 
-  // Defer a fill behind a due declaration
-  c_defer_while_due :
-  cover property (@(posedge clk) rst_n && packet_commit && (outcome == OUT_DEFER) && declare_due &&
-      !in_flight);
-
 endmodule
 
 bind pfh_seq_tracker pfh_seq_tracker_cover u_cover (
@@ -89,6 +83,5 @@ bind pfh_seq_tracker pfh_seq_tracker_cover u_cover (
     .drop_kind       (drop_kind),
     .given_up        (given_up),
     .declare_due     (commit_declare_due),
-    .window_empty    (window_empty),
-    .in_flight       (in_flight)
+    .window_empty    (window_empty)
 );

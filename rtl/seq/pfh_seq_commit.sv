@@ -356,9 +356,6 @@ module pfh_seq_commit
 
     // Gap controller event
     if (event_commit) begin
-      // Release the deferred packets, because a fill deferred behind a due declaration may have
-      // no packet end left to release it
-      clear_defer = 1'b1;
       unique case (cur_ev)
         EV_REQUEST: begin
           gap.req_push = 1'b1;

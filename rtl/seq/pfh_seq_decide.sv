@@ -222,15 +222,12 @@ module pfh_seq_decide
     end
 
     // Keep records behind a due declaration. A fill that would be placed ahead of its record, or
-    // that fills a gap it publishes, waits as a deferred packet so that only its own source
-    // waits. An in-order emit or store that would lengthen the flight window waits in header
-    // order, which happens only while no gap holds the feed, so the declaration is short.
-    if (hold_back && ((outcome == OUT_EMIT) || (outcome == OUT_STORE))) begin
-      if (publish_hit || (run == RUN_PUBLISHED) || (run == RUN_HEAD_FILL)) begin
-        outcome = OUT_DEFER;
-      end else if ((run == RUN_DIRECT) || (run == RUN_IN_ORDER)) begin
-        outcome = OUT_NONE;
-      end
+    // that fills a gap it publishes, waits in header order, as does an in-order emit or store that
+    // would lengthen the flight window. Only stores of other gaps and beyond the highest unit go on.
+    if (hold_back && ((outcome == OUT_EMIT) || (outcome == OUT_STORE)) &&
+        (publish_hit || (run == RUN_PUBLISHED) || (run == RUN_HEAD_FILL) || (run == RUN_DIRECT) ||
+         (run == RUN_IN_ORDER))) begin
+      outcome = OUT_NONE;
     end
   end
 

@@ -246,11 +246,15 @@ Faults found by reasoning or by a test that still passes:
   been read is not model-checked.
 - A declaration that falls due during a drain acts only when the drain has
   ended. Meanwhile a fill that must follow its record (a fill of a gap that
-  it publishes under publish-through, or of a published gap) is deferred.
-  Only the fill's own source waits, but it can wait for the whole drain,
-  and that line's FIFO can fill and drop frames meanwhile. A deferred fill
-  is also decided again at every packet end of the feed, which takes
-  decision slots during the drain.
+  it publishes under publish-through, of a published gap, or of the oldest
+  gap when the declaration names another) waits in header order, and the
+  feed's later packets wait with it. Under publish-through a copy of the
+  gap that a hold deadline or a quota declaration publishes can therefore
+  hold the feed for the whole drain, and the line FIFOs can fill and drop
+  frames, as they did under the stall policy. No test drives it: the
+  reference model decides such a fill in header order, and a block that
+  let other sources pass it failed five `loss_random` seeds against the
+  model.
 - When a packet ends short while a declaration waits, the given-back units
   open a gap in front of the oldest one, and the declaration then acts on
   the gap its rule names at that time. Copies of the gap it named before

@@ -1754,29 +1754,26 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        delivered messages leave once and in order
      - Passes with no drop
    * - ``quota_drain_declare``
-     - Fails, on the known-issue list. On seed 102 feed 0 declares units 127
-       and 298 to 299 for the quota at cycles 10,720 and 12,206, and the
-       quota declaration of unit 1348 (frame 462) falls due as the second
-       drain starts. Its gap record leaves only at cycle 15,664, when that
-       drain has ended. Meanwhile lines 0 and 1 drop 112 and 113 frames for
-       lack of FIFO room, and 327 delivered units are given up at their
-       abandon deadline. Seeds 1 and 2 fail in the same way
+     - Passes. On seed 102 no line drops a frame, feed 0's 2,263 delivered
+       messages leave once and in order, its 3 units lost on both lines get
+       their gap records, and 1 unit that only B delivered is given up for
+       the quota, as the declaration that fell due before B's copy requires.
+       Seeds 1 and 2 pass in the same way
      - Not run
    * - ``declare_quota``
-     - Fails, on the known-issue list. After the crossing behind frame 101
-       ``HELD`` stays at 163 blocks (222 expected), B's copy of frame 101 is
-       not counted as late, and lines 0 and 1 drop 3 and 32 frames during
-       the stall
-     - Fails in the same way, with ``HELD`` at 157 blocks (229 expected)
+     - Passes. ``HELD`` rises by every frame stored during the stall, B's
+       copy of frame 101 is counted as late, and no line drops a frame
+     - Passes in the same way
    * - ``declare_table_full``
-     - Fails, on the known-issue list. The gap record of cause gap table
-       full gives up frame 44, but the block still sends the request of
-       that gap at its hold deadline, because it acts on the declaration
-       only when the drain ends. ``HELD`` shows none of A's 20 later frames
-       stored while the output is stalled
+     - Fails, on the known-issue list. The packet that needs the 17th gap
+       waits in header order until the table-full declaration acts, which
+       is when the stalled drain ends. The gap of frame 76 therefore opens
+       late, B's copy fills it before its hold deadline, and the block sends
+       16 requests where the model sends 17
      - Fails in the same way
    * - ``declare_abandon``, ``declare_hold_publish``, ``declare_session``
-     - Pass, so they do not show the hold-back of the feed
+     - Pass. They passed before the declarations stopped holding back
+       stores too, so they do not show that change
      - Pass
 
 Requirements and review findings

@@ -2577,15 +2577,15 @@ minutes for the mutants is not shown.
      - proved equivalent by eqy, then left the table with its line
    * - 12
      - out
-     - ``pfh_msg_framer.sv:512``
+     - ``pfh_msg_framer.sv:541``
      - killed by ``small/two_ranges``
    * - 13
      - out
-     - ``pfh_msg_framer.sv:162``
+     - ``pfh_msg_framer.sv:168``
      - killed by ``small/framing``
    * - 14
      - out
-     - ``pfh_msg_framer.sv:160``
+     - ``pfh_msg_framer.sv:166``
      - killed by ``small/framing``
    * - 15
      - csr
@@ -2649,7 +2649,7 @@ minutes for the mutants is not shown.
      - killed by ``small/empty 1``
    * - 31
      - out
-     - ``pfh_msg_framer.sv:299``
+     - ``pfh_msg_framer.sv:305``
      - waived, after it survived ``small/framing``, ``small/malformed`` and ``small/two_ranges``
    * - 32
      - seq
@@ -2657,17 +2657,17 @@ minutes for the mutants is not shown.
      - killed by ``small/gap_table_stall``
    * - 33
      - seq
-     - ``pfh_seq_tracker.sv:469``
+     - ``pfh_seq_tracker.sv:493``
      - killed by ``small/seq64_boundary``
    * - 34
      - seq
-     - ``pfh_seq_tracker.sv:469``
+     - ``pfh_seq_tracker.sv:493``
      - killed by ``small/seq64_span``
    * - 35
      - seq
-     - ``pfh_seq_tracker.sv:462``
+     - ``pfh_seq_tracker.sv:486``
      - killed by ``small/seq64_span``
    * - 36
      - seq
-     - ``pfh_seq_tracker.sv:470``
+     - ``pfh_seq_tracker.sv:494``
      - killed by ``small/seq64_span``

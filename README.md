@@ -261,6 +261,24 @@ Faults found by reasoning or by a test that still passes:
   that were dropped as late are not taken back, and that gap stays open
   with its deadlines. This was worked through the RTL only, and no test
   drives it.
+- While a session end waits for the flight window, a copy of old-session
+  units that holds no useful unit is counted as a duplicate, where a
+  session closed when the end fell due would count it as late.
+- A second store that crosses `HIGH_WATER` while a quota declaration waits
+  is merged into the one waiting, so a single gap record of cause quota
+  leaves where a declaration acting at each crossing would give two.
+- An abandoned-gap record of a published gap acts while another
+  declaration waits for the flight window, so it can be placed ahead of
+  the gap record of a declaration that fell due before it.
+- A packet that reaches across half the sequence range is measured from
+  `P`, which is the end of the oldest gap while that gap's in-order fill is
+  in flight, where the specification measures from the gap's start. In
+  that window a far packet can be stored where the specification calls it
+  a duplicate. No test drives it.
+- With a full gap table, given-back units can join the oldest gap and make
+  it longer than 2^63 units. The gap search then misses units in its upper
+  part, and `a_pointer_forward` fails when the gap is declared. This needs
+  a gap of 2^63 units and is not tested.
 - A fill that does not fit in the quota is emitted behind the drain, so a
   copy deferred behind it can wait for the whole drain, as the
   specification states. `wait_quota` checks that the fill is emitted, not

@@ -869,3 +869,81 @@ was worked through the RTL by cases, with these findings.
      - None yet. The specification states the wait, and the README lists
        it.
      - ``declare_table_full`` in both builds, a listed known issue.
+
+Framing faults and the end of a packet
+--------------------------------------
+
+A packet whose walk stops at a framing fault now reports its end with its
+error record, and its remaining bytes are read and dropped without a
+second report. The change was read against the store reader, the feed
+scheduler, the flush and per-packet numbering, with these findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A drained packet ends short on a length past end in its first
+       beat. The end report reached the tracker only at the last beat, so
+       a packet of the feed decided after the error record left was queued
+       behind it and discarded, and a later copy won.
+     - Major
+     - The end is reported in the cycle the error record is placed, and
+       ``end_sent`` stops a second report for the rest of the packet.
+     - ``short_end_behind``, ``short_end_behind_late`` and
+       ``short_end_long`` in both builds, and ``a_end_once``,
+       ``a_fault_end`` and ``a_short_end_taken`` in the framer checker.
+   * - The store frees a drained packet's blocks as its reader reads them.
+       An early end report must not let a block be reused before the rest
+       of the packet has been read.
+     - Minor
+     - None needed. The framer still reads every beat, and the end report
+       frees no block.
+     - ``short_end_long`` in both builds with the store checker bound.
+   * - A zero-length message found before the last beat of a cut-through
+       packet ends the packet at once, so a frame error on the last beat
+       adds no record of its own.
+     - Minor
+     - The specification states it.
+     - Not covered. No test sets the frame-error flag behind a zero-length
+       message.
+
+Units half the sequence range past P
+------------------------------------
+
+A packet that reaches ``P + 2^63`` or further keeps its useful run up to
+``P + 2^63``, and the gap and abandoned-range searches accept ranges of up
+to 2^63 units. The change was read against the run computation, the
+highest unit seen, the pending session's base and ``a_pointer_forward``,
+with these findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - While the oldest gap's in-order fill is in flight, the half-range
+       limit is taken from ``P``, which is then the end of that gap, where
+       the specification takes the gap's start. A far packet in that
+       window can be stored where the specification calls it a duplicate.
+     - Minor
+     - None. The README lists it.
+     - Not covered.
+   * - With a full gap table, given-back units can join the oldest gap and
+       make it longer than 2^63 units, which the gap search cannot hold.
+     - Minor
+     - None. It needs a gap of 2^63 units, and the README lists it.
+     - Not covered.
+   * - ``P`` moves by exactly 2^63 units when a gap of 2^63 - 1 units is
+       given up and the one unit behind it drains.
+     - Minor
+     - None needed. ``a_pointer_forward`` accepts a move of exactly 2^63,
+       which the serial order allows, and the output checker takes such a
+       unit as following the last one.
+     - ``seq64_half_one`` in both builds.

@@ -154,7 +154,7 @@ printed by the tests themselves in `make test`.
 | Formal proofs, thirteen tasks, eleven unbounded or by k-induction, the line FIFO order at depth 9 and the store links at depth 13 | 13 passed | | no failure or undecided result | `make formal` |
 | Mutant rows killed, proved equivalent and waived (top-level rows on the small build) | | 31, 1 and 2 of 34 | every row, at most two waived | `make mutants` |
 | Whole mutant run from an empty compiler cache, on 8 cores | | 9 min 15 s (4 min 41 s of reference runs) | | `make mutants` |
-| Whole CI command from a clean clone with an empty HOME, on 8 cores, both builds | 16 min 6 s | 16 min 6 s | about half an hour | `.ci/run` |
+| Whole CI command from a clean clone with an empty HOME, on 8 cores, both builds | 20 min 4 s | 20 min 4 s | about half an hour | `.ci/run` |
 
 The synthesis figures of units and the top are in `syn/README.rst`.
 
@@ -163,12 +163,12 @@ figure for each count.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
-| Lines of the shipped RTL reached | 98.8% (4,159 of 4,211) | 90% | `make coverage` |
-| Branch arms of the shipped RTL reached | 97.1% (1,685 of 1,736) | 90% | `make coverage` |
+| Lines of the shipped RTL reached | 98.8% (4,226 of 4,276) | 90% | `make coverage` |
+| Branch arms of the shipped RTL reached | 97.2% (1,721 of 1,770) | 90% | `make coverage` |
 | Test plan cover points reached | 50 of 50 | all | `make coverage` |
 
-The least covered unit is `rtl/seq`, the tracker and gap controller (98.3% of
-its lines and 94.9% of its arms). Most of its unreached lines are in the
+The least covered unit is `rtl/seq`, the tracker and gap controller (98.4% of
+its lines and 95.4% of its arms). Most of its unreached lines are in the
 tracker's commit stages, `pfh_seq_commit.sv` and `pfh_seq_packet.sv`, and
 the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 `pfh_ingress_filter.sv`.

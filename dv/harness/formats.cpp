@@ -87,6 +87,20 @@ const FeedFormat *find_format(const std::string &name) {
   return nullptr;
 }
 
+// Session at 0, a 64-bit big-endian sequence at 4 and a 32-bit count at 12, in a 20-byte header
+const FeedFormat &hdr20_format() {
+  static const FeedFormat format = [] {
+    FeedFormat f = *find_format("bin64");
+    f.name = "hdr20";
+    f.per_packet = false;
+    f.sequence = {4, true, true, true};
+    f.count = {12, false, true, true};
+    f.hdr_len = 20;
+    return f;
+  }();
+  return format;
+}
+
 PayloadView view_payload(const FeedFormat &format, const std::vector<uint8_t> &payload) {
   PayloadView view;
   if (payload.size() < format.hdr_len) return view;

@@ -33,6 +33,7 @@ struct FeedFormat {
 };
 
 const FeedFormat *find_format(const std::string &name);
+const FeedFormat &hdr20_format();
 
 // Message boundaries found by walking a payload the way the framing
 // registers describe. Stops at the first framing fault.

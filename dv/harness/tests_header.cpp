@@ -26,20 +26,6 @@ constexpr uint64_t kTrialLimit = 20000;
 constexpr unsigned kMostPause = 20;
 constexpr unsigned kMostLag = 3;
 
-// Session at offset 0, a 64-bit big-endian sequence at 4 and a 32-bit count at 12, in a 20-byte header
-const FeedFormat &hdr20_format() {
-  static const FeedFormat format = [] {
-    FeedFormat f = *find_format("bin64");
-    f.name = "hdr20";
-    f.per_packet = false;
-    f.sequence = {4, true, true, true};
-    f.count = {12, false, true, true};
-    f.hdr_len = 20;
-    return f;
-  }();
-  return format;
-}
-
 // Beat that completes the header: payload byte HDR_LEN - 1, or the last datagram byte when the payload is shorter
 size_t header_beat(const std::vector<uint8_t> &bytes, uint32_t hdr_len) {
   ParsedFrame parsed = parse_frame(bytes);
@@ -1077,7 +1063,6 @@ void run_half_gap(Bench &bench, bool first_part) {
   expect_counters(bench, part.name, half_counters(2, 0, 2));
 }
 
-
 // As half_distance, but line B fills P0+10 and P0+11 first, so P moves to P0+12 and the middle to F+4. Line
 // B's copy of the five units from F then gives the run F+2 and F+3.
 void run_half_moved(Bench &bench, bool first_part) {
@@ -1113,7 +1098,6 @@ void run_half_moved(Bench &bench, bool first_part) {
   expect_deadlines(bench, part, part.opened, p0 + 12);
   expect_counters(bench, part.name, half_counters(0, 0, 1));
 }
-
 
 // half_distance under publish-through. The hold deadline publishes the gap and P moves to F+2, so the gap's
 // start lies 2^63 units behind P. Line B's P0+10 to P0+14 lie in the gap and are emitted out of order, and

@@ -26,20 +26,6 @@ constexpr uint32_t kHold = 4000;
 constexpr uint32_t kAbandon = 9000;
 constexpr uint64_t kNextLead = 30;
 
-// Session at 0, a 64-bit big-endian sequence at 4 and a 32-bit count at 12, in a 20-byte header
-const FeedFormat &hdr20_format() {
-  static const FeedFormat format = [] {
-    FeedFormat f = *find_format("bin64");
-    f.name = "hdr20";
-    f.per_packet = false;
-    f.sequence = {4, true, true, true};
-    f.count = {12, false, true, true};
-    f.hdr_len = 20;
-    return f;
-  }();
-  return format;
-}
-
 struct Run {
   Bench &bench;
   const FeedFormat &format;

@@ -176,7 +176,7 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-Four seeds of `loss_random` (3, 4, 10 and 15, all of the large build) and
+Three seeds of `loss_random` (3, 4 and 10, all of the large build) and
 `declare_table_full` in both builds are the only tests on the known-issue
 list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
@@ -202,7 +202,7 @@ Faults and gaps that the `loss_random` seeds show:
 - After a reset with `FIRST_SEEN` set, a recovered packet of an earlier
   session starts a session change whose new session begins at `FIRST_SEQ`
   instead of the packet's sequence.
-- Two seeds (large 4 and 15) send a recovery request for a gap of a new
+- One seed (large 4) sends a recovery request for a gap of a new
   session that the model does not send. The block opens such a gap at
   its decision while the session change is pending and requests it after
   the change, and the specification does not say when the timers of a

@@ -318,6 +318,22 @@ void check_line_drops(Bench &bench, std::map<unsigned, std::vector<CountRead>> &
   }
 }
 
+// Draw 1% loss on every line, keeping feed 0's scenario frames on lines 0 and 1
+std::map<unsigned, std::set<unsigned>> draw_line_losses(const Bench &bench, unsigned end,
+                                                        const std::set<unsigned> &kept) {
+  std::map<unsigned, std::set<unsigned>> lost;
+  for (auto &line : bench.case_lines) {
+    std::mt19937_64 draw(bench.seed * 0x9E3779B97F4A7C15ull + line.first + 1);
+    std::vector<unsigned> order;
+    for (unsigned n = 0; n < end; ++n)
+      if (line.first >= 2 || !kept.count(n)) order.push_back(n);
+    std::shuffle(order.begin(), order.end(), draw);
+    order.resize(size_t(std::lround(kLineLoss * end)));
+    lost[line.first].insert(order.begin(), order.end());
+  }
+  return lost;
+}
+
 void run_skew_drain(Bench &bench, bool publish) {
   bench.reset();
   if (!bench.load_case("skew_drain")) return;
@@ -365,16 +381,7 @@ void run_skew_drain(Bench &bench, bool publish) {
     kept.insert({episode.lost_both, episode.lost_both + 1});
     kept.insert(episode.a_only.begin(), episode.a_only.end());
   }
-  std::map<unsigned, std::set<unsigned>> lost;
-  for (auto &line : bench.case_lines) {
-    std::mt19937_64 draw(bench.seed * 0x9E3779B97F4A7C15ull + line.first + 1);
-    std::vector<unsigned> order;
-    for (unsigned n = 0; n < end; ++n)
-      if (line.first >= 2 || !kept.count(n)) order.push_back(n);
-    std::shuffle(order.begin(), order.end(), draw);
-    order.resize(size_t(std::lround(kLineLoss * end)));
-    lost[line.first].insert(order.begin(), order.end());
-  }
+  std::map<unsigned, std::set<unsigned>> lost = draw_line_losses(bench, end, kept);
   for (auto &episode : episodes) {
     lost[0].insert(episode.lost_both);
     lost[1].insert(episode.lost_both);
@@ -536,16 +543,7 @@ void test_quota_drain_declare(Bench &bench) {
   std::set<unsigned> kept;
   for (unsigned n : {first_gap, first_gap + 1, second_gap, second_gap + 1}) kept.insert(n);
   for (unsigned n = a_only - 4; n <= second_crossing + 4; ++n) kept.insert(n);
-  std::map<unsigned, std::set<unsigned>> lost;
-  for (auto &line : bench.case_lines) {
-    std::mt19937_64 draw(bench.seed * 0x9E3779B97F4A7C15ull + line.first + 1);
-    std::vector<unsigned> order;
-    for (unsigned n = 0; n < end; ++n)
-      if (line.first >= 2 || !kept.count(n)) order.push_back(n);
-    std::shuffle(order.begin(), order.end(), draw);
-    order.resize(size_t(std::lround(kLineLoss * end)));
-    lost[line.first].insert(order.begin(), order.end());
-  }
+  std::map<unsigned, std::set<unsigned>> lost = draw_line_losses(bench, end, kept);
   lost[0].insert({first_gap, second_gap, a_only, declared});
   lost[1].insert({first_gap, second_gap});
   for (auto &line : lost)

@@ -21,6 +21,7 @@ namespace {
 using namespace drain;
 
 constexpr unsigned kFeed = 0;
+constexpr uint32_t kLowDrainThreshold = 2;
 
 struct Context {
   const std::vector<PcapFrame> *frames_a = nullptr;
@@ -208,11 +209,36 @@ void test_declare_quota(Bench &bench) {
 
 // Common start of the other declarations: a frame lost on both lines is
 // given up or published at its deadline, and its drain is held still
-uint32_t start_stalled(Bench &bench, const Context &context, bool publish, uint32_t abandon) {
+uint32_t start_stalled(Bench &bench, const Context &context, bool publish, uint32_t abandon,
+                       const std::vector<std::pair<uint32_t, uint32_t>> &extra = {}) {
   uint32_t held_run = context.blocks(context.lost + 1, context.fill);
-  StallSetup setup{publish ? PFH_FEED_CTRL_PUBLISH : 0u, context.hold, abandon, {}, context.lost, context.fill,
+  StallSetup setup{publish ? PFH_FEED_CTRL_PUBLISH : 0u, context.hold, abandon, extra, context.lost, context.fill,
                    lagging_line(bench, context), held_run};
   return stall_drain(bench, setup);
+}
+
+// Open a second gap behind the stalled drain: both lines lose the next
+// frame, and A sends the one after it
+void open_second_gap(Bench &bench, const Context &context, uint32_t stalled, const std::string &loss) {
+  const unsigned next = context.fill;
+  bench.note("both lines lose frame " + std::to_string(next) + loss + ", A sends frame " + std::to_string(next + 1));
+  send_frames(bench, line_a_of(kFeed), next + 1, next + 2);
+  wait_idle(bench, 300);
+  expect_held(bench, read_held(bench, "after A's frame behind the gap"), stalled + context.blocks(next + 1, next + 2),
+              "after A's frame behind the gap");
+}
+
+// Check that the first record of a fill leaves after a given inserted record
+void expect_fill_follows(Bench &bench, uint64_t fill_unit, const std::function<bool(const Record &)> &inserted,
+                         const std::string &what) {
+  const size_t gap = find_record(bench, inserted);
+  const size_t filled = find_record(bench, [&](const Record &r) {
+    return r.kind() == PFH_KIND_MESSAGE && r.sequence() == fill_unit;
+  });
+  printf("  %s at record %zu, first record of the fill (unit %" PRIu64 ") at record %zu\n", what.c_str(), gap,
+         fill_unit, filled);
+  if (gap >= bench.records.size() || filled >= bench.records.size() || filled < gap)
+    bench.fail("the records of the fill of unit " + std::to_string(fill_unit) + " do not follow the " + what);
 }
 
 // An abandon deadline under the stall policy falls due during the drain.
@@ -224,11 +250,7 @@ void test_declare_abandon(Bench &bench) {
   const unsigned next = context.fill;
   const uint32_t stalled = start_stalled(bench, context, false, context.abandon);
 
-  bench.note("both lines lose frame " + std::to_string(next) + ", A sends frame " + std::to_string(next + 1));
-  send_frames(bench, line_a_of(kFeed), next + 1, next + 2);
-  wait_idle(bench, 300);
-  expect_held(bench, read_held(bench, "after A's frame behind the gap"), stalled + context.blocks(next + 1, next + 2),
-              "after A's frame behind the gap");
+  open_second_gap(bench, context, stalled, "");
   bench.note("waiting past the gap's abandon deadline with the output stalled");
   bench.run(context.abandon + 300);
 
@@ -265,11 +287,7 @@ void test_declare_hold_publish(Bench &bench) {
   const unsigned next = context.fill;
   const uint32_t stalled = start_stalled(bench, context, true, context.long_abandon);
 
-  bench.note("both lines lose frame " + std::to_string(next) + " for now, A sends frame " + std::to_string(next + 1));
-  send_frames(bench, line_a_of(kFeed), next + 1, next + 2);
-  wait_idle(bench, 300);
-  expect_held(bench, read_held(bench, "after A's frame behind the gap"), stalled + context.blocks(next + 1, next + 2),
-              "after A's frame behind the gap");
+  open_second_gap(bench, context, stalled, " for now");
   bench.note("waiting past the gap's hold deadline with the output stalled");
   bench.run(context.hold + 300);
 
@@ -294,15 +312,10 @@ void test_declare_hold_publish(Bench &bench) {
   check_units(bench, kFeed, expected);
 
   // Check that the fill's records follow the gap record
-  const size_t gap = find_record(bench, [&](const Record &r) {
-    return r.kind() == PFH_KIND_GAP && r.field64(PFH_REC_BODY) == second_gap.front();
-  });
-  const size_t filled = find_record(bench, [&](const Record &r) {
-    return r.kind() == PFH_KIND_MESSAGE && r.sequence() == second_gap.front();
-  });
-  printf("  gap record of frame %u at record %zu, first record of B's fill at record %zu\n", next, gap, filled);
-  if (gap >= bench.records.size() || filled >= bench.records.size() || filled < gap)
-    bench.fail("the records of B's fill of the published gap do not follow its gap record");
+  expect_fill_follows(
+      bench, second_gap.front(),
+      [&](const Record &r) { return r.kind() == PFH_KIND_GAP && r.field64(PFH_REC_BODY) == second_gap.front(); },
+      "gap record of frame " + std::to_string(next));
   final_checks(bench);
   expect_model_reaches(
       bench,
@@ -410,6 +423,169 @@ void test_declare_table_full(Bench &bench) {
       "gap record of cause gap table full");
 }
 
+// B's copy of one frame fills a gap while a declaration waits for the held
+// drain, and the lines then send more frames than a line FIFO holds. Every
+// one of them must be stored while the output stays stalled. With A alone
+// sending them, the fill may also be emitted behind the drain, where it
+// keeps its place in B's FIFO until the output is released.
+unsigned send_fill_and_flow(Bench &bench, const Context &context, uint32_t held, unsigned fill_frame,
+                            bool both_lines = true) {
+  const unsigned first = context.fill + 2, flow_end = first + context.flow;
+  if (flow_end + 8 > context.packets) bench.abort_test("the case is too short for the frames behind the fill");
+  bench.note("B sends its copy of frame " + std::to_string(fill_frame) + ", then " +
+             (both_lines ? "both lines send" : "A sends") + " frames " + std::to_string(first) + " to " +
+             std::to_string(flow_end - 1) + ", the output still stalled");
+  bench.macs[line_b_of(kFeed)]->append((*context.frames_b)[fill_frame].bytes, bench.cycle() + 16, false);
+  send_both(bench, context, first, flow_end, both_lines ? first : flow_end);
+  const uint32_t stored = held + context.blocks(first, flow_end);
+  const uint32_t fill_blocks = context.blocks(fill_frame, fill_frame + 1);
+  const uint32_t seen = read_held(bench, "after the fill and the frames behind it");
+  if (both_lines) {
+    expect_flow(bench, seen, stored + fill_blocks, "after the fill and both lines' frames");
+  } else {
+    // Accept the fill stored or emitted behind the drain
+    printf("  HELD would read %u with the fill emitted behind the drain, %u with it stored\n", stored,
+           stored + fill_blocks);
+    expect_flow(bench, seen, seen == stored ? stored : stored + fill_blocks, "after the fill and A's frames", false);
+  }
+  return flow_end;
+}
+
+bool gap_of(const Record &record, unsigned kind, unsigned cause, uint64_t first) {
+  return record.kind() == kind && record.index() == cause && record.field64(PFH_REC_BODY) == first;
+}
+
+// A hold deadline under publish-through falls due while the drain is held
+// still, and B's copy of the gap it publishes comes before the gap record
+// can leave. The fill must not hold back the frames behind it, and it must
+// leave after the gap record with the out-of-order flag.
+void test_declare_pub_hold(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("drain_declare")) return;
+  const Context context = load_context(bench);
+  const unsigned next = context.fill;
+  const uint32_t stalled = start_stalled(bench, context, true, context.long_abandon);
+  open_second_gap(bench, context, stalled, " for now");
+  bench.note("waiting past the hold deadline of frame " + std::to_string(next) + "'s gap with the output stalled");
+  bench.run(context.hold + 300);
+  const unsigned flow_end = send_fill_and_flow(bench, context, stalled + context.blocks(next + 1, next + 2), next);
+
+  finish_lines(bench, context, flow_end, flow_end, context.packets, context.long_abandon + 1000);
+  Expected expected;
+  add_line_units(bench, kFeed, *context.format, expected);
+  const std::vector<uint64_t> first_gap = context.units(context.lost), second_gap = context.units(next);
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, first_gap.front(), first_gap.size()});
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, second_gap.front(), second_gap.size()});
+  expected.gaps.push_back({PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, first_gap.front(), first_gap.size()});
+  expected.out_of_order.insert(second_gap.begin(), second_gap.end());
+  check_units(bench, kFeed, expected);
+  expect_fill_follows(
+      bench, second_gap.front(),
+      [&](const Record &r) { return gap_of(r, PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, second_gap.front()); },
+      "hold expiry record of frame " + std::to_string(next));
+  final_checks(bench);
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.kind() == PFH_KIND_MESSAGE && r.sequence() == second_gap.front() && r.source() == line_b_of(kFeed) &&
+               (r.flags() & PFH_FLAG_OUT_OF_ORDER);
+      },
+      "out-of-order record of B's fill");
+}
+
+// The same with B's copy of frame 20, whose gap was published before the
+// hold deadline of the second gap fell due. Frame 44 stays lost, so its gap
+// is published and later abandoned.
+void test_declare_published_fill(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("drain_declare")) return;
+  const Context context = load_context(bench);
+  const unsigned next = context.fill;
+  const uint32_t stalled = start_stalled(bench, context, true, context.long_abandon);
+  open_second_gap(bench, context, stalled, "");
+  bench.note("waiting past the hold deadline of frame " + std::to_string(next) + "'s gap with the output stalled");
+  bench.run(context.hold + 300);
+  const unsigned flow_end =
+      send_fill_and_flow(bench, context, stalled + context.blocks(next + 1, next + 2), context.lost);
+
+  finish_lines(bench, context, flow_end, flow_end, context.packets, context.long_abandon + 1000);
+  Expected expected;
+  add_line_units(bench, kFeed, *context.format, expected);
+  const std::vector<uint64_t> first_gap = context.units(context.lost), second_gap = context.units(next);
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, first_gap.front(), first_gap.size()});
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, second_gap.front(), second_gap.size()});
+  expected.gaps.push_back({PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, second_gap.front(), second_gap.size()});
+  expected.out_of_order.insert(first_gap.begin(), first_gap.end());
+  check_units(bench, kFeed, expected);
+  expect_fill_follows(
+      bench, first_gap.front(),
+      [&](const Record &r) { return gap_of(r, PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, second_gap.front()); },
+      "hold expiry record of frame " + std::to_string(next));
+  final_checks(bench);
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.kind() == PFH_KIND_MESSAGE && r.sequence() == first_gap.front() && r.source() == line_b_of(kFeed) &&
+               (r.flags() & PFH_FLAG_OUT_OF_ORDER);
+      },
+      "out-of-order record of B's fill of the first gap");
+}
+
+// Under publish-through the abandon deadline of the published first gap
+// falls due while its drain is held still, and its abandoned-gap record
+// names that gap. B's copy of frame 44 then fills the oldest gap that is not
+// published, so its records are placed at its decision and must follow the
+// abandoned-gap record. A low DRAIN_THRESHOLD has the fill stored, and both
+// lines send the frames behind it. With DRAIN_THRESHOLD at reset the fill
+// can be emitted behind the drain and hold B's FIFO, so A alone sends them.
+void run_declare_head_other(Bench &bench, bool low_threshold) {
+  bench.reset();
+  if (!bench.load_case("drain_declare")) return;
+  const Context context = load_context(bench);
+  const unsigned next = context.fill;
+  std::vector<std::pair<uint32_t, uint32_t>> extra;
+  if (low_threshold) extra.push_back({PFH_REG_DRAIN_THRESHOLD(kFeed), kLowDrainThreshold});
+  const uint32_t stalled = start_stalled(bench, context, true, context.abandon, extra);
+  if (low_threshold && stalled < kLowDrainThreshold)
+    bench.abort_test("the stalled drain holds fewer blocks than DRAIN_THRESHOLD, so the case misses its scenario");
+  const std::vector<uint64_t> first_gap = context.units(context.lost), second_gap = context.units(next);
+  const size_t published =
+      find_record(bench, [&](const Record &r) { return gap_of(r, PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, first_gap.front()); });
+  if (published == bench.records.size()) bench.abort_test("no hold expiry record of frame " + std::to_string(context.lost));
+
+  // The hold deadline acted within 64 cycles of falling due, so the abandon deadline is due by then
+  const uint64_t abandon_due = bench.records[published].valid_cycle + context.abandon - context.hold;
+  open_second_gap(bench, context, stalled, " for now");
+  bench.note("waiting past the abandon deadline of frame " + std::to_string(context.lost) +
+             "'s gap, near cycle " + std::to_string(abandon_due) + ", with the output stalled");
+  bench.run_until([&] { return bench.cycle() >= abandon_due + 300; }, uint64_t(context.abandon) + 1000,
+                  "the abandon deadline");
+  const unsigned flow_end =
+      send_fill_and_flow(bench, context, stalled + context.blocks(next + 1, next + 2), next, low_threshold);
+
+  finish_lines(bench, context, flow_end, low_threshold ? flow_end : next + 2, context.packets, 2000);
+  Expected expected;
+  add_line_units(bench, kFeed, *context.format, expected);
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, first_gap.front(), first_gap.size()});
+  expected.gaps.push_back({PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, first_gap.front(), first_gap.size()});
+  check_units(bench, kFeed, expected);
+  expect_fill_follows(
+      bench, second_gap.front(),
+      [&](const Record &r) { return gap_of(r, PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, first_gap.front()); },
+      "abandoned-gap record of frame " + std::to_string(context.lost));
+  final_checks(bench);
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.kind() == PFH_KIND_MESSAGE && r.sequence() == second_gap.front() && r.source() == line_b_of(kFeed) &&
+               !(r.flags() & PFH_FLAG_OUT_OF_ORDER);
+      },
+      "in-order record of B's fill of the second gap");
+}
+
+void test_declare_head_other(Bench &bench) { run_declare_head_other(bench, true); }
+void test_declare_head_other_emit(Bench &bench) { run_declare_head_other(bench, false); }
+
 }  // namespace
 
 const std::vector<TestEntry> &drain_declare_tests() {
@@ -419,6 +595,10 @@ const std::vector<TestEntry> &drain_declare_tests() {
       {"declare_hold_publish", test_declare_hold_publish},
       {"declare_session", test_declare_session},
       {"declare_table_full", test_declare_table_full},
+      {"declare_pub_hold", test_declare_pub_hold},
+      {"declare_published_fill", test_declare_published_fill},
+      {"declare_head_other", test_declare_head_other},
+      {"declare_head_other_emit", test_declare_head_other_emit},
   };
   return tests;
 }

@@ -150,11 +150,11 @@ FeedUnits feed_units(Bench &bench, unsigned feed, unsigned line_a, const std::se
 // give up units of the second set, which only the lagging line delivered,
 // and those are then never emitted.
 void check_delivery(Bench &bench, unsigned feed, const FeedUnits &units,
-                    const std::set<uint64_t> &quota_may_give_up = {}) {
+                    const std::set<uint64_t> &quota_may_give_up = {}, bool quota_publishes = false) {
   std::map<uint64_t, unsigned> seen;
-  std::set<uint64_t> covered, given_up;
+  std::set<uint64_t> covered, quota_named;
   uint64_t last = 0;
-  unsigned reports = 0, gap_records = 0, out_of_order = 0;
+  unsigned reports = 0, gap_records = 0, out_of_order = 0, published_fills = 0;
   const Record *first_named = nullptr;
   uint64_t first_named_unit = 0;
   auto report = [&](const std::string &text) {
@@ -169,6 +169,13 @@ void check_delivery(Bench &bench, unsigned feed, const FeedUnits &units,
         continue;
       }
       ++seen[unit];
+      if (quota_named.count(unit) && quota_publishes) {
+        if ((record.flags() & (PFH_FLAG_OUT_OF_ORDER | PFH_FLAG_RECOVERED)) != PFH_FLAG_OUT_OF_ORDER)
+          report("emitted unit " + std::to_string(unit) +
+                 " of a gap published for the quota without the out-of-order flag alone: " + record.describe());
+        ++published_fills;
+        continue;
+      }
       if ((record.flags() & (PFH_FLAG_OUT_OF_ORDER | PFH_FLAG_RECOVERED)) || unit <= last) {
         ++out_of_order;
         report("emitted unit " + std::to_string(unit) + " that a line delivered out of order, after unit " +
@@ -183,8 +190,8 @@ void check_delivery(Bench &bench, unsigned feed, const FeedUnits &units,
       for (uint64_t unit = first; unit < first + count && unit - first < 100000; ++unit) {
         if (units.lost_both.count(unit)) covered.insert(unit);
         if (!units.delivered.count(unit)) continue;
-        if (record.index() == PFH_CAUSE_QUOTA && quota_may_give_up.count(unit)) {
-          given_up.insert(unit);
+        if (record.index() == PFH_CAUSE_QUOTA && quota_may_give_up.count(unit) && !seen.count(unit)) {
+          quota_named.insert(unit);
           continue;
         }
         if (!named++) named_first = unit;
@@ -208,7 +215,7 @@ void check_delivery(Bench &bench, unsigned feed, const FeedUnits &units,
   size_t emitted_given_up = 0;
   for (auto &entry : units.delivered) {
     auto found = seen.find(entry.first);
-    if (given_up.count(entry.first)) {
+    if (quota_named.count(entry.first) && !quota_publishes) {
       emitted_given_up += found != seen.end();
     } else if (found == seen.end()) {
       if (!missing++) first_missing = entry.first;
@@ -220,9 +227,11 @@ void check_delivery(Bench &bench, unsigned feed, const FeedUnits &units,
   for (uint64_t unit : units.lost_both)
     if (unit < units.last_delivered && !covered.count(unit)) ++uncovered;
   printf("  feed %u: %zu messages delivered by a line, %zu missing, %zu repeated, %u out of order, %zu units lost on "
-         "both lines, %u gap records, %zu units given up for the quota\n",
+         "both lines, %u gap records, %zu units %s for the quota\n",
          feed, units.delivered.size(), missing, repeated, out_of_order, units.lost_both.size(), gap_records,
-         given_up.size());
+         quota_named.size(), quota_publishes ? "published" : "given up");
+  if (quota_publishes)
+    printf("  feed %u: %u records of published units left with the out-of-order flag\n", feed, published_fills);
   if (emitted_given_up)
     report(std::to_string(emitted_given_up) + " units given up by a gap record of cause quota were emitted as well");
   if (missing) {
@@ -468,26 +477,30 @@ void run_skew_drain(Bench &bench, bool publish) {
 
 // Feed 0 crosses HIGH_WATER behind two frames lost on both lines, each time
 // declaring the oldest gap, and a gap that A alone loses just before the
-// second crossing is declared by a store during the second drain
-void test_quota_drain_declare(Bench &bench) {
+// second crossing is declared by a store during the second drain. Under
+// publish-through the hold time is longer than the time to fill the quota,
+// so the declarations publish the gaps and B's copy of the last is a fill
+// that must follow its gap record.
+void run_quota_drain_declare(Bench &bench, bool publish) {
   bench.reset();
   if (!bench.load_case("quota_drain")) return;
-  const uint32_t hold = uint32_t(case_param(bench, "hold"));
+  const uint32_t hold = uint32_t(case_param(bench, publish ? "publish_hold" : "hold"));
   const uint32_t abandon = uint32_t(case_param(bench, "abandon"));
   const uint64_t skew = case_param(bench, "b_skew_cycles");
   const std::vector<uint64_t> both = case_list(bench, "lost_both");
   const unsigned apart = unsigned(case_param(bench, "a_only_apart"));
   const unsigned tail = unsigned(case_param(bench, "tail_frames"));
   bench.note("configuring");
-  if (!bench.standard_setup(PFH_FEED_CTRL_FIRST_SEEN, hold, abandon)) return;
+  const uint32_t ctrl = PFH_FEED_CTRL_FIRST_SEEN | (publish ? PFH_FEED_CTRL_PUBLISH : 0);
+  if (!bench.standard_setup(ctrl, hold, abandon)) return;
   bench.server.settings.enabled = false;
   bench.server.settings.ready = 1.0;
   bench.sink_ready = 1.0;
   const uint32_t quota = bench.read(PFH_REG_QUOTA(0)) & 0x1FFF;
   const uint32_t high_water = bench.read(PFH_REG_HIGH_WATER(0)) & 0x1FFF;
-  printf("  stall policy on every feed, hold %u, abandon %u, QUOTA %u and HIGH_WATER %u at reset, no recovered "
+  printf("  %s policy on every feed, hold %u, abandon %u, QUOTA %u and HIGH_WATER %u at reset, no recovered "
          "packets, B lags by %" PRIu64 " cycles\n",
-         hold, abandon, quota, high_water, skew);
+         publish ? "publish-through" : "stall", hold, abandon, quota, high_water, skew);
 
   // Find the stores that cross HIGH_WATER from the frames' store blocks. The
   // second crossing counts only the run behind the second gap, because the
@@ -566,17 +579,28 @@ void test_quota_drain_declare(Bench &bench) {
 
   // Report the quota declarations and B's copies of the frames A lost
   const std::vector<uint64_t> declared_units = frame_units(format, frames[declared]);
+  uint64_t declared_left = 0, declared_last_beat = 0;
   for (auto &record : bench.records)
-    if (record.feed() == 0 && record.kind() == PFH_KIND_GAP)
-      printf("  feed 0 gap record of cause %u for units %" PRIu64 " to %" PRIu64 " left at cycle %" PRIu64 "\n",
-             record.index(), record.field64(PFH_REC_BODY),
+    if (record.feed() == 0 && (record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON)) {
+      printf("  feed 0 %s record of cause %u for units %" PRIu64 " to %" PRIu64 " left at cycle %" PRIu64 "\n",
+             record.kind() == PFH_KIND_GAP ? "gap" : "abandoned-gap", record.index(), record.field64(PFH_REC_BODY),
              record.field64(PFH_REC_BODY) + record.field64(PFH_REC_BODY + 8) - 1, record.accept_cycle);
+      if (record.kind() == PFH_KIND_GAP && record.field64(PFH_REC_BODY) == declared_units.front())
+        declared_left = record.accept_cycle;
+    }
   for (auto &frame : bench.log.frames)
     if ((frame.line == 0 && frame.number == second_crossing) ||
-        (frame.line == 1 && (frame.number == a_only || frame.number == declared)))
+        (frame.line == 1 && (frame.number == a_only || frame.number == declared))) {
       printf("  line %u's frame %u began at cycle %" PRIu64 ", its last beat came at %" PRIu64 " and it %s\n",
              frame.line, frame.number, frame.beat_cycles.front(), frame.beat_cycles.back(),
              frame.no_fifo_room ? "found no FIFO room" : "was admitted");
+      if (frame.line == 1 && frame.number == declared) declared_last_beat = frame.beat_cycles.back();
+    }
+
+  // Check that B's copy of the published gap came while its declaration waited
+  if (publish && (!declared_left || !declared_last_beat || declared_last_beat >= declared_left))
+    bench.fail("B's copy of frame " + std::to_string(declared) +
+               " did not arrive before the gap record that publishes it, so the case misses its scenario");
 
   // Check delivery on every feed from the stimulus. On feed 0 a gap record
   // of cause quota may give up units that only B delivered.
@@ -590,7 +614,7 @@ void test_quota_drain_declare(Bench &bench) {
       if (n < end && !lost[line_a + 1].count(n))
         for (uint64_t unit : frame_units(feed_format, bench.case_lines.at(line_a).at(n))) b_only.insert(unit);
     check_delivery(bench, feed, feed_units(bench, feed, line_a, lost[line_a], lost[line_a + 1], end),
-                   feed == 0 ? b_only : std::set<uint64_t>());
+                   feed == 0 ? b_only : std::set<uint64_t>(), publish);
   }
   final_checks(bench);
   expect_model_reaches(
@@ -600,7 +624,18 @@ void test_quota_drain_declare(Bench &bench) {
                r.field64(PFH_REC_BODY) == declared_units.front();
       },
       "gap record of cause quota for the second frame that A alone lost");
+  if (publish)
+    expect_model_reaches(
+        bench,
+        [&](const Record &r) {
+          return r.feed() == 0 && r.kind() == PFH_KIND_MESSAGE && r.sequence() == declared_units.front() &&
+                 r.source() == 1 && (r.flags() & PFH_FLAG_OUT_OF_ORDER);
+        },
+        "out-of-order record of B's fill of the published gap");
 }
+
+void test_quota_drain_declare(Bench &bench) { run_quota_drain_declare(bench, false); }
+void test_quota_drain_declare_pub(Bench &bench) { run_quota_drain_declare(bench, true); }
 
 void test_skew_drain_stall(Bench &bench) { run_skew_drain(bench, false); }
 void test_skew_drain_publish(Bench &bench) { run_skew_drain(bench, true); }
@@ -612,6 +647,7 @@ const std::vector<TestEntry> &skew_tests() {
       {"skew_drain_stall", test_skew_drain_stall},
       {"skew_drain_publish", test_skew_drain_publish},
       {"quota_drain_declare", test_quota_drain_declare},
+      {"quota_drain_declare_pub", test_quota_drain_declare_pub},
   };
   return tests;
 }

@@ -75,8 +75,10 @@ def quota_drain_case(out, build, seed, packets):
     # Feed 0 loses two frames on both lines, so that two quota declarations
     # follow each other. A alone then loses two frames this far apart, placed
     # by the test from the frames' store blocks just ahead of the second
-    # crossing.
+    # crossing. The publish-through run holds its gaps for longer than the
+    # first crossing takes, so that the quota declarations publish them.
     case.params["hold"] = 3000
+    case.params["publish_hold"] = 12000
     case.params["abandon"] = 20000
     case.params["b_skew_cycles"] = 100
     case.params["lost_both"] = "40,100"

@@ -1055,6 +1055,18 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        10 Gb/s B's copy cannot end within a few cycles of a later store of
        A with a gap between them, and its drain of about 460 blocks lasts
        about as long as 31 frames take to arrive
+   * - ``quota_drain_declare_pub``
+     - ``quota_drain_declare`` under publish-through with a hold of 12,000
+       cycles, longer than the stores take to cross ``HIGH_WATER``, so that
+       each quota declaration publishes its gap. B's copy of the second
+       frame that A alone lost must end before the gap record that publishes
+       it leaves, while that declaration waits for the second drain. No line
+       may drop a frame, and every message a line delivered must leave
+       once. Units that only B delivered and that a gap record of cause
+       quota names must leave after that record with the out-of-order flag
+       alone, and all others live and in order. The model must reach the
+       out-of-order record of B's fill. Seed 102 is run in the large build
+       only, for the reasons given above
    * - ``declare_quota``
      - The ``drain_declare`` case (``le32``, one to three messages a
        packet), stall policy, ``QUOTA`` 300 and ``HIGH_WATER`` 150. Both
@@ -1111,6 +1123,58 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        the packet that opens the 17th gap, and its line with it, wait until
        the declaration acts, and so it does not check that A's frames are
        stored while the drain lasts
+   * - ``declare_pub_hold``
+     - ``declare_hold_publish`` with B's copy of frame 44 sent before the 40
+       frames, which both lines then send, B 100 cycles behind A. The copy
+       fills the gap that the waiting hold deadline of frame 44 publishes,
+       and 40 frames are more than the 31 packets a line FIFO holds.
+       ``HELD`` must rise by the fill and by every frame of A while the
+       output is stalled, and no line may drop a frame. The fill's records
+       must carry the out-of-order flag and follow the hold expiry record of
+       frame 44, and the gap records are those of ``declare_hold_publish``
+   * - ``declare_published_fill``
+     - ``declare_pub_hold`` with B's copy of frame 20 as the fill, whose gap
+       was published before the hold deadline of frame 44 fell due. Frame 44
+       stays lost. ``HELD`` must rise by the fill and every frame of A, no
+       line may drop a frame, and the fill's records must carry the
+       out-of-order flag and follow the hold expiry record of frame 44. The
+       gap records are the hold expiry records of frames 20 and 44 and the
+       abandoned-gap record of frame 44
+   * - ``declare_head_other``
+     - Among the declarations that wait for a drain, only the abandon
+       deadline of a published gap can name a gap other than the oldest one
+       that is not published while that gap can still be filled. A hold
+       deadline under publish-through falls due only once no unpublished gap
+       lies in front of its gap, and the stall policy's abandon deadline
+       names the oldest gap. A full gap table also names the oldest gap,
+       whose abandoned-gap record does not wait when the gap is published,
+       and a session end gives up every gap of the old session. A quota
+       declaration names the gap behind the oldest only while the oldest is
+       being filled, and then every unit of the oldest is in flight. The
+       test uses ``declare_abandon``'s stalled drain under publish-through with an
+       abandon time of 4,000 cycles and ``DRAIN_THRESHOLD`` 2. The hold
+       deadline of frame 20 publishes its gap and starts the drain. Both
+       lines lose frame 44, A sends frame 45, and the abandon deadline of
+       frame 20 falls due while the output is stalled. B's copy of frame 44
+       then fills the oldest gap that is not published, and both lines send
+       40 frames. ``HELD`` must rise by the fill and every frame of A, no
+       line may drop a frame, and the fill's records must follow the
+       abandoned-gap record of frame 20 without the out-of-order flag. The
+       low threshold lies below the blocks left in the stalled drain, so
+       the fill is stored rather than emitted behind the drain
+   * - ``declare_head_other_emit``
+     - ``declare_head_other`` with ``DRAIN_THRESHOLD`` at reset, which lies
+       above the blocks left in the stalled drain of the large build, so a
+       fill decided before its last byte is emitted behind the drain. Such a
+       fill keeps its place in B's FIFO until the output is released, so A
+       alone sends the 40 frames. ``HELD`` must rise by every frame of A,
+       with or without the fill's blocks, and line A may not drop a frame
+   * - ``fill_emit_stalled``
+     - ``declare_head_other_emit`` with an abandon time of 12,000 cycles,
+       so that no deadline is due when B's fill and A's frames are sent at
+       the same cycles. The checks are those of ``declare_head_other_emit``
+       without the order of the fill against the abandoned-gap record,
+       which now leaves after the output is released
    * - ``table_give_back``
      - Publish-through with the ``le32`` format, a hold of 1,500 and an
        abandon time of 20,000 cycles, and no recovery answers. Both lines
@@ -1775,6 +1839,38 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
      - Pass. They passed before the declarations stopped holding back
        stores too, so they do not show that change
      - Pass
+   * - ``quota_drain_declare_pub``
+     - Fails, on the known-issue list. B's copy of frame 462 was admitted
+       at cycle 12,211, and the gap record of cause quota that publishes
+       its gap left at cycle 15,663, when the second drain had ended.
+       Meanwhile line 1 dropped 113 frames and line 0 dropped 112 from
+       cycle 12,970, and 327 messages that a line delivered were never
+       emitted. Given the dropped frames, the model agrees with all 8,868
+       records, and the fill's record carries the out-of-order flag
+     - Not run
+   * - ``declare_pub_hold``
+     - Fails, on the known-issue list. ``HELD`` rose from 7 to 9 blocks
+       while the output was stalled, where 86 were due, and each line
+       dropped 10 frames. The fill's records carried the out-of-order flag
+       and followed the hold expiry record of frame 44
+     - Fails in the same way, with ``HELD`` at 31 of 106 blocks
+   * - ``declare_published_fill``
+     - Fails in the same way as ``declare_pub_hold``
+     - Fails in the same way, with ``HELD`` at 31 of 107 blocks
+   * - ``declare_head_other``
+     - Passes. ``HELD`` rose to 86 blocks with the fill and every frame of
+       A, no line dropped a frame, and the fill's first record came right
+       after the abandoned-gap record of frame 20
+     - Passes in the same way, with 106 blocks
+   * - ``declare_head_other_emit``, ``fill_emit_stalled``
+     - Fail, on the known-issue list, in the same way. B's fill was sent
+       while 7 blocks were held, fewer than ``DRAIN_THRESHOLD``, and
+       ``HELD`` rose only to 13 blocks, so A's frames waited behind the fill
+       and line A dropped 7 of them. No declaration is due in
+       ``fill_emit_stalled``, so the wait is not a declaration's
+     - Pass. 28 blocks were held when the fill was sent, and ``HELD`` rose
+       to 106 blocks with the fill stored, so these runs do not reach the
+       emit behind the drain
 
 Requirements and review findings
 --------------------------------
@@ -1827,8 +1923,9 @@ Requirements and review findings
        ``loss_random`` with random skew, loss and policy below line rate, and
        ``lag_drain_loss``, ``skew_drain_stall`` and ``skew_drain_publish``
        for a lagging line whose fills arrive during a long drain at line
-       rate, and ``quota_drain_declare`` for a quota declaration that falls
-       due during such a drain
+       rate, and ``quota_drain_declare`` and ``quota_drain_declare_pub``
+       for a quota declaration that falls due during such a drain under
+       each policy
    * - Gap requests, recovery and both policies
      - ``recovery_stall``, ``recovery_publish``, ``loss_random``,
        ``ooo_header_order``, ``recovered_tail_order``
@@ -1853,8 +1950,9 @@ Requirements and review findings
      - ``session_change``
    * - A full feed quota forces early gap declaration
      - ``over_quota_stall``, and ``store_envelope`` on every feed at line
-       rate. ``quota_drain_declare`` and ``declare_quota`` cover a
-       declaration that falls due during a long drain. A full shared store
+       rate. ``quota_drain_declare``, ``quota_drain_declare_pub`` and
+       ``declare_quota`` cover a declaration that falls due during a long
+       drain. A full shared store
        is not yet written
    * - A bank swap between two packets of a busy feed
      - ``bank_swap``, and ``engine_order`` with four engines and output backpressure

@@ -531,6 +531,8 @@ void test_declare_published_fill(Bench &bench) {
       "out-of-order record of B's fill of the first gap");
 }
 
+enum class HeadFill { kStored, kEmitted, kEmittedAlone };
+
 // Under publish-through the abandon deadline of the published first gap
 // falls due while its drain is held still, and its abandoned-gap record
 // names that gap. B's copy of frame 44 then fills the oldest gap that is not
@@ -538,41 +540,47 @@ void test_declare_published_fill(Bench &bench) {
 // abandoned-gap record. A low DRAIN_THRESHOLD has the fill stored, and both
 // lines send the frames behind it. With DRAIN_THRESHOLD at reset the fill
 // can be emitted behind the drain and hold B's FIFO, so A alone sends them.
-void run_declare_head_other(Bench &bench, bool low_threshold) {
+// The last form sends the same frames at the same cycles with the abandon
+// time long enough that no declaration is due meanwhile.
+void run_head_fill(Bench &bench, HeadFill form) {
   bench.reset();
   if (!bench.load_case("drain_declare")) return;
   const Context context = load_context(bench);
   const unsigned next = context.fill;
+  const bool stored = form == HeadFill::kStored, declared = form != HeadFill::kEmittedAlone;
   std::vector<std::pair<uint32_t, uint32_t>> extra;
-  if (low_threshold) extra.push_back({PFH_REG_DRAIN_THRESHOLD(kFeed), kLowDrainThreshold});
-  const uint32_t stalled = start_stalled(bench, context, true, context.abandon, extra);
-  if (low_threshold && stalled < kLowDrainThreshold)
+  if (stored) extra.push_back({PFH_REG_DRAIN_THRESHOLD(kFeed), kLowDrainThreshold});
+  const uint32_t abandon = declared ? context.abandon : context.long_abandon;
+  const uint32_t stalled = start_stalled(bench, context, true, abandon, extra);
+  if (stored && stalled < kLowDrainThreshold)
     bench.abort_test("the stalled drain holds fewer blocks than DRAIN_THRESHOLD, so the case misses its scenario");
   const std::vector<uint64_t> first_gap = context.units(context.lost), second_gap = context.units(next);
   const size_t published =
       find_record(bench, [&](const Record &r) { return gap_of(r, PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, first_gap.front()); });
   if (published == bench.records.size()) bench.abort_test("no hold expiry record of frame " + std::to_string(context.lost));
 
-  // The hold deadline acted within 64 cycles of falling due, so the abandon deadline is due by then
-  const uint64_t abandon_due = bench.records[published].valid_cycle + context.abandon - context.hold;
+  // The hold deadline acted within 64 cycles of falling due, so an abandon deadline of 4,000 cycles is due by then
+  const uint64_t fill_cycle = bench.records[published].valid_cycle + context.abandon - context.hold + 300;
   open_second_gap(bench, context, stalled, " for now");
-  bench.note("waiting past the abandon deadline of frame " + std::to_string(context.lost) +
-             "'s gap, near cycle " + std::to_string(abandon_due) + ", with the output stalled");
-  bench.run_until([&] { return bench.cycle() >= abandon_due + 300; }, uint64_t(context.abandon) + 1000,
-                  "the abandon deadline");
+  bench.note("waiting with the output stalled until cycle " + std::to_string(fill_cycle) +
+             (declared ? ", past the abandon deadline of frame " + std::to_string(context.lost) + "'s gap"
+                       : ", when no deadline is due"));
+  bench.run_until([&] { return bench.cycle() >= fill_cycle; }, uint64_t(context.abandon) + 1000, "the fill's cycle");
   const unsigned flow_end =
-      send_fill_and_flow(bench, context, stalled + context.blocks(next + 1, next + 2), next, low_threshold);
+      send_fill_and_flow(bench, context, stalled + context.blocks(next + 1, next + 2), next, stored);
 
-  finish_lines(bench, context, flow_end, low_threshold ? flow_end : next + 2, context.packets, 2000);
+  finish_lines(bench, context, flow_end, stored ? flow_end : next + 2, context.packets,
+               declared ? 2000 : context.long_abandon + 1000);
   Expected expected;
   add_line_units(bench, kFeed, *context.format, expected);
   expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, first_gap.front(), first_gap.size()});
   expected.gaps.push_back({PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, first_gap.front(), first_gap.size()});
   check_units(bench, kFeed, expected);
-  expect_fill_follows(
-      bench, second_gap.front(),
-      [&](const Record &r) { return gap_of(r, PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, first_gap.front()); },
-      "abandoned-gap record of frame " + std::to_string(context.lost));
+  if (declared)
+    expect_fill_follows(
+        bench, second_gap.front(),
+        [&](const Record &r) { return gap_of(r, PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, first_gap.front()); },
+        "abandoned-gap record of frame " + std::to_string(context.lost));
   final_checks(bench);
   expect_model_reaches(
       bench,
@@ -583,8 +591,9 @@ void run_declare_head_other(Bench &bench, bool low_threshold) {
       "in-order record of B's fill of the second gap");
 }
 
-void test_declare_head_other(Bench &bench) { run_declare_head_other(bench, true); }
-void test_declare_head_other_emit(Bench &bench) { run_declare_head_other(bench, false); }
+void test_declare_head_other(Bench &bench) { run_head_fill(bench, HeadFill::kStored); }
+void test_declare_head_other_emit(Bench &bench) { run_head_fill(bench, HeadFill::kEmitted); }
+void test_fill_emit_stalled(Bench &bench) { run_head_fill(bench, HeadFill::kEmittedAlone); }
 
 }  // namespace
 
@@ -599,6 +608,7 @@ const std::vector<TestEntry> &drain_declare_tests() {
       {"declare_published_fill", test_declare_published_fill},
       {"declare_head_other", test_declare_head_other},
       {"declare_head_other_emit", test_declare_head_other_emit},
+      {"fill_emit_stalled", test_fill_emit_stalled},
   };
   return tests;
 }

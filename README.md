@@ -176,9 +176,11 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-Three seeds of `loss_random` (3, 4 and 10, all of the large build) and
-`declare_table_full` in both builds are the only tests on the known-issue
-list of the top-level suite. Each row
+Three seeds of `loss_random` (3, 4 and 10, all of the large build),
+`declare_table_full`, `declare_pub_hold` and `declare_published_fill` in
+both builds, and `quota_drain_declare_pub`, `declare_head_other_emit` and
+`fill_emit_stalled` in the large build are the only tests on the
+known-issue list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -220,6 +222,31 @@ Fault that `declare_table_full` shows:
   `declare_table_full` a copy fills that gap before its request, which the
   reference model sends.
 
+Faults that the drain tests under publish-through show:
+
+- A fill that must follow the record of a declaration waiting for a drain
+  waits in header order, and the feed's later packets wait with it, as the
+  specification states. Both lines then drop frames for lack of FIFO room,
+  which the requirements forbid. In `quota_drain_declare_pub` B's copy of a
+  gap that a quota declaration publishes waits for the second drain, and
+  each line drops more than 110 frames. `declare_pub_hold` and
+  `declare_published_fill` show the same for a fill of a gap that a hold
+  deadline publishes and of a gap published before it, with the drain
+  held still by the record output. `declare_head_other`, a fill of the
+  oldest unpublished gap while the abandoned-gap record of a published gap
+  is due, passes, and `HELD` shows that fill stored. The reference model decides
+  such a fill in header order too. `quota_drain_declare_pub` places the
+  dropped frames from the line counters, and the model then agrees with
+  every record. The tests on a stalled drain do not place them, so their
+  records part from the model's after the first drop.
+- In the large build, a fill of the oldest gap sent while fewer than
+  `DRAIN_THRESHOLD` blocks are held and the record output is stalled holds
+  back the other line's later frames, which lie beyond every gap and must
+  be stored, so that line drops frames (`declare_head_other_emit` and
+  `fill_emit_stalled`). No declaration is due in `fill_emit_stalled`. The
+  small build stores the same fill and passes. The cause is not placed
+  further.
+
 Faults found by reasoning or by a test that still passes:
 
 - A packet whose accepted range ends before its last message reports its
@@ -244,17 +271,6 @@ Faults found by reasoning or by a test that still passes:
 - The pipeline protocol model ends a packet only after its last unit, so
   the end that a framing fault reports before the rest of its packet has
   been read is not model-checked.
-- A declaration that falls due during a drain acts only when the drain has
-  ended. Meanwhile a fill that must follow its record (a fill of a gap that
-  it publishes under publish-through, of a published gap, or of the oldest
-  gap when the declaration names another) waits in header order, and the
-  feed's later packets wait with it. Under publish-through a copy of the
-  gap that a hold deadline or a quota declaration publishes can therefore
-  hold the feed for the whole drain, and the line FIFOs can fill and drop
-  frames, as they did under the stall policy. No test drives it: the
-  reference model decides such a fill in header order, and a block that
-  let other sources pass it failed five `loss_random` seeds against the
-  model.
 - When a packet ends short while a declaration waits, the given-back units
   open a gap in front of the oldest one, and the declaration then acts on
   the gap its rule names at that time. Copies of the gap it named before

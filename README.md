@@ -227,15 +227,16 @@ Faults that the drain tests under publish-through show:
 - A fill that must follow the record of a declaration waiting for a drain
   waits in header order, and the feed's later packets wait with it, as the
   specification states. Both lines then drop frames for lack of FIFO room,
-  which the requirements forbid. In `quota_drain_declare_pub` B's copy of a
-  gap that a quota declaration publishes waits for the second drain, and
-  each line drops more than 110 frames. `declare_pub_hold` and
-  `declare_published_fill` show the same for a fill of a gap that a hold
-  deadline publishes and of a gap published before it, with the drain
-  held still by the record output. `declare_head_other`, a fill of the
-  oldest unpublished gap while the abandoned-gap record of a published gap
-  is due, passes, and `HELD` shows that fill stored. The reference model decides
-  such a fill in header order too. `quota_drain_declare_pub` places the
+  so units that a line delivered are lost, which misses the skew and loss
+  target. In `quota_drain_declare_pub` B's copy of a gap that a quota
+  declaration publishes waits for the second drain, and each line drops
+  more than 110 frames. `declare_pub_hold` and `declare_published_fill`
+  show the same for a fill of a gap that a hold deadline publishes and of
+  a gap published before it, with the drain held still by the record
+  output. `declare_head_other`, a fill of the oldest unpublished gap while
+  the abandoned-gap record of a published gap is due, passes, and `HELD`
+  shows that fill stored. The reference model decides such a fill in
+  header order too. `quota_drain_declare_pub` places the
   dropped frames from the line counters, and the model then agrees with
   every record. The tests on a stalled drain do not place them, so their
   records part from the model's after the first drop.

@@ -423,8 +423,8 @@ void test_declare_table_full(Bench &bench) {
       "gap record of cause gap table full");
 }
 
-// B's copy of one frame fills a gap while a declaration waits for the held
-// drain, and the lines then send more frames than a line FIFO holds. Every
+// B's copy of one frame fills a gap while the drain is held still, and the
+// lines then send more frames than a line FIFO holds. Every
 // one of them must be stored while the output stays stalled. With A alone
 // sending them, the fill may also be emitted behind the drain, where it
 // keeps its place in B's FIFO until the output is released.

@@ -43,9 +43,11 @@ uint64_t header_cycle(const FeedFormat &format, const LineFrame &frame) {
 }
 
 const LineFrame *logged_frame(const Bench &bench, const FeedFormat &format, unsigned line, uint64_t unit) {
-  for (auto &frame : bench.log.frames)
-    if (frame.line == line && !frame.beat_cycles.empty() && units_of(format, frame.bytes).front() == unit)
-      return &frame;
+  for (auto &frame : bench.log.frames) {
+    if (frame.line != line || frame.beat_cycles.empty()) continue;
+    const std::vector<uint64_t> units = units_of(format, frame.bytes);
+    if (!units.empty() && units.front() == unit) return &frame;
+  }
   return nullptr;
 }
 

@@ -410,6 +410,409 @@ void test_declare_table_full(Bench &bench) {
       "gap record of cause gap table full");
 }
 
+
+// Duplicate and late counts of one line and of the feed
+struct CopyCounts {
+  uint64_t line_duplicates = 0, line_late = 0, feed_duplicates = 0, feed_late = 0;
+};
+
+CopyCounts read_copies(Bench &bench, unsigned line, const std::string &when) {
+  CopyCounts counts;
+  counts.line_duplicates = bench.read64(PFH_REG_SRC_CNT_LO(line, PFH_CNT_DUPLICATES));
+  counts.line_late = bench.read64(PFH_REG_SRC_CNT_LO(line, PFH_CNT_LATE));
+  counts.feed_duplicates = bench.read64(PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_DUPLICATES));
+  counts.feed_late = bench.read64(PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_LATE));
+  printf("  %s: line %u %" PRIu64 " duplicates and %" PRIu64 " late, feed %" PRIu64 " duplicates and %" PRIu64
+         " late\n",
+         when.c_str(), line, counts.line_duplicates, counts.line_late, counts.feed_duplicates, counts.feed_late);
+  return counts;
+}
+
+// Compare the counts a step added with the copies it sent
+void expect_copies(Bench &bench, const CopyCounts &before, const CopyCounts &after, uint64_t late,
+                   const std::string &what) {
+  if (after.line_late - before.line_late != late || after.feed_late - before.feed_late != late)
+    bench.fail(what + ": line and feed counted " + std::to_string(after.line_late - before.line_late) + " and " +
+               std::to_string(after.feed_late - before.feed_late) + " late copies, expected " + std::to_string(late));
+  if (after.line_duplicates != before.line_duplicates || after.feed_duplicates != before.feed_duplicates)
+    bench.fail(what + ": line and feed counted " +
+               std::to_string(after.line_duplicates - before.line_duplicates) + " and " +
+               std::to_string(after.feed_duplicates - before.feed_duplicates) + " duplicates, expected none");
+}
+
+// Units of frames [first, end) of line B, whose payloads are A's before any is broken
+std::vector<uint64_t> units_between(const Context &context, unsigned first, unsigned end,
+                                    const std::set<unsigned> &skip = {}) {
+  std::vector<uint64_t> units;
+  for (unsigned n = first; n < end; ++n)
+    if (!skip.count(n))
+      for (uint64_t unit : units_of(*context.format, (*context.frames_b)[n].bytes)) units.push_back(unit);
+  return units;
+}
+
+// The session change of declare_session, with nothing of the old session
+// missing, so its end falls due at the new packet's decision and waits for
+// the stalled drain. Line B's copies of an emitted frame and of a frame
+// still held in the drain then belong to the session closed last.
+void test_session_end_wait_dup(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("drain_declare")) return;
+  const Context context = load_context(bench);
+  const unsigned next_session = unsigned(case_param(bench, "next_session"));
+  const unsigned session_count = unsigned(case_param(bench, "next_session_count"));
+  const unsigned line_b = line_b_of(kFeed);
+  const uint32_t stalled = start_stalled(bench, context, false, context.abandon);
+
+  // Start the change with one packet of the next session
+  bench.note("A sends frame " + std::to_string(next_session) + ", the first of the next session");
+  send_frames(bench, line_a_of(kFeed), next_session, next_session + 1);
+  wait_idle(bench, 300);
+  expect_held(bench, read_held(bench, "after the first packet of the next session"),
+              stalled + context.blocks(next_session, next_session + 1), "after the first packet of the next session");
+
+  // Send old-session copies that hold no useful unit while the end waits
+  const unsigned emitted = context.lost / 2, draining = context.fill - 1;
+  const CopyCounts before = read_copies(bench, line_b, "before B's copies");
+  bench.note("B sends its copies of frame " + std::to_string(emitted) + ", emitted before the drain, and frame " +
+             std::to_string(draining) + ", still held in the drain");
+  bench.macs[line_b]->append((*context.frames_b)[emitted].bytes, bench.cycle() + 16, false);
+  bench.macs[line_b]->append((*context.frames_b)[draining].bytes, bench.cycle() + 200, false);
+  wait_idle(bench, 300);
+  const CopyCounts after = read_copies(bench, line_b, "after B's copies");
+  expect_held(bench, read_held(bench, "after B's copies"), stalled + context.blocks(next_session, next_session + 1),
+              "after B's copies, so the drain and the session end still wait");
+  if (find_record(bench, [](const Record &r) { return r.kind() == PFH_KIND_SESSION; }) != bench.records.size())
+    bench.fail("the session record left with the output stalled, so the case misses its scenario");
+  expect_copies(bench, before, after, 2, "B's old-session copies while the session end waits");
+
+  finish_lines(bench, context, next_session + 1, next_session, next_session + session_count, 2000);
+  const size_t session = find_record(bench, [](const Record &r) { return r.kind() == PFH_KIND_SESSION; });
+  if (session == bench.records.size()) bench.abort_test("feed 0 emitted no session record");
+  printf("  session record at record %zu, cycle %" PRIu64 "\n", session, bench.records[session].valid_cycle);
+
+  // Check the old session, then the new one
+  Expected old_session;
+  const std::vector<uint64_t> first_gap = context.units(context.lost);
+  old_session.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_ABANDON, first_gap.front(), first_gap.size()});
+  for (uint64_t unit : units_between(context, 0, context.fill, {context.lost})) old_session.delivered.insert(unit);
+  old_session.end_record = session;
+  check_units(bench, kFeed, old_session);
+  Expected new_session;
+  for (uint64_t unit : units_between(context, next_session, next_session + session_count))
+    new_session.delivered.insert(unit);
+  new_session.first_record = session + 1;
+  check_units(bench, kFeed, new_session);
+  final_checks(bench);
+  expect_model_reaches(bench, [](const Record &r) { return r.kind() == PFH_KIND_SESSION; }, "session record");
+}
+
+// Find the frame whose store first leaves fewer than HIGH_WATER blocks free,
+// counting from a frame with blocks already held and frames left out
+unsigned find_crossing(const Context &context, uint32_t held, unsigned first, const std::set<unsigned> &skip,
+                       uint32_t quota, uint32_t high_water) {
+  unsigned frame = first;
+  while (frame < context.packets && held + context.blocks(first, frame + 1, skip) + high_water <= quota) ++frame;
+  return frame;
+}
+
+// Lose frame 20 on both lines and hold its quota declaration's drain still
+// with the record output. Returns the blocks held and the first frame after
+// the ones sent.
+std::pair<uint32_t, unsigned> start_quota_stall(Bench &bench, const Context &context, uint32_t hold,
+                                                uint32_t quota, uint32_t high_water,
+                                                const std::set<unsigned> &faulty = {}) {
+  bench.note("configuring, stall policy, QUOTA " + std::to_string(quota) + ", HIGH_WATER " +
+             std::to_string(high_water));
+  if (!setup_feeds(bench, 0, hold, context.long_abandon,
+                   {{PFH_REG_QUOTA(kFeed), quota}, {PFH_REG_HIGH_WATER(kFeed), high_water}}))
+    bench.abort_test("configuration refused");
+  bench.server.settings.enabled = false;
+  const unsigned crossing = find_crossing(context, 0, context.lost + 1, {}, quota, high_water);
+  if (crossing + context.flow + 8 > context.packets) bench.abort_test("the case is too short for the quota");
+  printf("  the store of frame %u should cross HIGH_WATER behind frame %u\n", crossing, context.lost);
+  for (unsigned frame : faulty)
+    if (frame <= context.lost || frame > crossing) bench.abort_test("a faulty frame lies outside the first drain");
+
+  bench.note("sending frames 0 to " + std::to_string(crossing + 1) + " on both lines, both losing frame " +
+             std::to_string(context.lost));
+  send_frames(bench, line_a_of(kFeed), 0, crossing + 2, {context.lost});
+
+  // Keep B's copies of a faulty frame and of every frame behind it off the line
+  MacSettings lagging = lagging_line(bench, context);
+  if (!faulty.empty())
+    for (unsigned frame = *faulty.begin(); frame < crossing + 2; ++frame) lagging.lose.insert(frame);
+  bench.macs[line_b_of(kFeed)]->load(*context.frames_b, lagging, bench.cycle() + 16, 0, crossing + 2);
+  const unsigned epoch = unsigned(bench.log.reset_low_cycles.size());
+  bench.run_until(
+      [&] {
+        for (auto &record : bench.records)
+          if (record.kind() == PFH_KIND_GAP && record.epoch == epoch) {
+            bench.sink_ready = 0.0;
+            return true;
+          }
+        return false;
+      },
+      200000, "the gap record of the first crossing");
+  const std::vector<uint64_t> first_gap = context.units(context.lost);
+  const size_t first_record = find_record(bench, [](const Record &r) { return r.kind() == PFH_KIND_GAP; });
+  if (bench.records[first_record].index() != PFH_CAUSE_QUOTA ||
+      bench.records[first_record].field64(PFH_REC_BODY) != first_gap.front())
+    bench.fail("the first gap record is not the quota declaration of frame " + std::to_string(context.lost) +
+               ", so the case misses its scenario: " + bench.records[first_record].describe());
+  wait_idle(bench, 500);
+  const uint32_t stalled = read_held(bench, "with the output stalled");
+  bench.run(300);
+  if (read_held(bench, "300 cycles later") != stalled)
+    bench.fail("HELD still moves with the record output stalled, so the case misses its scenario");
+  return {stalled, crossing + 2};
+}
+
+// After the first quota declaration's drain is held still, A alone loses two
+// frames three apart and stores behind both until two stores in a row leave
+// fewer than HIGH_WATER blocks free. As if each declaration had acted when it
+// fell due, the first gives up the first gap and the second the next oldest
+// gap with held data behind it, so B's copies of both frames are late.
+void test_quota_two_crossings(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("drain_declare")) return;
+  const Context context = load_context(bench);
+  const uint32_t quota = uint32_t(case_param(bench, "quota"));
+  const uint32_t high_water = uint32_t(case_param(bench, "high_water"));
+  const unsigned line_b = line_b_of(kFeed);
+  const auto start = start_quota_stall(bench, context, context.hold, quota, high_water);
+  const uint32_t stalled = start.first;
+
+  // Place the two gaps and the two crossing stores behind the second
+  const unsigned first_alone = start.second, second_alone = first_alone + 3;
+  const std::set<unsigned> alone = {first_alone, second_alone};
+  if (stalled + context.blocks(first_alone + 1, second_alone) + high_water > quota)
+    bench.abort_test("the frames between the two gaps already cross HIGH_WATER");
+  const unsigned first_crossing =
+      find_crossing(context, stalled, first_alone + 1, {second_alone}, quota, high_water);
+  const unsigned second_crossing = first_crossing + 1;
+  const uint32_t stored = context.blocks(first_alone + 1, second_crossing + 1, {second_alone});
+  if (first_crossing <= second_alone || stalled + stored > quota || second_crossing + context.flow > context.packets)
+    bench.abort_test("the quota does not place both crossings behind the second gap");
+  printf("  the stores of frames %u and %u should leave fewer than HIGH_WATER blocks free\n", first_crossing,
+         second_crossing);
+
+  bench.note("A loses frames " + std::to_string(first_alone) + " and " + std::to_string(second_alone) +
+             " and sends frames " + std::to_string(first_alone + 1) + " to " + std::to_string(second_crossing));
+  send_frames(bench, line_a_of(kFeed), first_alone + 1, second_crossing + 1, {second_alone});
+  wait_idle(bench, 300);
+  expect_held(bench, read_held(bench, "after A's frames behind the gaps"), stalled + stored,
+              "after A's frames behind the gaps, so a store waited for the drain");
+
+  // Send B's copies of both frames after both crossings
+  const CopyCounts before = read_copies(bench, line_b, "before B's copies");
+  bench.note("B sends its copies of frames " + std::to_string(first_alone) + " and " + std::to_string(second_alone));
+  bench.macs[line_b]->append((*context.frames_b)[first_alone].bytes, bench.cycle() + 16, false);
+  bench.macs[line_b]->append((*context.frames_b)[second_alone].bytes, bench.cycle() + 200, false);
+  wait_idle(bench, 300);
+  const CopyCounts after = read_copies(bench, line_b, "after B's copies");
+  expect_copies(bench, before, after, 2, "B's copies of the two declared gaps");
+
+  finish_lines(bench, context, second_crossing + 1, second_crossing + 1, context.packets, 2000);
+
+  // Expect three gap records of cause quota, one per declaration
+  Expected expected;
+  add_line_units(bench, kFeed, *context.format, expected);
+  const std::vector<uint64_t> first_gap = context.units(context.lost);
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_QUOTA, first_gap.front(), first_gap.size()});
+  for (unsigned frame : alone) {
+    const std::vector<uint64_t> declared = context.units(frame);
+    for (uint64_t unit : declared) expected.delivered.erase(unit);
+    expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_QUOTA, declared.front(), declared.size()});
+  }
+  check_units(bench, kFeed, expected);
+  final_checks(bench);
+  const uint64_t second_unit = context.units(second_alone).front();
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.kind() == PFH_KIND_GAP && r.index() == PFH_CAUSE_QUOTA && r.field64(PFH_REC_BODY) == second_unit;
+      },
+      "gap record of cause quota for the second gap");
+}
+
+// Under publish-through the hold deadline of frame 20 publishes its gap and
+// starts the drain, which the output then holds still. Both lines lose frame
+// 44, whose hold deadline falls due during the drain and waits for it. The
+// abandon deadline of frame 20 falls due later, so its abandoned-gap record
+// must follow the gap record of frame 44.
+void test_abandon_published_order(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("drain_declare")) return;
+  const Context context = load_context(bench);
+  const unsigned next = context.fill;
+  const uint32_t stalled = start_stalled(bench, context, true, context.long_abandon);
+
+  bench.note("both lines lose frame " + std::to_string(next) + ", A sends frame " + std::to_string(next + 1));
+  send_frames(bench, line_a_of(kFeed), next + 1, next + 2);
+  wait_idle(bench, 300);
+  expect_held(bench, read_held(bench, "after A's frame behind the gap"), stalled + context.blocks(next + 1, next + 2),
+              "after A's frame behind the gap");
+
+  // Check that the second hold deadline falls due well before the first abandon deadline
+  const LineFrame *first_opened = logged_frame(bench, *context.format, line_a_of(kFeed), context.units(context.lost + 1).front());
+  const LineFrame *second_opened = logged_frame(bench, *context.format, line_a_of(kFeed), context.units(next + 1).front());
+  if (!first_opened || !second_opened) bench.abort_test("the frames that opened the gaps are not in the log");
+  const uint64_t hold_due = header_cycle(*context.format, *second_opened) + context.hold;
+  const uint64_t abandon_due = header_cycle(*context.format, *first_opened) + context.long_abandon;
+  printf("  hold deadline of frame %u near cycle %" PRIu64 ", abandon deadline of frame %u near cycle %" PRIu64 "\n",
+         next, hold_due, context.lost, abandon_due);
+  if (hold_due + 256 > abandon_due) bench.abort_test("the deadlines lie too close for the case to hold");
+
+  bench.note("waiting past the abandon deadline of frame " + std::to_string(context.lost) + " with the output stalled");
+  bench.run_until([&] { return bench.cycle() >= abandon_due + 300; }, abandon_due + 1000 - bench.cycle(),
+                  "the abandon deadline");
+  expect_held(bench, read_held(bench, "after both deadlines"), stalled + context.blocks(next + 1, next + 2),
+              "after both deadlines, so the drain still waits");
+
+  finish_lines(bench, context, next + 2, next + 2, context.packets, context.long_abandon + 1000);
+  Expected expected;
+  add_line_units(bench, kFeed, *context.format, expected);
+  const std::vector<uint64_t> first_gap = context.units(context.lost), second_gap = context.units(next);
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, first_gap.front(), first_gap.size()});
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, second_gap.front(), second_gap.size()});
+  expected.gaps.push_back({PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, first_gap.front(), first_gap.size()});
+  expected.gaps.push_back({PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, second_gap.front(), second_gap.size()});
+  check_units(bench, kFeed, expected);
+
+  // Check the order of the two records directly
+  const size_t published = find_record(bench, [&](const Record &r) {
+    return r.kind() == PFH_KIND_GAP && r.field64(PFH_REC_BODY) == second_gap.front();
+  });
+  const size_t abandoned = find_record(bench, [&](const Record &r) {
+    return r.kind() == PFH_KIND_ABANDON && r.field64(PFH_REC_BODY) == first_gap.front();
+  });
+  printf("  gap record of frame %u at record %zu, abandoned-gap record of frame %u at record %zu\n", next, published,
+         context.lost, abandoned);
+  if (published >= bench.records.size() || abandoned >= bench.records.size() || abandoned < published)
+    bench.fail("the abandoned-gap record of frame " + std::to_string(context.lost) +
+               " does not follow the gap record of frame " + std::to_string(next) + ", whose deadline fell due first");
+  final_checks(bench);
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) { return r.kind() == PFH_KIND_ABANDON && r.field64(PFH_REC_BODY) == first_gap.front(); },
+      "abandoned-gap record of frame 20");
+}
+
+// Make the first message of a frame run past its payload, staying within 128 bytes so that it is no oversize
+bool break_first_message(std::vector<uint8_t> &bytes, const FeedFormat &format) {
+  const ParsedFrame parsed = parse_frame(bytes);
+  const size_t length_byte = parsed.payload_offset + format.hdr_len + format.len_offset;
+  const uint32_t rest = parsed.payload_length - format.hdr_len;
+  if (format.len_width != PFH_LEN_1BYTE || format.len_adjust || rest + 8 > 128) return false;
+  bytes[length_byte] = uint8_t(rest + 8);
+  return true;
+}
+
+// The first quota declaration's drain is held still, and its last packet,
+// the crossing store, has a first message that runs past its payload. B
+// sends no copy of it or of the frame behind it. A alone then loses a frame
+// and stores behind it until a store crosses HIGH_WATER again, so a second
+// declaration names that gap and waits, and B's copy of the frame is late.
+// Once the output is released, the broken packet ends short and gives back
+// its units and those queued behind it, in front of the named gap. The
+// waiting declaration then acts on the oldest gap with held data behind it,
+// the given-back one, and the named gap stays open with its deadlines.
+void test_declare_give_back(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("drain_declare")) return;
+  const Context context = load_context(bench);
+  const uint32_t quota = uint32_t(case_param(bench, "quota"));
+  const uint32_t high_water = uint32_t(case_param(bench, "high_water"));
+  const unsigned line_a = line_a_of(kFeed), line_b = line_b_of(kFeed);
+  const uint32_t hold = 2 * context.hold;
+
+  // Break A's frame whose store crosses first, the last of the first drain
+  const unsigned first_crossing = find_crossing(context, 0, context.lost + 1, {}, quota, high_water);
+  const unsigned broken = first_crossing;
+  if (!break_first_message(bench.case_lines.at(line_a)[broken].bytes, *context.format))
+    bench.abort_test("frame " + std::to_string(broken) + " cannot be broken");
+  printf("  A's frame %u has a first message that runs past its payload\n", broken);
+  const auto start = start_quota_stall(bench, context, hold, quota, high_water, {broken});
+  const uint32_t stalled = start.first;
+
+  // Open a gap that A alone loses and store behind it up to the next crossing
+  const unsigned alone = start.second;
+  const unsigned behind_end = find_crossing(context, stalled, alone + 1, {}, quota, high_water) + 1;
+  if (behind_end + context.flow > context.packets) bench.abort_test("the case is too short for the second crossing");
+  bench.note("A loses frame " + std::to_string(alone) + " and sends frames " + std::to_string(alone + 1) + " to " +
+             std::to_string(behind_end - 1) + ", the last of which should cross HIGH_WATER");
+  send_frames(bench, line_a, alone + 1, behind_end);
+  wait_idle(bench, 300);
+  expect_held(bench, read_held(bench, "after A's frames behind the gap"),
+              stalled + context.blocks(alone + 1, behind_end), "after A's frames behind the gap");
+  const LineFrame *opened = logged_frame(bench, *context.format, line_a, context.units(alone + 1).front());
+  if (!opened) bench.abort_test("the frame that opened the gap is not in the log");
+  const uint64_t hold_due = header_cycle(*context.format, *opened) + hold;
+
+  const uint64_t declared_cycle = bench.cycle();
+  const CopyCounts before = read_copies(bench, line_b, "before B's copy");
+  bench.note("B sends its copy of frame " + std::to_string(alone));
+  bench.macs[line_b]->append((*context.frames_b)[alone].bytes, bench.cycle() + 16, false);
+  wait_idle(bench, 300);
+  expect_copies(bench, before, read_copies(bench, line_b, "after B's copy"), 1, "B's copy of the declared gap");
+
+  // Release the output and wait for the broken packet's error record
+  bench.note("releasing the record output");
+  bench.sink_ready = 1.0;
+  const std::vector<uint64_t> broken_units = units_between(context, broken, broken + 1);
+  bench.run_until(
+      [&] {
+        return find_record(bench, [&](const Record &r) {
+                 return r.kind() == PFH_KIND_ERROR && r.sequence() == broken_units.front();
+               }) != bench.records.size();
+      },
+      20000, "the error record of the broken frame");
+  const size_t error = find_record(bench, [&](const Record &r) { return r.kind() == PFH_KIND_ERROR; });
+  printf("  error record %s at cycle %" PRIu64 ", hold deadline of frame %u near cycle %" PRIu64 "\n",
+         bench.records[error].describe().c_str(), bench.records[error].accept_cycle, alone, hold_due);
+  if (bench.records[error].valid_cycle < declared_cycle)
+    bench.abort_test("the broken frame ended before the second declaration fell due, so the case misses its scenario");
+  if (bench.records[error].accept_cycle + 256 > hold_due)
+    bench.abort_test("the broken frame ended too close to the hold deadline of frame " + std::to_string(alone));
+
+  // Let the named gap reach its deadlines before any further store
+  const uint64_t abandon_due = hold_due - hold + context.long_abandon;
+  bench.note("waiting past the deadlines of frame " + std::to_string(alone) + " with no traffic");
+  bench.run_until([&] { return bench.cycle() >= abandon_due + 300; }, abandon_due + 1000 - bench.cycle(),
+                  "the abandon deadline");
+  finish_lines(bench, context, behind_end, behind_end, context.packets, 2000);
+
+  // Work out the records: the given-back units reach from the broken frame to the end of the first drain
+  Expected expected;
+  add_line_units(bench, kFeed, *context.format, expected);
+  const std::vector<uint64_t> given_back = units_between(context, broken, alone);
+  const std::vector<uint64_t> first_gap = context.units(context.lost), named = context.units(alone);
+  for (uint64_t unit : given_back) expected.delivered.erase(unit);
+  for (uint64_t unit : named) expected.delivered.erase(unit);
+  expected.errors.push_back({PFH_CAUSE_LEN_PAST_END, broken_units.front(), broken_units.front(), broken_units.size()});
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_QUOTA, first_gap.front(), first_gap.size()});
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_QUOTA, given_back.front(), given_back.size()});
+  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_ABANDON, named.front(), named.size()});
+  check_units(bench, kFeed, expected);
+
+  // Expect one request, from the named gap's own hold deadline
+  const unsigned epoch = unsigned(bench.log.reset_low_cycles.size());
+  std::vector<const RecoveryRequest *> requests;
+  for (auto &request : bench.log.requests)
+    if (request.epoch == epoch && request.feed == kFeed) requests.push_back(&request);
+  printf("  %zu recovery requests\n", requests.size());
+  if (requests.size() != 1 || requests[0]->first != named.front() || requests[0]->count != named.size())
+    bench.fail("feed 0 sent " + std::to_string(requests.size()) + " requests, expected one for frame " +
+               std::to_string(alone) + " alone");
+  final_checks(bench);
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.kind() == PFH_KIND_GAP && r.index() == PFH_CAUSE_QUOTA && r.field64(PFH_REC_BODY) == given_back.front();
+      },
+      "gap record of cause quota for the given-back units");
+}
+
 }  // namespace
 
 const std::vector<TestEntry> &drain_declare_tests() {
@@ -419,6 +822,10 @@ const std::vector<TestEntry> &drain_declare_tests() {
       {"declare_hold_publish", test_declare_hold_publish},
       {"declare_session", test_declare_session},
       {"declare_table_full", test_declare_table_full},
+      {"session_end_wait_dup", test_session_end_wait_dup},
+      {"quota_two_crossings", test_quota_two_crossings},
+      {"abandon_published_order", test_abandon_published_order},
+      {"declare_give_back", test_declare_give_back},
   };
   return tests;
 }

@@ -1154,6 +1154,61 @@ void run_half_publish(Bench &bench, bool first_part) {
   expect_counters(bench, part.name, half_counters(0, 0, 2));
 }
 
+// Line B's fill of the gap P0+10 to P0+19 pauses before its last beat, so it stays in flight while line A's
+// five units from P0+10 + 2^63 are decided. Measured from the gap's start they precede P0+10 and lie in no gap,
+// so the packet is a duplicate of line A and is not stored.
+void run_half_inflight(Bench &bench, bool first_part) {
+  SpanPart part{"half_inflight"};
+  if (!start_span_part(bench, part, first_part)) return;
+  const FeedFormat &format = *find_format(bench.case_formats.at(kFeed));
+  uint64_t p0 = part.p0;
+  uint64_t middle = middle_unit(p0);
+  printf("  P0 0x%" PRIx64 ", far packet at 0x%" PRIx64 "\n", p0, middle);
+
+  // Open the gap and hold P0+20 to P0+29
+  LineFrame first, behind;
+  if (!send_span(bench, part, 0, 0, 10, first, {0, p0 + 10, true})) return;
+  if (!send_span(bench, part, 0, 20, 10, behind, {1, p0 + 10, false})) return;
+
+  // Start line B's fill, holding its last beat back
+  const auto &frames_a = bench.case_lines.at(0), &frames_b = bench.case_lines.at(1);
+  size_t fill_index = part.next_frame[1]++, far_index = part.next_frame[0]++;
+  if (fill_index >= frames_b.size() || !carries_units(format, frames_b[fill_index], p0 + 10, 10) ||
+      far_index >= frames_a.size() || !carries_units(format, frames_a[far_index], middle, 5))
+    bench.abort_test(part.name + ": the case has no frames for the fill and the far packet");
+  const std::vector<uint8_t> &fill_bytes = frames_b[fill_index].bytes;
+  const size_t last_beat = (fill_bytes.size() + 7) / 8 - 1;
+  bench.note(part.name + ": line B sends P0+10 to P0+19 with 3,000 idle cycles before its last beat");
+  bench.macs[1]->append(fill_bytes, bench.cycle() + 16, false, {{last_beat, 3000}});
+  bench.run(300);
+
+  // Send the far packet while the fill is in flight
+  bench.note(part.name + ": line A sends five units from P0+10 + 2^63");
+  bench.macs[0]->append(frames_a[far_index].bytes, bench.cycle() + 16, false);
+  bench.run_until([&] { return bench.macs[0]->idle(); }, 2000, "line A's far packet");
+  bench.run(300);
+  if (bench.macs[1]->idle())
+    bench.abort_test(part.name + ": the fill ended before the far packet was decided, so the case misses its scenario");
+  expect_counters(bench, part.name + ": with the fill in flight", half_counters(1, 0, 0));
+
+  // Let the fill end, then run past any deadline a stored far packet would have
+  bench.drain(kQuietCycles, kTrialLimit);
+  expect_state(bench, part.name + ": after the fill", 0, p0 + 30, true);
+  bench.run(kBoundaryAbandon + 2000);
+  bench.drain(kQuietCycles, 100000);
+  expect_state(bench, part.name + ": after the deadlines", 0, p0 + 30, true);
+
+  const LineFrame *fill = sent_frame(bench, 0, 1, fill_bytes);
+  if (!fill) bench.abort_test(part.name + ": line B's fill is not in the log");
+  std::vector<ExpectedRecord> expected;
+  add_messages(expected, p0, 10, first);
+  add_messages(expected, p0 + 10, 10, *fill);
+  add_messages(expected, p0 + 20, 10, behind);
+  expect_epoch_records(bench, part.epoch, expected, part.name);
+  expect_requests(bench, part.epoch, {}, part.name);
+  expect_counters(bench, part.name, half_counters(1, 0, 0));
+}
+
 }  // namespace
 
 // A packet 2^32 + 12 units ahead shares its low word with a unit of the open gap
@@ -1234,6 +1289,14 @@ void test_seq64_half_publish(Bench &bench) {
   final_checks(bench);
 }
 
+// A far packet from 2^63 units past a gap's start while the gap's in-order fill is in flight, then
+// trimmed_start
+void test_seq64_half_inflight(Bench &bench) {
+  run_half_inflight(bench, true);
+  run_trimmed_start(bench, false);
+  final_checks(bench);
+}
+
 const std::vector<TestEntry> &header_tests() {
   static const std::vector<TestEntry> tests = {
       {"pause_first", test_pause_first},
@@ -1251,6 +1314,7 @@ const std::vector<TestEntry> &header_tests() {
       {"seq64_half_gap", test_seq64_half_gap},
       {"seq64_half_moved", test_seq64_half_moved},
       {"seq64_half_publish", test_seq64_half_publish},
+      {"seq64_half_inflight", test_seq64_half_inflight},
   };
   return tests;
 }

@@ -669,19 +669,38 @@ struct Model::Impl {
     }
     if (held != fs.held.end()) end = serial_min(end, held->first);
 
-    // End a stretch at or past P where units start to precede P
+    // End a stretch at or past P where units start to precede P, or the start
+    // of the gap whose in-order fill is in flight
+    const OutItem* fill = gap_fill(fs);
     if (before(unit, fs.next))
       end = serial_min(end, fs.next);
-    else
+    else if (fill && before(unit, fill->first))
       end = serial_min(end, fs.next + kHalfRange);
+    else
+      end = serial_min(end, (fill ? fill->first : fs.next) + kHalfRange);
     seg.end = end;
     return seg;
+  }
+
+  // The in-order fill in flight that closes the oldest gap, if any
+  const OutItem* gap_fill(const FeedState& fs) const {
+    for (const OutItem& item : fs.out)
+      if (item.is_packet && item.fills_gap) return &item;
+    return nullptr;
+  }
+
+  // Half the range is measured from P, or from the start of a gap whose fill
+  // is still in flight, because the gap closes only when the fill ends
+  bool ahead_of_next(const FeedState& fs, uint64_t unit) const {
+    if (before(unit, fs.next)) return false;
+    const OutItem* fill = gap_fill(fs);
+    return !fill || !before(unit, fill->first);
   }
 
   // Units that precede P and lie in no gap count as emitted
   bool useful(const FeedState& fs, uint64_t unit, const Segment& seg) const {
     if (seg.kind == Segment::gap) return true;
-    return seg.kind == Segment::none && !before(unit, fs.next);
+    return seg.kind == Segment::none && ahead_of_next(fs, unit);
   }
 
   Run find_run(const FeedState& fs, uint64_t from, uint64_t limit) const {
@@ -795,7 +814,7 @@ struct Model::Impl {
       Segment seg = segment(fs, unit);
       uint64_t end = serial_min(seg.end, to);
       // Join a stretch to the one before it, because segments stop every 2^62 units
-      if (seg.kind == Segment::none && !before(unit, fs.next)) {
+      if (seg.kind == Segment::none && ahead_of_next(fs, unit)) {
         if (!stretches.empty() && stretches.back().second == unit)
           stretches.back().second = end;
         else
@@ -821,7 +840,7 @@ struct Model::Impl {
     uint64_t unit = from;
     while (before(unit, to)) {
       Segment seg = segment(fs, unit);
-      if (seg.kind == Segment::none && !before(unit, fs.next)) break;
+      if (seg.kind == Segment::none && ahead_of_next(fs, unit)) break;
       unit = serial_min(seg.end, to);
     }
     if (!before(unit, to)) return;
@@ -840,12 +859,7 @@ struct Model::Impl {
 
   // Drain what lies in order at P
   // An in-order fill that closes the oldest gap is in flight, so the gap is still being filled
-  bool filling(const FeedState& fs) const {
-    for (const OutItem& item : fs.out) {
-      if (item.is_packet && item.fills_gap) return true;
-    }
-    return false;
-  }
+  bool filling(const FeedState& fs) const { return gap_fill(fs) != nullptr; }
 
   void settle(unsigned f) {
     FeedState& fs = feeds[f];

@@ -1328,6 +1328,40 @@ void test_half_range_publish() {
   check_value(model.feed_counters(0)[PFH_CNT_GAPS], 2, name + ": gap records counted");
 }
 
+// While the fill of the gap from P0+10 is in flight, a packet from P0+10 + 2^63 precedes the gap's start and is
+// a duplicate, although it lies less than 2^63 units past the fill's end
+void test_half_range_inflight() {
+  const std::string name = "packet from the filled gap's start + 2^63";
+  std::printf("%s\n", name.c_str());
+  const uint64_t p0 = 0x300000100ull;
+  const uint64_t p = p0 + 10;
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 3000, 6000);
+
+  send(model, 0, p0, 10, 1000);
+  send(model, 0, p0 + 20, 10, 1300);
+
+  // Hold the fill's last beat back 2,000 cycles
+  std::vector<uint8_t> bytes = frame(payload(p, messages(p, 10)));
+  std::vector<uint64_t> cycles = beats(bytes.size(), 1600);
+  cycles.back() += 2000;
+  model.line_frame(1, bytes, cycles, false, 0x1000 + 1600);
+  send(model, 0, p + kHalfRange, 5, 1900);
+  model.advance_to(2400);
+  check_copies(model, 1, 0, name + ": far packet with the fill in flight");
+  check_value(model.open_gaps(0), 0, name + ": no gap opened for the far packet");
+
+  model.advance_to(cycles.back() + 8000);
+  std::vector<pfh::Record> expected;
+  add_expected(expected, 0, p0, 0, 10, 1000);
+  add_expected(expected, 1, p, 0, 10, 1600);
+  add_expected(expected, 0, p0 + 20, 0, 10, 1300);
+  expect_records(model, expected, name + ": records");
+  check(model.requests(0).empty(), name + ": no request");
+  check(model.next_sequence(0) == p0 + 30, name + ": P at P0+30");
+  check_copies(model, 1, 0, name + ": at the end");
+}
+
 // A copy of a pending session whose units are held or lie 2^63 or more past its first unit is a duplicate
 void test_half_range_pending() {
   const std::string name = "pending session units from its start + 2^63";
@@ -3652,6 +3686,7 @@ int main() {
   test_half_range_far(true);
   test_half_range_moved();
   test_half_range_publish();
+  test_half_range_inflight();
   test_half_range_pending();
   test_boundary_fill();
   test_boundary_abandon();

@@ -150,6 +150,7 @@ def span_case(out, build, seed, firsts):
         "half_gap": (half, [(0, 10), (20, 10), (middle, 5), (middle + 5, 5), (middle - 3, 5)], []),
         "half_moved": (half, [(0, 10), (middle - 2, 5)], [(8, 4), (middle - 2, 5)]),
         "half_publish": (half, [(0, 10), (middle - 2, 5)], [(10, 5), (middle - 2, 5)]),
+        "half_inflight": (half, [(0, 10), (20, 10), (middle, 5)], [(10, 10)]),
     }
 
     def packet(unit, count):

@@ -1111,6 +1111,54 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        the packet that opens the 17th gap, and its line with it, wait until
        the declaration acts, and so it does not check that A's frames are
        stored while the drain lasts
+   * - ``session_end_wait_dup``
+     - ``declare_abandon``'s stalled drain, after which A sends the first
+       packet of the next session. Nothing of the old session is missing,
+       so the end falls due at that packet's decision and waits for the
+       drain. B then sends its copies of frame 10, emitted long before, and
+       frame 43, still held in the drain. ``HELD`` must show the drain still
+       under way, and line B and the feed must count both copies as late
+       and neither as a duplicate, because the old session counts as closed
+       from the cycle its end fell due. After the output is released the
+       records are checked as in ``declare_session``
+   * - ``quota_two_crossings``
+     - ``declare_quota``'s first crossing and stalled drain. A alone then
+       loses two frames three apart and sends the frames behind them up to
+       and including the second store that leaves fewer than ``HIGH_WATER``
+       blocks free, both stores lying behind the second lost frame.
+       ``HELD`` must rise by every stored frame. The first store declares
+       the older gap, and as if that declaration had acted the second
+       declares the younger one, so B's copies of both frames, sent next,
+       must both count as late. The records must give up frame 20 and both
+       frames with cause quota, in that order, and every other delivered
+       message must leave once and in order
+   * - ``abandon_published_order``
+     - ``declare_hold_publish``'s stalled drain with an abandon time of
+       12,000 cycles. Both lines lose frame 44 and A sends frame 45, so the
+       hold deadline of frame 44 falls due during the drain, at least 256
+       cycles ahead of the abandon deadline of frame 20, which the test
+       checks from the headers. The output stays stalled past both. The gap
+       records must leave in the order their deadlines fell due: hold
+       expiry for frames 20 and 44, then the abandoned-gap records of
+       frames 20 and 44
+   * - ``declare_give_back``
+     - ``declare_quota``'s first crossing with a hold time of 6,000 cycles,
+       where A's crossing store has a first message that runs past its
+       payload and B sends no copy of it or of the frame behind it. With the
+       drain stalled, A alone loses the next frame and stores up to the next
+       crossing, and B's copy of that frame must count as late. The output
+       is then released, and the broken packet's error record (length past
+       end) must leave after that crossing and 256 cycles or more before the
+       gap's hold deadline. Its units and the one frame queued behind it are
+       given back in front of the declared gap, so the waiting declaration
+       then names the given-back gap. The test reads "the oldest gap that
+       has held data behind it" as any held data behind it, as the
+       reference model does. After the declared gap's abandon deadline the
+       rest is sent. The records must hold the error record, gap records of
+       cause quota for frame 20 and for the given-back units, and a gap
+       record of cause abandon for the frame A alone lost, which sends
+       exactly one request at its own hold deadline. Every other delivered
+       message must leave once and in order
    * - ``table_give_back``
      - Publish-through with the ``le32`` format, a hold of 1,500 and an
        abandon time of 20,000 cycles, and no recovery answers. Both lines
@@ -1398,6 +1446,18 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        B's copy of the far packet must then give F+2 to F+4 in order. No
        duplicate or late copy may be counted, and two gap records must be.
        The first part of ``seq64_span`` follows after a reset
+   * - ``seq64_half_inflight``
+     - The feed of ``seq64_half``. Line A sends P0 to P0+9 and P0+20 to
+       P0+29, so a gap from P0+10 to P0+19 is open. Line B then fills the
+       gap with 3,000 idle cycles before its last beat, and while that fill
+       is in flight line A sends five units from P0+10 + 2^63. Measured
+       from the gap's start, which ``P`` keeps until the fill ends, these
+       units precede ``P`` and lie in no gap, so line A must count one
+       duplicate before the fill ends. The open gaps must then read 0 with
+       ``NEXT_SEQ`` at P0+30, also after the time of every deadline a
+       stored far packet would have. The records must be P0 to P0+29 from
+       their lines, with no request and no gap record. The first part of
+       ``seq64_span`` follows after a reset
    * - ``abandon_after_request``
      - The bin64 pair case of 40 packets on feeds 0 and 1 (feed 0 in the
        small build), under the stall policy with a hold of 2,500 and an
@@ -1775,6 +1835,36 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
      - Pass. They passed before the declarations stopped holding back
        stores too, so they do not show that change
      - Pass
+   * - ``session_end_wait_dup``
+     - Fails, on the known-issue list. Line B's copies of frames 10 and 43
+       are counted as duplicates, not late. The model comparison passes,
+       because the model lets such a copy count either way until the
+       session record has left
+     - Fails in the same way
+   * - ``quota_two_crossings``
+     - Fails, on the known-issue list. The second crossing (frame 125) is
+       merged into the waiting declaration, so frame 104's gap gets no
+       quota record, B's copy of it is admitted as a fill and only one of
+       the two copies is late
+     - Fails in the same way, with the second crossing at frame 112
+   * - ``abandon_published_order``
+     - Fails, on the known-issue list. The abandoned-gap record of frame 20
+       leaves one record ahead of the gap record of frame 44, and the model
+       comparison fails on the same record
+     - Fails in the same way
+   * - ``declare_give_back``
+     - Fails, on the known-issue list, on the model comparison only. The
+       block meets every check of the test: B's copy is late, the 3
+       given-back units get the quota record, and the gap of frame 101
+       keeps its request and abandon record. The model follows the block's
+       quota records and never declares frame 101's gap, so it emits B's
+       copy and sends no request
+     - Fails in the same way
+   * - ``seq64_half_inflight``
+     - Fails, on the known-issue list. The far packet is stored behind a
+       gap from P0+30, which is requested and given up, so its five units
+       leave and no duplicate is counted. The model comparison fails too
+     - Fails in the same way
 
 Requirements and review findings
 --------------------------------
@@ -1804,8 +1894,8 @@ Requirements and review findings
        gap ends across boundaries and 2^63 units apart
    * - Units 2^63 or more past ``P`` count as emitted
      - ``seq64_half``, ``seq64_half_one``, ``seq64_half_far``,
-       ``seq64_half_gap``, ``seq64_half_moved`` and ``seq64_half_publish``,
-       with 64-bit sequences only. A 32-bit sequence is
+       ``seq64_half_gap``, ``seq64_half_moved``, ``seq64_half_publish`` and
+       ``seq64_half_inflight``, with 64-bit sequences only. A 32-bit sequence is
        extended to within 2^31 units of ``P``, ``FIRST_SEQ`` or the old
        session's ``P``, and a packet covers fewer than 2^32 units, so no
        unit of a 32-bit feed comes near 2^63 units past the unit it is

@@ -176,9 +176,11 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-Three seeds of `loss_random` (3, 4 and 10, all of the large build) and
-`declare_table_full` in both builds are the only tests on the known-issue
-list of the top-level suite. Each row
+Three seeds of `loss_random` (3, 4 and 10, all of the large build),
+`declare_table_full`, `session_end_wait_dup`, `quota_two_crossings`,
+`abandon_published_order`, `declare_give_back` and `seq64_half_inflight`
+in both builds are the only tests on the known-issue list of the top-level
+suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -259,22 +261,31 @@ Faults found by reasoning or by a test that still passes:
   open a gap in front of the oldest one, and the declaration then acts on
   the gap its rule names at that time. Copies of the gap it named before
   that were dropped as late are not taken back, and that gap stays open
-  with its deadlines. This was worked through the RTL only, and no test
-  drives it.
+  with its deadlines. `declare_give_back` drives this with a quota
+  declaration and the block passes its checks, but the reference model
+  never declares the gap named first, so the test fails on the model
+  comparison and is on the known-issue list.
 - While a session end waits for the flight window, a copy of old-session
   units that holds no useful unit is counted as a duplicate, where a
-  session closed when the end fell due would count it as late.
+  session closed when the end fell due would count it as late
+  (`session_end_wait_dup`, on the known-issue list). The reference model
+  lets such a copy count either way until the session record has left, so
+  only the test's own counter check fails.
 - A second store that crosses `HIGH_WATER` while a quota declaration waits
   is merged into the one waiting, so a single gap record of cause quota
-  leaves where a declaration acting at each crossing would give two.
+  leaves where a declaration acting at each crossing would give two
+  (`quota_two_crossings`, on the known-issue list).
 - An abandoned-gap record of a published gap acts while another
   declaration waits for the flight window, so it can be placed ahead of
-  the gap record of a declaration that fell due before it.
+  the gap record of a declaration that fell due before it
+  (`abandon_published_order`, on the known-issue list).
 - A packet that reaches across half the sequence range is measured from
   `P`, which is the end of the oldest gap while that gap's in-order fill is
   in flight, where the specification measures from the gap's start. In
   that window a far packet can be stored where the specification calls it
-  a duplicate. No test drives it.
+  a duplicate (`seq64_half_inflight`, on the known-issue list). The
+  reference model measures from the gap's start, as the specification
+  does.
 - With a full gap table, given-back units can join the oldest gap and make
   it longer than 2^63 units. The gap search then misses units in its upper
   part, and `a_pointer_forward` fails when the gap is declared. This needs

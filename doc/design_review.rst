@@ -861,7 +861,10 @@ was worked through the RTL by cases, with these findings.
      - Minor
      - None. The specification states the outcome, and the README lists
        it.
-     - Not covered. Worked through the RTL only.
+     - ``declare_give_back`` in both builds, with a quota declaration. The
+       block meets the test's checks, and the test is a listed known issue
+       because the reference model does not follow the waiting
+       declaration.
    * - The packet that needs a 17th gap still waits in header order for
        the table-full declaration, and so for the drain, because no entry
        can be freed before the declaration acts.
@@ -934,7 +937,7 @@ with these findings.
        window can be stored where the specification calls it a duplicate.
      - Minor
      - None. The README lists it.
-     - Not covered.
+     - ``seq64_half_inflight`` in both builds, a listed known issue.
    * - With a full gap table, given-back units can join the oldest gap and
        make it longer than 2^63 units, which the gap search cannot hold.
      - Minor

@@ -859,16 +859,21 @@ was worked through the RTL by cases, with these findings.
        declaration then names another gap or none. The copies of the first
        gap that were dropped as late are not taken back.
      - Minor
-     - None. The specification states the outcome, and the README lists
-       it.
+     - None for most declarations. The specification states the outcome,
+       and the README lists it. A table-full declaration whose entry was
+       already freed takes the given-back units into its own gap record.
      - Not covered. Worked through the RTL only.
    * - The packet that needs a 17th gap still waits in header order for
        the table-full declaration, and so for the drain, because no entry
        can be freed before the declaration acts.
      - Major
-     - None yet. The specification states the wait, and the README lists
-       it.
-     - ``declare_table_full`` in both builds, a listed known issue.
+     - The oldest gap's entry is freed when the declaration falls due. A
+       register of the feed keeps the declared range and the start of the
+       held run behind it, and the gap record and the drain follow once no
+       emitted unit is in flight. The entry is freed this way only when
+       another gap of the session lies behind the oldest gap and no other
+       table-full declaration waits, and the README lists the rest.
+     - ``declare_table_full`` and ``declare_table_disable`` in both builds.
 
 Framing faults and the end of a packet
 --------------------------------------

@@ -589,8 +589,13 @@ What follows depends on the feed's policy.
 
 A 17th gap first declares the feed's oldest gap with cause gap table full.
 A gap that was not yet published gets a gap record that gives its units up,
-and a published gap gets an abandoned-gap record. The packet that needs the
-17th gap is decided again once the declaration has acted.
+and a published gap gets an abandoned-gap record. The table entry of the
+declared gap is freed once the declaration falls due, without waiting for
+its gap record except in the cases listed under `Waiting declarations`_,
+and the packet that needs the 17th gap is then decided again. The gap it
+opens takes its deadlines from that decision. While the oldest gap is being filled, the
+declaration waits for the fill to end. A fill that closes the gap frees its
+entry, and then no gap is declared.
 
 Waiting declarations
 ~~~~~~~~~~~~~~~~~~~~
@@ -632,16 +637,24 @@ acted when it fell due:
   drain at once waits in header order. This can happen only while no
   unpublished gap is open, and the declarations that can be due then do
   not wait for the flight window, so it waits at most 64 cycles.
-- The packet that needs a 17th gap waits in header order until the
-  declaration has acted, and the feed's later packets wait with it. During
-  a drain this wait can last until the drain has ended.
+- The packet that needs a 17th gap waits in header order, and the feed's
+  later packets with it, until the oldest gap's table entry is freed. The
+  entry is freed without waiting for the emitted units in flight, unless
+  no other gap of the current session lies behind the oldest gap or the
+  gap record of an earlier table-full declaration still waits. In those
+  two cases, and while the oldest gap is being filled, the wait can last
+  until a drain under way has ended.
 
 A packet of the feed that ends short during the wait gives its units back
 in front of the oldest gap, as described under `End of an emitted
-packet`_. Each declaration that is still due then acts on the gap that its
-rule names at that time. When that is no longer the gap it named before,
-that gap stays open with its deadlines, and the copies of its units that
-were dropped as late meanwhile are not taken back.
+packet`_. When the entry of a table-full declaration has already been
+freed, the given-back units lie right in front of its gap and join it
+instead. They count as abandoned from then on, and its gap record names
+them together with the declared gap. Each other declaration that is still
+due acts on the gap that its rule names at that time. When that is no
+longer the gap it named before, that gap stays open with its deadlines, and
+the copies of its units that were dropped as late meanwhile are not taken
+back.
 
 End of an emitted packet
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -706,7 +719,8 @@ under `Gaps, timers and policies`_ includes this wait, and `Waiting
 declarations`_ gives the decisions made during it.
 
 So a frame error on the leading line never publishes a gap when the other
-line delivers the units within the hold time.
+line delivers the units within the hold time, unless a declaration is
+waiting when the packet ends short (see `Waiting declarations`_).
 
 A drained packet or an out-of-order emit can still end short through a
 framing error. It then gives the rest back like any other packet, and the

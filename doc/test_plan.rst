@@ -1102,15 +1102,19 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
      - ``declare_abandon``'s stalled drain with an abandon time of 12,000
        cycles. A alone loses frames 44, 46 and so on to 76 and sends the
        frames between, so the 17th gap declares the gap of frame 44 with
-       cause gap table full. A then sends 20 frames, fewer than its line
-       FIFO holds, and after the gaps' hold deadlines B sends its copies of
-       the 17 frames. The copy of frame 44 is late, the others fill their
-       gaps, and every other delivered message must leave once and in
-       order. The gap of frame 44 is given up before its hold deadline, so
-       it must send no request. The test only prints ``HELD``, because the specification lets
-       the packet that opens the 17th gap, and its line with it, wait until
-       the declaration acts, and so it does not check that A's frames are
-       stored while the drain lasts
+       cause gap table full. A then sends 20 frames. ``HELD`` must rise by
+       every frame that A sends, the one that opens the 17th gap included,
+       and no line may drop a frame. After the gaps' hold deadlines B sends
+       its copies of the 17 frames. The copy of frame 44 is late, the others
+       fill their gaps, and every other delivered message must leave once
+       and in order. The gap of frame 44 is given up before its hold
+       deadline, so it must send no request
+   * - ``declare_table_disable``
+     - The first part of ``declare_table_full``. While the table-full
+       declaration still waits for the stalled drain, feed 0 is disabled
+       and the record output released. ``FLUSHING`` must clear, ``HELD``
+       must read 0, and the store's free and held blocks must add up to its
+       size, so the held run behind the declared gap must go back too
    * - ``table_give_back``
      - Publish-through with the ``le32`` format, a hold of 1,500 and an
        abandon time of 20,000 cycles, and no recovery answers. Both lines
@@ -1765,12 +1769,15 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        copy of frame 101 is counted as late, and no line drops a frame
      - Passes in the same way
    * - ``declare_table_full``
-     - Fails, on the known-issue list. The packet that needs the 17th gap
-       waits in header order until the table-full declaration acts, which
-       is when the stalled drain ends. The gap of frame 76 therefore opens
-       late, B's copy fills it before its hold deadline, and the block sends
-       16 requests where the model sends 17
-     - Fails in the same way
+     - Passes with no drop. ``HELD`` rose by the 32 blocks of the 17 frames
+       behind the gaps and by the 38 blocks of A's next 20 frames while the
+       drain was held still, the block sent the 17 requests that the model
+       sends, and the 482 records agree with the model
+     - Passes in the same way (32 and 39 blocks, 481 records)
+   * - ``declare_table_disable``
+     - Passes. ``HELD`` read 74 blocks before the disable and 0 after the
+       flush, and the store's held and free blocks add up to 4,096
+     - Passes, with 97 blocks before the disable and 512 in the store
    * - ``declare_abandon``, ``declare_hold_publish``, ``declare_session``
      - Pass. They passed before the declarations stopped holding back
        stores too, so they do not show that change
@@ -2653,21 +2660,21 @@ minutes for the mutants is not shown.
      - waived, after it survived ``small/framing``, ``small/malformed`` and ``small/two_ranges``
    * - 32
      - seq
-     - ``pfh_seq_commit.sv:481``
+     - ``pfh_seq_commit.sv:512``
      - killed by ``small/gap_table_stall``
    * - 33
      - seq
-     - ``pfh_seq_tracker.sv:493``
+     - ``pfh_seq_tracker.sv:500``
      - killed by ``small/seq64_boundary``
    * - 34
      - seq
-     - ``pfh_seq_tracker.sv:493``
+     - ``pfh_seq_tracker.sv:500``
      - killed by ``small/seq64_span``
    * - 35
      - seq
-     - ``pfh_seq_tracker.sv:486``
+     - ``pfh_seq_tracker.sv:493``
      - killed by ``small/seq64_span``
    * - 36
      - seq
-     - ``pfh_seq_tracker.sv:494``
+     - ``pfh_seq_tracker.sv:501``
      - killed by ``small/seq64_span``

@@ -355,39 +355,50 @@ void test_declare_session(Bench &bench) {
 }
 
 // A alone opens 17 gaps during the drain, so the 17th declares the oldest
-// with cause gap table full. The packet that opens the 17th gap may wait for
-// that declaration, and its line with it, so A sends no more frames meanwhile
-// than its line FIFO holds. B's copies of the 17 frames come after the gaps'
-// hold deadlines.
-void test_declare_table_full(Bench &bench) {
-  bench.reset();
-  if (!bench.load_case("drain_declare")) return;
-  const Context context = load_context(bench);
-  const unsigned next = context.fill;
-  const unsigned waiting = unsigned(case_param(bench, "table_flow_frames"));
-  const uint32_t stalled = start_stalled(bench, context, false, context.long_abandon);
-
+// with cause gap table full. The declared gap's entry is freed at once, so the
+// packet that opens the 17th gap and A's frames behind it must be stored while
+// the drain is held still
+struct TableFull {
   std::set<unsigned> gaps;
+  uint64_t opened_cycle = 0;
+};
+
+TableFull open_table_full(Bench &bench, const Context &context, uint32_t stalled, unsigned flow_end) {
+  const unsigned next = context.fill;
+  TableFull opened;
+  std::set<unsigned> &gaps = opened.gaps;
   for (unsigned k = 0; k < 17; ++k) gaps.insert(next + 2 * k);
   const unsigned opened_end = next + 34;
   bench.note("A sends frames " + std::to_string(next) + " to " + std::to_string(opened_end - 1) +
              ", losing every other one from frame " + std::to_string(next));
   send_frames(bench, line_a_of(kFeed), next, opened_end, gaps);
   wait_idle(bench, 300);
-  const uint64_t opened_cycle = bench.cycle();
-  const uint32_t opened = read_held(bench, "after the 17 gaps");
-  printf("  HELD would read %u with every frame behind the gaps stored\n",
-         stalled + context.blocks(next, opened_end, gaps));
+  opened.opened_cycle = bench.cycle();
+  expect_flow(bench, read_held(bench, "after the 17 gaps"), stalled + context.blocks(next, opened_end, gaps),
+              "after the 17 gaps");
 
-  const unsigned flow_end = opened_end + waiting;
   bench.note("A sends frames " + std::to_string(opened_end) + " to " + std::to_string(flow_end - 1));
   send_frames(bench, line_a_of(kFeed), opened_end, flow_end);
   wait_idle(bench, 300);
-  printf("  HELD reads %u blocks more after A's frames, %u with every frame stored\n",
-         read_held(bench, "after A's frames") - opened, context.blocks(opened_end, flow_end));
+  expect_flow(bench, read_held(bench, "after A's frames"), stalled + context.blocks(next, flow_end, gaps),
+              "after A's frames");
+  return opened;
+}
+
+// B's copies of the 17 frames come after the gaps' hold deadlines
+void test_declare_table_full(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("drain_declare")) return;
+  const Context context = load_context(bench);
+  const unsigned next = context.fill;
+  const unsigned flow_end = next + 34 + unsigned(case_param(bench, "table_flow_frames"));
+  const uint32_t stalled = start_stalled(bench, context, false, context.long_abandon);
+  const TableFull opened = open_table_full(bench, context, stalled, flow_end);
+  const std::set<unsigned> &gaps = opened.gaps;
+
   // Send B's copies once every gap has sent its request, whenever the fills are decided
   bench.note("waiting past the hold deadlines of the gaps, then B sends its copies of the 17 frames");
-  bench.run_until([&] { return bench.cycle() >= opened_cycle + context.hold + 300; }, uint64_t(context.hold) + 1000,
+  bench.run_until([&] { return bench.cycle() >= opened.opened_cycle + context.hold + 300; }, uint64_t(context.hold) + 1000,
                   "the hold deadlines");
 
   for (unsigned n : gaps) bench.macs[line_b_of(kFeed)]->append((*context.frames_b)[n].bytes, bench.cycle() + 16, false);
@@ -410,6 +421,26 @@ void test_declare_table_full(Bench &bench) {
       "gap record of cause gap table full");
 }
 
+// The feed is disabled while the table-full declaration still waits for the
+// drain, and every held block, the run behind the declared gap included, must
+// go back to the store
+void test_declare_table_disable(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("drain_declare")) return;
+  const Context context = load_context(bench);
+  const unsigned flow_end = context.fill + 34 + unsigned(case_param(bench, "table_flow_frames"));
+  const uint32_t stalled = start_stalled(bench, context, false, context.long_abandon);
+  open_table_full(bench, context, stalled, flow_end);
+
+  bench.note("disabling feed 0 with the drain still held, then releasing the record output");
+  if (!bench.enable_feed(kFeed, false)) return;
+  bench.sink_ready = 1.0;
+  if (!bench.wait_flushed(kFeed)) return;
+  bench.run(2000);
+  expect_held(bench, read_held(bench, "after the flush"), 0, "after the flush");
+  final_checks(bench);
+}
+
 }  // namespace
 
 const std::vector<TestEntry> &drain_declare_tests() {
@@ -419,6 +450,7 @@ const std::vector<TestEntry> &drain_declare_tests() {
       {"declare_hold_publish", test_declare_hold_publish},
       {"declare_session", test_declare_session},
       {"declare_table_full", test_declare_table_full},
+      {"declare_table_disable", test_declare_table_disable},
   };
   return tests;
 }

@@ -56,6 +56,8 @@ module pfh_seq_tracker_chk
     input cmd_t               push1_cmd,
 
     input logic declare_due,
+    input logic parked_valid,
+    input seq_t parked_first,
     input logic given_up_moved,
     input logic store_held,
     input logic commit_stage,
@@ -226,6 +228,11 @@ module pfh_seq_tracker_chk
   a_declare_bound :
   assert property (@(posedge clk) disable iff (!rst_n) declare_wait < 7'(DECLARE_BOUND));
 
+  // A parked gap stays at the pointer until its record is queued, so no decision passes it
+  a_parked_at_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable && parked_valid |-> (next_seq == parked_first));
+
   // No packet fills, splits or closes a gap that a due declaration gives up
   a_given_up_kept :
   assert property (@(posedge clk) disable iff (!rst_n) !given_up_moved);
@@ -385,6 +392,8 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
                      (push0_cmd.ins.kind == REC_GAP)),
     .window_empty(window_empty),
     .declare_due(declare_due),
+    .parked_valid(parked_valid),
+    .parked_first(parked_first),
     .given_up_moved(packet_commit &&
                     ((gap.rm_valid && give_up_q[gap.rm_index]) ||
                      (gap.wr_valid && give_up_q[gap.wr_index] &&

@@ -52,6 +52,11 @@ module pfh_seq_commit
     input logic packet_commit,
     input logic pending,
     input logic quota_pending,
+    input logic parked_valid,
+    input seq_t parked_first,
+    input seq_t parked_stop,
+    input logic parked_next_valid,
+    input blk_t parked_next,
     // Only the fence and short-end flags of the report are used
     /* verilator lint_off UNUSEDSIGNAL */
     input end_report_t rep,
@@ -90,6 +95,7 @@ module pfh_seq_commit
     output logic table_full_pending_d,
     output logic session_ending_d,
     output logic lost_set,
+    output logic park_set,
     output logic abandon_set,
     output seq_t abandon_first_d,
     output seq_t abandon_stop_d,
@@ -275,6 +281,7 @@ module pfh_seq_commit
     session_ending_d = packet_session_ending;
     abandon_set = 1'b0;
     lost_set = 1'b0;
+    park_set = 1'b0;
     abandon_first_d = abandoned_first;
     abandon_stop_d = abandoned_stop;
     session_switch = 1'b0;
@@ -332,6 +339,8 @@ module pfh_seq_commit
           declare = 1'b1;
           publish = 1'b0;
           cause   = CAUSE_NONE;
+          // The closed gap frees the entry that a waiting 17th gap needs, so declare no other
+          table_full_pending_d = 1'b0;
         end
 
         // Return what an out-of-order emit did not release to its published gap, with fresh
@@ -381,7 +390,10 @@ module pfh_seq_commit
           // that fills ending short again and again cannot postpone the abandon deadline. A full
           // table also merges into the oldest gap without moving its deadlines. The joined gap is
           // reopened, so that a hold deadline already passed requests the merged units at once.
-          if (head_valid && ((gap.state[head_index] == GAP_FILLING) || table_full)) begin
+          // Units given back in front of a parked gap join it instead, and its record gives them
+          // up together with the units whose copies it has already dropped as late.
+          if (!parked_valid && head_valid &&
+              ((gap.state[head_index] == GAP_FILLING) || table_full)) begin
             gap.wr_valid = 1'b1;
             gap.wr_index = head_index;
             gap.wr_state = GAP_OPEN;
@@ -391,7 +403,7 @@ module pfh_seq_commit
             gap.wr_prev = '0;
             gap.wr_next_valid = gap.next_valid[head_index];
             gap.wr_next = gap.next[head_index];
-          end else if (!table_full) begin
+          end else if (!parked_valid && !table_full) begin
             // The old head's front packet has left, so its fills link from the new gap instead
             if (head_valid) begin
               gap.wr_valid = 1'b1;
@@ -409,7 +421,7 @@ module pfh_seq_commit
             gap.ins_state = GAP_OPEN;
             gap.ins_first = flight_lo;
             gap.ins_stop  = next_seq;
-          end else begin
+          end else if (!parked_valid) begin
             top_seq_d = flight_lo;
           end
         end
@@ -432,6 +444,20 @@ module pfh_seq_commit
         EV_HEAD_ABANDON: begin
           declare = 1'b1;
           cause   = CAUSE_ABANDON;
+        end
+
+        // Declare the parked gap and drain the run behind it, up to the oldest gap left
+        EV_PARKED: begin
+          push0 = 1'b1;
+          push0_cmd = insert_cmd(REC_GAP, CAUSE_TABLE_FULL, parked_first, act_count, '0);
+          if (parked_next_valid && (head_valid ? gap.prev_valid[head_index] : list_valid)) begin
+            push1 = 1'b1;
+            push1_cmd = drain_command(parked_next, head_valid ? gap.prev[head_index] : list_tail);
+          end
+          abandon_set = 1'b1;
+          next_seq_d = head_valid ? gap.first[head_index] : top_seq;
+          if (!head_valid) list_valid_d = 1'b0;
+          flight_lo_d = push1 ? parked_stop : next_seq_d;
         end
 
         EV_HEAD_PUBLISH: begin
@@ -476,6 +502,11 @@ module pfh_seq_commit
             gap.rm_valid = 1'b1;
             gap.rm_index = '0;
             abandon_set = 1'b1;
+          end else if ((cur_ev == EV_TABLE_FULL) && !flight_at_next) begin
+            // Free the entry for the 17th gap now, and act once the flight window is empty
+            park_set = 1'b1;
+            gap.rm_valid = 1'b1;
+            gap.rm_index = '0;
           end else if (gap.state[0] != GAP_FILLING) begin
             declare = 1'b1;
             cause   = (cur_ev == EV_TABLE_FULL) ? CAUSE_TABLE_FULL : CAUSE_SESSION;
@@ -522,6 +553,9 @@ module pfh_seq_commit
     if (lost_set) begin
       abandon_first_d = rep_end;
       abandon_stop_d  = rep_stop;
+    end else if (event_commit && (cur_ev == EV_PARKED)) begin
+      abandon_first_d = parked_first;
+      abandon_stop_d  = parked_stop;
     end else if (abandon_set) begin
       abandon_first_d = gap.first[declare?head_index : cur_index];
       abandon_stop_d  = gap.stop[declare?head_index : cur_index];

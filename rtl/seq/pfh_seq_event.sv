@@ -16,6 +16,7 @@ module pfh_seq_event
     input logic    pending,
     input logic    table_full_pending,
     input logic    quota_pending,
+    input logic    parked_valid,
     input logic    window_empty,
     input logic    commit_stage,
 
@@ -74,6 +75,7 @@ module pfh_seq_event
   // so that the feed's records come out as if it had acted at once.
   function automatic logic declare(due_t due);
     if (!enable || give_back || fencing || !session_valid) return 1'b0;
+    if (parked_valid) return 1'b1;
     if (due.session_end_due) return due.session_end_ready;
     return table_full_pending || due.quota_due || due.head_abandon_due || due.head_publish_due;
   endfunction
@@ -145,6 +147,15 @@ module pfh_seq_event
 
   assign first_published = (old_count != '0) && (gap_state[0] == GAP_PUBLISHED);
 
+  // Park a table-full declaration while emitted units are in flight. Its entry is freed at once
+  // for the 17th gap, and the register keeps the gap record and the drain until the window empties.
+  // Only an oldest gap with another gap of the session behind it is parked, so that the run behind
+  // it ends at that gap.
+  logic park_ready;
+
+  assign park_ready = !parked_valid && is_current[1] &&
+      ((gap_state[0] == GAP_OPEN) || (gap_state[0] == GAP_REQUESTED));
+
   // Event candidate, dropped in the cycle after a commit because the table moves
   event_e ev_next;
   logic [3:0] ev_next_index;
@@ -188,10 +199,13 @@ module pfh_seq_event
       // A hold deadline that falls due with the abandon deadline still sends its request first
       ev_next = EV_REQUEST;
       ev_next_index = req_index;
+    end else if (parked_valid) begin
+      // Act on the parked gap before any other declaration, as it fell due first
+      if (window_empty) ev_next = EV_PARKED;
     end else if (session_end_due) begin
       if (session_end_ready && (window_empty || first_published)) ev_next = EV_SESSION_END;
-    end else if (table_full_pending && (window_empty || first_published || (old_count == '0)))
-    begin
+    end else if (table_full_pending &&
+                 (window_empty || first_published || (old_count == '0) || park_ready)) begin
       ev_next = EV_TABLE_FULL;
     end else if (quota_pending && !head_valid) begin
       ev_next = EV_QUOTA;

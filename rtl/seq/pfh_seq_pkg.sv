@@ -19,7 +19,8 @@ package pfh_seq_pkg;
     EV_TABLE_FULL   = 4'd6,
     EV_SESSION_END  = 4'd7,
     EV_GIVE_BACK    = 4'd8,
-    EV_LOST         = 4'd9
+    EV_LOST         = 4'd9,
+    EV_PARKED       = 4'd10
   } event_e;
 
   typedef enum logic [2:0] {

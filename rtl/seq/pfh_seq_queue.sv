@@ -32,6 +32,9 @@ module pfh_seq_queue
     input logic [GAPS_PER_FEED-1:0] is_unpub,
     input logic                     list_valid,
     input blk_t                     list_tail,
+    input logic                     parked_run,
+    input blk_t                     parked_head,
+    input blk_t                     parked_tail,
     input logic                     pending,
     input logic                     new_list_valid,
     input blk_t                     new_head,
@@ -152,6 +155,9 @@ module pfh_seq_queue
   logic [GAPS-1:0] flush_mask;
   logic flush_lead;
   blk_t flush_lead_tail;
+  logic flush_parked;
+  blk_t flush_parked_head;
+  blk_t flush_parked_tail;
   blk_t flush_list_tail;
   blk_t flush_new_head;
   blk_t flush_new_tail;
@@ -191,10 +197,13 @@ module pfh_seq_queue
       end
     end
     flush_pick_next = flush_pick + 1'b1;
-    flush_cmd_valid = flush_lead || flush_pick_valid;
-    flush_cmd_head  = flush_lead ? flush_new_head : gap_next[flush_pick];
+    flush_cmd_valid = flush_lead || flush_parked || flush_pick_valid;
+    flush_cmd_head  = flush_lead ? flush_new_head :
+        (flush_parked ? flush_parked_head : gap_next[flush_pick]);
     if (flush_lead) begin
       flush_cmd_tail = flush_lead_tail;
+    end else if (flush_parked) begin
+      flush_cmd_tail = flush_parked_tail;
     end else if ((flush_pick != 4'(GAPS - 1)) && gap_valid[flush_pick_next] &&
                  (gap_newer[flush_pick_next] == gap_newer[flush_pick])) begin
       flush_cmd_tail = gap_prev[flush_pick_next];
@@ -211,15 +220,18 @@ module pfh_seq_queue
       flush_active <= 1'b0;
       flush_mask   <= '0;
       flush_lead   <= 1'b0;
+      flush_parked <= 1'b0;
     end else begin
       enable_q <= enable;
       if (flush_capture) begin
         flush_mask <= run_behind & (list_valid ? '1 : gap_newer);
         flush_lead   <= pending && new_list_valid && (!new_gap_valid || gap_prev_valid[new_gap_index]);
+        flush_parked <= parked_run;
         flush_active <= 1'b1;
       end else if (flush_active) begin
         if (!flush_cmd_valid) flush_active <= 1'b0;
         if (flush_go && flush_lead) flush_lead <= 1'b0;
+        else if (flush_go && flush_parked) flush_parked <= 1'b0;
         else if (flush_go) flush_mask[flush_pick] <= 1'b0;
       end
     end
@@ -231,6 +243,8 @@ module pfh_seq_queue
       flush_list_tail <= list_tail;
       flush_new_head  <= new_head;
       flush_new_tail  <= new_tail;
+      flush_parked_head <= parked_head;
+      flush_parked_tail <= parked_tail;
     end
   end
 

@@ -88,6 +88,11 @@ module pfh_seq_tracker
   logic table_full_pending;
   logic session_ending;
   logic lost_valid;
+  logic parked_valid;
+  seq_t parked_first;
+  seq_t parked_stop;
+  logic parked_next_valid;
+  blk_t parked_next;
   seq_t abandoned_first;
   seq_t abandoned_stop;
 
@@ -250,6 +255,7 @@ module pfh_seq_tracker
       .pending           (pending),
       .table_full_pending(table_full_pending),
       .quota_pending     (quota_pending),
+      .parked_valid      (parked_valid),
       .window_empty      (window_empty),
       .commit_stage      (stage == STAGE_COMMIT),
       .is_current        (is_current),
@@ -443,6 +449,7 @@ module pfh_seq_tracker
   logic drain_busy;
   logic in_flight;
   logic in_abandoned;
+  logic parked_hit;
   logic new_useful;
   logic new_gap;
   logic new_clip;
@@ -606,6 +613,8 @@ module pfh_seq_tracker
       hit_index <= hit_index_d;
       hit_more <= hit_more_d;
       given_up <= |(meet_d & give_up_q);
+      parked_hit <= parked_valid && seq_before(cur_a, parked_stop) &&
+          seq_before(parked_first, cur_b);
       publish_hit <= |(hit_d & publish_q);
       {top_useful, top_gap, top_clip} <= past_top(next_seq, top_seq, cur_a, cur_b);
       window_hit <= seq_before(
@@ -625,7 +634,8 @@ module pfh_seq_tracker
       rep_closes_fill <= head_valid && (gap.state[head_index] == GAP_FILLING) &&
           (rep_end == gap.stop[head_index]);
       flight_at_next <= (flight_lo == next_seq);
-      act_count <= gap.stop[cur_index] - gap.first[cur_index];
+      act_count <= ((cur_ev == EV_PARKED) ? parked_stop : gap.stop[cur_index]) -
+          ((cur_ev == EV_PARKED) ? parked_first : gap.first[cur_index]);
     end
   end
 
@@ -688,7 +698,7 @@ module pfh_seq_tracker
       .head_index(commit_summary.head_index),
       .head_valid(commit_summary.head_valid),
       .held_blocks(held_blocks),
-      .in_abandoned(in_abandoned || given_up),
+      .in_abandoned(in_abandoned || given_up || parked_hit),
       .in_flight(in_flight),
       .drain_busy(drain_busy),
       .new_useful(new_useful),
@@ -741,6 +751,7 @@ module pfh_seq_tracker
   logic quota_pending_d;
   logic table_full_pending_d;
   logic lost_set;
+  logic park_set;
   logic session_ending_d;
   logic abandon_set;
   seq_t abandon_first_d;
@@ -819,6 +830,11 @@ module pfh_seq_tracker
       .packet_commit(packet_commit),
       .pending(pending),
       .quota_pending(quota_pending),
+      .parked_valid(parked_valid),
+      .parked_first(parked_first),
+      .parked_stop(parked_stop),
+      .parked_next_valid(parked_next_valid),
+      .parked_next(parked_next),
       .rep(rep),
       .rep_closes_fill(rep_closes_fill),
       .rep_end(rep_end),
@@ -852,6 +868,7 @@ module pfh_seq_tracker
       .quota_pending_d(quota_pending_d),
       .table_full_pending_d(table_full_pending_d),
       .lost_set(lost_set),
+      .park_set(park_set),
       .session_ending_d(session_ending_d),
       .abandon_set(abandon_set),
       .abandon_first_d(abandon_first_d),
@@ -925,6 +942,7 @@ module pfh_seq_tracker
       table_full_pending <= 1'b0;
       session_ending <= 1'b0;
       lost_valid <= 1'b0;
+      parked_valid <= 1'b0;
     end else begin
       next_seq <= next_seq_d;
       top_seq <= top_seq_d;
@@ -965,6 +983,9 @@ module pfh_seq_tracker
       if (lost_set) lost_valid <= 1'b1;
       else if (event_commit && (cur_ev == EV_LOST)) lost_valid <= 1'b0;
 
+      if (park_set) parked_valid <= 1'b1;
+      else if (event_commit && (cur_ev == EV_PARKED)) parked_valid <= 1'b0;
+
       if (session_open) begin
         session <= cur.session;
         session_valid <= 1'b1;
@@ -1002,6 +1023,18 @@ module pfh_seq_tracker
     end
   end
 
+  // Parked gap, entry 0 when it was freed. Given-back units in front of it move its start.
+  always_ff @(posedge clk) begin
+    if (park_set) begin
+      parked_first <= gap.first[0];
+      parked_stop <= gap.stop[0];
+      parked_next_valid <= gap.next_valid[0];
+      parked_next <= gap.next[0];
+    end else if (event_commit && (cur_ev == EV_GIVE_BACK) && parked_valid) begin
+      parked_first <= flight_lo;
+    end
+  end
+
   pfh_seq_abandoned #(
       .RANGES(ABANDONED_RANGES)
   ) u_abandoned (
@@ -1019,6 +1052,14 @@ module pfh_seq_tracker
       .newest_stop (abandoned_stop),
       .hit         (in_abandoned)
   );
+
+  // Held run behind a parked gap for the flush, up to the oldest gap left or the end of the list
+  logic parked_run;
+  blk_t parked_tail;
+
+  assign parked_run = parked_valid && parked_next_valid &&
+      (head_valid ? gap.prev_valid[head_index] : list_valid);
+  assign parked_tail = head_valid ? gap.prev[head_index] : list_tail;
 
   pfh_seq_queue #(
       .QUEUE_DEPTH (QUEUE_DEPTH),
@@ -1046,6 +1087,9 @@ module pfh_seq_tracker
       .is_unpub      (is_unpub),
       .list_valid    (list_valid),
       .list_tail     (list_tail),
+      .parked_run    (parked_run),
+      .parked_head   (parked_next),
+      .parked_tail   (parked_tail),
       .pending       (pending),
       .new_list_valid(new_list_valid),
       .new_head      (new_head),

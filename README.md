@@ -176,9 +176,8 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-Three seeds of `loss_random` (3, 4 and 10, all of the large build) and
-`declare_table_full` in both builds are the only tests on the known-issue
-list of the top-level suite. Each row
+Three seeds of `loss_random` (3, 4 and 10, all of the large build) are the
+only tests on the known-issue list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -209,16 +208,6 @@ Faults and gaps that the `loss_random` seeds show:
   pending session's gaps run. The cause is not placed further.
 - In large seed 10 the block emits a unit in order where the model emits
   it with the out-of-order flag. The cause is not placed.
-
-Fault that `declare_table_full` shows:
-
-- A packet that needs a 17th gap waits in header order until the
-  table-full declaration acts. When the oldest gap is not published, that
-  is when the drain under way has ended, so every later packet of the feed
-  waits with it and the line FIFOs can fill behind a long drain. The gap
-  that the packet opens, and its deadlines, start only then, so in
-  `declare_table_full` a copy fills that gap before its request, which the
-  reference model sends.
 
 Faults found by reasoning or by a test that still passes:
 
@@ -257,10 +246,25 @@ Faults found by reasoning or by a test that still passes:
   model.
 - When a packet ends short while a declaration waits, the given-back units
   open a gap in front of the oldest one, and the declaration then acts on
-  the gap its rule names at that time. Copies of the gap it named before
-  that were dropped as late are not taken back, and that gap stays open
-  with its deadlines. This was worked through the RTL only, and no test
-  drives it.
+  the gap its rule names at that time. A declaration that gives its gap up
+  (a quota declaration under the stall policy, for example) therefore gives
+  up the given-back units, and the other line's copy of them is dropped as
+  late, so units that a line delivered are lost. Copies of the gap it named
+  before that were dropped as late are not taken back, and that gap stays
+  open with its deadlines. A table-full declaration whose entry was already
+  freed acts on the gap it named, and the given-back units join that gap
+  and are given up with it, so the other line's copy of them is lost in
+  the same way. The reference model declares at once and opens a fresh gap
+  for such units. Acting on the named gap and keeping the given-back units
+  open would need a gap in front of a declaration that has not yet acted,
+  which the pointer and the drain logic do not support. This was worked
+  through the RTL only, and no test drives it.
+- The table entry of a table-full declaration is freed at once only when
+  another gap of the current session lies behind the oldest gap and no
+  earlier table-full declaration still waits. Otherwise the packet that
+  needs the 17th gap still waits in header order until the declaration has
+  acted, which behind a drain is when the drain has ended, and a second
+  17th gap during one drain waits in this way. No test drives either case.
 - While a session end waits for the flight window, a copy of old-session
   units that holds no useful unit is counted as a duplicate, where a
   session closed when the end fell due would count it as late.
@@ -487,7 +491,7 @@ Open design work:
   was removed, at 59,857 cells with submodules kept, and its timing after
   that change has not been run.
 
-- The tracker with its gap controller has 170,998 cells in the large build
+- The tracker with its gap controller has 174,172 cells in the large build
   (`synth-report` of `pfh_seq_tracker` with the hierarchy kept, by the
   commands in `syn/README.rst`), against the budget of 60,000 for a unit
   that `make pnr` lays out whole. The 64-bit

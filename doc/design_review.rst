@@ -874,6 +874,21 @@ was worked through the RTL by cases, with these findings.
        another gap of the session lies behind the oldest gap and no other
        table-full declaration waits, and the README lists the rest.
      - ``declare_table_full`` and ``declare_table_disable`` in both builds.
+   * - The oldest gap is being filled when a packet needs a 17th gap. The
+       fill closes the gap and frees its entry, but the table-full
+       declaration stayed due and then gave up the next gap, which the
+       table no longer needed to free.
+     - Minor
+     - A fill that closes the oldest gap withdraws a waiting table-full
+       declaration.
+     - Not covered. Worked through the RTL only.
+   * - A packet ends short while a table-full declaration is parked. The
+       given-back units lie in front of the parked gap, whose record must
+       not pass them, and the table may have no entry for them.
+     - Minor
+     - They join the parked gap and are given up with it. The README lists
+       the loss of the other line's copy.
+     - Not covered. Worked through the RTL only.
 
 Framing faults and the end of a packet
 --------------------------------------

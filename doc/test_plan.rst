@@ -1773,11 +1773,16 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        behind the gaps and by the 38 blocks of A's next 20 frames while the
        drain was held still, the block sent the 17 requests that the model
        sends, and the 482 records agree with the model
-     - Passes in the same way (32 and 39 blocks, 481 records)
+     - Passes in the same way (32 and 39 blocks, 481 records). On a scratch
+       copy whose tracker did not count the parked range as abandoned, B's
+       copy of frame 44 was counted as a duplicate and the test failed on
+       the late counters
    * - ``declare_table_disable``
      - Passes. ``HELD`` read 74 blocks before the disable and 0 after the
        flush, and the store's held and free blocks add up to 4,096
-     - Passes, with 97 blocks before the disable and 512 in the store
+     - Passes, with 97 blocks before the disable and 512 in the store. On a
+       scratch copy whose flush left out the run behind the parked gap,
+       ``FLUSHING`` did not clear and the test failed
    * - ``declare_abandon``, ``declare_hold_publish``, ``declare_session``
      - Pass. They passed before the declarations stopped holding back
        stores too, so they do not show that change

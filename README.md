@@ -255,10 +255,11 @@ Faults found by reasoning or by a test that still passes:
   freed acts on the gap it named, and the given-back units join that gap
   and are given up with it, so the other line's copy of them is lost in
   the same way. The reference model declares at once and opens a fresh gap
-  for such units. Acting on the named gap and keeping the given-back units
-  open would need a gap in front of a declaration that has not yet acted,
-  which the pointer and the drain logic do not support. This was worked
-  through the RTL only, and no test drives it.
+  for such units. Keeping them open would place the declaration's gap
+  record behind a gap that is still missing, so the declaration would have
+  to wait until that gap is filled, and a fill of the oldest gap is held
+  back while a declaration is due. This was worked through the RTL only,
+  and no test drives it.
 - The table entry of a table-full declaration is freed at once only when
   another gap of the current session lies behind the oldest gap and no
   earlier table-full declaration still waits. Otherwise the packet that

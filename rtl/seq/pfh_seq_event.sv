@@ -147,10 +147,9 @@ module pfh_seq_event
 
   assign first_published = (old_count != '0) && (gap_state[0] == GAP_PUBLISHED);
 
-  // Park a table-full declaration while emitted units are in flight. Its entry is freed at once
-  // for the 17th gap, and the register keeps the gap record and the drain until the window empties.
-  // Only an oldest gap with another gap of the session behind it is parked, so that the run behind
-  // it ends at that gap.
+  // Park a table-full declaration while emitted units are in flight, so that its entry is freed at
+  // once. Only an oldest gap with another gap of the session behind it is parked, because the held
+  // run behind it must end at that gap's start.
   logic park_ready;
 
   assign park_ready = !parked_valid && is_current[1] &&

@@ -859,8 +859,9 @@ was worked through the RTL by cases, with these findings.
        declaration then names another gap or none. The copies of the first
        gap that were dropped as late are not taken back.
      - Minor
-     - None. The specification states the outcome, and the README lists
-       it.
+     - None for most declarations. The specification states the outcome,
+       and the README lists it. A table-full declaration whose entry was
+       already freed takes the given-back units into its own gap record.
      - ``declare_give_back`` in both builds, with a quota declaration. The
        block meets the test's checks, and the test is a listed known issue
        because the reference model does not follow the waiting
@@ -869,9 +870,28 @@ was worked through the RTL by cases, with these findings.
        the table-full declaration, and so for the drain, because no entry
        can be freed before the declaration acts.
      - Major
-     - None yet. The specification states the wait, and the README lists
-       it.
-     - ``declare_table_full`` in both builds, a listed known issue.
+     - The oldest gap's entry is freed when the declaration falls due. A
+       register of the feed keeps the declared range and the start of the
+       held run behind it, and the gap record and the drain follow once no
+       emitted unit is in flight. The entry is freed this way only when
+       another gap of the session lies behind the oldest gap and no other
+       table-full declaration waits, and the README lists the rest.
+     - ``declare_table_full`` and ``declare_table_disable`` in both builds.
+   * - The oldest gap is being filled when a packet needs a 17th gap. The
+       fill closes the gap and frees its entry, but the table-full
+       declaration stayed due and then gave up the next gap, which the
+       table no longer needed to free.
+     - Minor
+     - A fill that closes the oldest gap withdraws a waiting table-full
+       declaration.
+     - Not covered. Worked through the RTL only.
+   * - A packet ends short while a table-full declaration is parked. The
+       given-back units lie in front of the parked gap, whose record must
+       not pass them, and the table may have no entry for them.
+     - Minor
+     - They join the parked gap and are given up with it. The README lists
+       the loss of the other line's copy.
+     - Not covered. Worked through the RTL only.
 
 Framing faults and the end of a packet
 --------------------------------------

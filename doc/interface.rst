@@ -510,6 +510,17 @@ follows:
 
 Without a drain under way, a fill is emitted as the verdict table says.
 
+A line FIFO carries out its verdicts in order, so a packet emitted behind
+the drain also holds back the later packets of its line, stores included,
+until the drain has ended and the packet has been read. While the record
+output is stalled, that line FIFO therefore fills, and the next frames of
+its line are dropped as described under `Line input and ingress filter`_,
+even those that lie beyond every gap. Note that a stored fill that closes
+the last gap that is not published makes the later packets of the feed
+in-order packets from its decision on. The first of them that is decided
+before its last byte, with fewer than ``DRAIN_THRESHOLD`` blocks left to
+drain, is then emitted behind the drain and holds back its line in this way.
+
 When a store decision leaves fewer than ``HIGH_WATER`` blocks of the
 feed's quota free, a quota declaration falls due for the oldest gap that
 has held data behind it. The gap gets a gap record of cause quota, and the

@@ -1865,9 +1865,13 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
    * - ``declare_head_other_emit``, ``fill_emit_stalled``
      - Fail, on the known-issue list, in the same way. B's fill was sent
        while 7 blocks were held, fewer than ``DRAIN_THRESHOLD``, and
-       ``HELD`` rose only to 13 blocks, so A's frames waited behind the fill
-       and line A dropped 7 of them. No declaration is due in
-       ``fill_emit_stalled``, so the wait is not a declaration's
+       ``HELD`` rose only to 13 blocks. A's frame 46 was decided first and
+       waited for its last byte, so the fill was stored and closed the last
+       unpublished gap. A's frame 48 was then an in-order packet decided
+       before its last byte and was emitted behind the stalled drain, as
+       the specification states, so line A stored nothing more and dropped
+       7 frames. No declaration is due in ``fill_emit_stalled``, so the
+       wait is not a declaration's
      - Pass. 28 blocks were held when the fill was sent, and ``HELD`` rose
        to 106 blocks with the fill stored, so these runs do not reach the
        emit behind the drain

@@ -240,13 +240,18 @@ Faults that the drain tests under publish-through show:
   dropped frames from the line counters, and the model then agrees with
   every record. The tests on a stalled drain do not place them, so their
   records part from the model's after the first drop.
-- In the large build, a fill of the oldest gap sent while fewer than
-  `DRAIN_THRESHOLD` blocks are held and the record output is stalled holds
-  back the other line's later frames, which lie beyond every gap and must
-  be stored, so that line drops frames (`declare_head_other_emit` and
-  `fill_emit_stalled`). No declaration is due in `fill_emit_stalled`. The
-  small build stores the same fill and passes. The cause is not placed
-  further.
+- In the large build, `declare_head_other_emit` and `fill_emit_stalled`
+  expect every frame that line A sends during the stall to be stored, which
+  the specification does not promise. A's frame 46 is decided before B's
+  fill of frame 44 and waits for its last byte, so the fill is stored and
+  closes the last unpublished gap. A's frame 48 is then an in-order packet
+  decided before its last byte while fewer than `DRAIN_THRESHOLD` blocks
+  are held, so it is emitted behind the stalled drain, and line A's FIFO
+  stores nothing more until the output is released and drops 7 frames. No
+  declaration is due in `fill_emit_stalled`. The small build holds 28
+  blocks when the fill is sent and 33 once the fill is stored, which is not
+  below `DRAIN_THRESHOLD`, so A's in-order frames are stored and the tests
+  pass.
 
 Faults found by reasoning or by a test that still passes:
 

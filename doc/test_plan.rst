@@ -2613,23 +2613,23 @@ minutes for the mutants is not shown.
      - killed by ``small/empty 1``
    * - 21
      - seq
-     - ``pfh_seq_packet.sv:285``
+     - ``pfh_seq_packet.sv:286``
      - killed by ``small/give_back_fill``
    * - 22
      - seq
-     - ``pfh_seq_packet.sv:351``
+     - ``pfh_seq_packet.sv:352``
      - killed by ``small/defer_head``
    * - 23
      - seq
-     - ``pfh_seq_packet.sv:296``
+     - ``pfh_seq_packet.sv:297``
      - killed by ``small/two_ranges``
    * - 25
      - seq
-     - ``pfh_seq_packet.sv:129``
+     - ``pfh_seq_packet.sv:130``
      - waived
    * - 26
      - seq
-     - ``pfh_seq_packet.sv:133``
+     - ``pfh_seq_packet.sv:134``
      - killed by ``small/recovery_publish``
    * - 27
      - store
@@ -2653,21 +2653,21 @@ minutes for the mutants is not shown.
      - waived, after it survived ``small/framing``, ``small/malformed`` and ``small/two_ranges``
    * - 32
      - seq
-     - ``pfh_seq_commit.sv:481``
+     - ``pfh_seq_commit.sv:485``
      - killed by ``small/gap_table_stall``
    * - 33
      - seq
-     - ``pfh_seq_tracker.sv:493``
+     - ``pfh_seq_tracker.sv:500``
      - killed by ``small/seq64_boundary``
    * - 34
      - seq
-     - ``pfh_seq_tracker.sv:493``
+     - ``pfh_seq_tracker.sv:500``
      - killed by ``small/seq64_span``
    * - 35
      - seq
-     - ``pfh_seq_tracker.sv:486``
+     - ``pfh_seq_tracker.sv:493``
      - killed by ``small/seq64_span``
    * - 36
      - seq
-     - ``pfh_seq_tracker.sv:494``
+     - ``pfh_seq_tracker.sv:501``
      - killed by ``small/seq64_span``

@@ -245,16 +245,23 @@ Faults found by reasoning or by a test that still passes:
   the end that a framing fault reports before the rest of its packet has
   been read is not model-checked.
 - A declaration that falls due during a drain acts only when the drain has
-  ended. Meanwhile a fill that must follow its record (a fill of a gap that
-  it publishes under publish-through, of a published gap, or of the oldest
-  gap when the declaration names another) waits in header order, and the
-  feed's later packets wait with it. Under publish-through a copy of the
-  gap that a hold deadline or a quota declaration publishes can therefore
-  hold the feed for the whole drain, and the line FIFOs can fill and drop
-  frames, as they did under the stall policy. No test drives it: the
-  reference model decides such a fill in header order, and a block that
-  let other sources pass it failed five `loss_random` seeds against the
-  model.
+  ended. A fill of a published gap and the first copy of the whole gap
+  that the declaration publishes are stored at once meanwhile, at the end
+  of the held run that the declaration drains. A copy that covers only
+  part of the gap being published, a fill that does not fit in the quota,
+  and a fill of a published gap that lies right behind the oldest
+  unpublished gap still wait in header order, and the feed's later packets
+  wait with them. Under publish-through such a copy can therefore still
+  hold the feed for the whole drain, so the line FIFOs can fill and drop
+  frames. The other line's copies fill a gap of two adjacent lost packets
+  in parts, so two adjacent losses are enough to cause it. No test drives
+  it.
+- A packet that ends short while a copy of the gap being published is
+  stored behind the declaration moves the declaration to another gap. The
+  stored copy stays in the held run behind its gap, and the gap stays in
+  the table when it is published later, so a later copy can emit the same
+  units again. This was worked through the RTL only, and no test drives
+  it.
 - When a packet ends short while a declaration waits, the given-back units
   open a gap in front of the oldest one, and the declaration then acts on
   the gap its rule names at that time. Copies of the gap it named before

@@ -176,9 +176,11 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-Three seeds of `loss_random` (3, 4 and 10, all of the large build) and
-`declare_table_full` in both builds are the only tests on the known-issue
-list of the top-level suite. Each row
+Three seeds of `loss_random` (3, 4 and 10, all of the large build),
+`declare_table_full`, `declare_pub_hold` and `declare_published_fill` in
+both builds, and `quota_drain_declare_pub`, `declare_head_other_emit` and
+`fill_emit_stalled` in the large build are the only tests on the
+known-issue list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -219,6 +221,32 @@ Fault that `declare_table_full` shows:
   that the packet opens, and its deadlines, start only then, so in
   `declare_table_full` a copy fills that gap before its request, which the
   reference model sends.
+
+Faults that the drain tests under publish-through show:
+
+- A fill that must follow the record of a declaration waiting for a drain
+  waits in header order, and the feed's later packets wait with it, as the
+  specification states. Both lines then drop frames for lack of FIFO room,
+  so units that a line delivered are lost, which misses the skew and loss
+  target. In `quota_drain_declare_pub` B's copy of a gap that a quota
+  declaration publishes waits for the second drain, and each line drops
+  more than 110 frames. `declare_pub_hold` and `declare_published_fill`
+  show the same for a fill of a gap that a hold deadline publishes and of
+  a gap published before it, with the drain held still by the record
+  output. `declare_head_other`, a fill of the oldest unpublished gap while
+  the abandoned-gap record of a published gap is due, passes, and `HELD`
+  shows that fill stored. The reference model decides such a fill in
+  header order too. `quota_drain_declare_pub` places the
+  dropped frames from the line counters, and the model then agrees with
+  every record. The tests on a stalled drain do not place them, so their
+  records part from the model's after the first drop.
+- In the large build, a fill of the oldest gap sent while fewer than
+  `DRAIN_THRESHOLD` blocks are held and the record output is stalled holds
+  back the other line's later frames, which lie beyond every gap and must
+  be stored, so that line drops frames (`declare_head_other_emit` and
+  `fill_emit_stalled`). No declaration is due in `fill_emit_stalled`. The
+  small build stores the same fill and passes. The cause is not placed
+  further.
 
 Faults found by reasoning or by a test that still passes:
 

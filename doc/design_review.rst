@@ -855,9 +855,11 @@ was worked through the RTL by cases, with these findings.
        declaration's record, and a later copy of its units is a duplicate.
        A copy of only part of that gap still waits in header order, and
        the README lists that wait.
-     - ``declare_hold_publish`` in both builds checks that the fill leaves
-       after the gap record with the out-of-order flag. No test checks
-       line flow during this wait.
+     - ``declare_pub_hold`` and ``declare_published_fill`` in both builds
+       and ``quota_drain_declare_pub`` in the large build check that the
+       fill is stored, that no line drops a frame and that the fill leaves
+       after the gap record with the out-of-order flag. No test sends a
+       copy of only part of the gap.
    * - A packet ends short while a declaration waits. The given-back units
        open a gap in front of the one the declaration named, and the
        declaration then names another gap or none. The copies of the first

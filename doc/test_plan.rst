@@ -1912,23 +1912,23 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        stores too, so they do not show that change
      - Pass
    * - ``quota_drain_declare_pub``
-     - Fails, on the known-issue list. B's copy of frame 462 was admitted
-       at cycle 12,211, and the gap record of cause quota that publishes
-       its gap left at cycle 15,663, when the second drain had ended.
-       Meanwhile line 1 dropped 113 frames and line 0 dropped 112 from
-       cycle 12,970, and 327 messages that a line delivered were never
-       emitted. Given the dropped frames, the model agrees with all 8,868
-       records, and the fill's record carries the out-of-order flag
+     - Passes. B's copy of frame 462 was admitted at cycle 12,211 and
+       stored, and the gap record of cause quota that publishes its gap
+       left at cycle 15,662. No line dropped a frame, the 2,263 messages
+       that a line delivered on feed 0 leave once, and the model agrees with
+       all 9,191 records
      - Not run
    * - ``declare_pub_hold``
-     - Fails, on the known-issue list. ``HELD`` rose from 7 to 9 blocks
-       while the output was stalled, where 86 were due, and each line
-       dropped 10 frames. The fill's records carried the out-of-order flag
-       and followed the hold expiry record of frame 44
-     - Fails in the same way, with ``HELD`` at 31 of 106 blocks
+     - Passes. ``HELD`` rose from 7 to 86 blocks with the fill and every
+       frame of A while the output was stalled, and no line dropped a
+       frame. The hold expiry record of frame 44 is record 86, and the
+       fill's first record, with the out-of-order flag, is record 93
+     - Passes in the same way, with ``HELD`` at 106 blocks and the records
+       at 83 and 90
    * - ``declare_published_fill``
-     - Fails in the same way as ``declare_pub_hold``
-     - Fails in the same way, with ``HELD`` at 31 of 107 blocks
+     - Passes in the same way as ``declare_pub_hold``, with the fill's
+       first record at record 93
+     - Passes in the same way, with ``HELD`` at 107 blocks
    * - ``declare_head_other``
      - Passes. ``HELD`` rose to 86 blocks with the fill and every frame of
        A, no line dropped a frame, and the fill's first record came right
@@ -2817,23 +2817,23 @@ minutes for the mutants is not shown.
      - killed by ``small/empty 1``
    * - 21
      - seq
-     - ``pfh_seq_packet.sv:285``
+     - ``pfh_seq_packet.sv:286``
      - killed by ``small/give_back_fill``
    * - 22
      - seq
-     - ``pfh_seq_packet.sv:351``
+     - ``pfh_seq_packet.sv:352``
      - killed by ``small/defer_head``
    * - 23
      - seq
-     - ``pfh_seq_packet.sv:296``
+     - ``pfh_seq_packet.sv:297``
      - killed by ``small/two_ranges``
    * - 25
      - seq
-     - ``pfh_seq_packet.sv:129``
+     - ``pfh_seq_packet.sv:130``
      - waived
    * - 26
      - seq
-     - ``pfh_seq_packet.sv:133``
+     - ``pfh_seq_packet.sv:134``
      - killed by ``small/recovery_publish``
    * - 27
      - store
@@ -2857,21 +2857,21 @@ minutes for the mutants is not shown.
      - waived, after it survived ``small/framing``, ``small/malformed`` and ``small/two_ranges``
    * - 32
      - seq
-     - ``pfh_seq_commit.sv:512``
+     - ``pfh_seq_commit.sv:516``
      - killed by ``small/gap_table_stall``
    * - 33
      - seq
-     - ``pfh_seq_tracker.sv:500``
+     - ``pfh_seq_tracker.sv:507``
      - killed by ``small/seq64_boundary``
    * - 34
      - seq
-     - ``pfh_seq_tracker.sv:500``
+     - ``pfh_seq_tracker.sv:507``
      - killed by ``small/seq64_span``
    * - 35
      - seq
-     - ``pfh_seq_tracker.sv:493``
+     - ``pfh_seq_tracker.sv:500``
      - killed by ``small/seq64_span``
    * - 36
      - seq
-     - ``pfh_seq_tracker.sv:501``
+     - ``pfh_seq_tracker.sv:508``
      - killed by ``small/seq64_span``

@@ -2613,15 +2613,15 @@ minutes for the mutants is not shown.
      - killed by ``small/empty 1``
    * - 21
      - seq
-     - ``pfh_seq_packet.sv:285``
+     - ``pfh_seq_packet.sv:291``
      - killed by ``small/give_back_fill``
    * - 22
      - seq
-     - ``pfh_seq_packet.sv:351``
+     - ``pfh_seq_packet.sv:357``
      - killed by ``small/defer_head``
    * - 23
      - seq
-     - ``pfh_seq_packet.sv:296``
+     - ``pfh_seq_packet.sv:302``
      - killed by ``small/two_ranges``
    * - 25
      - seq

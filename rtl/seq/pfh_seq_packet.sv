@@ -178,10 +178,16 @@ module pfh_seq_packet
 
         OUT_WAIT: set_wait = 1'b1;
 
+        // Open the new session's first unit with the change, because an old session with nothing
+        // missing can end before the packet is decided again. The tracker applies new_open after
+        // session_start.
         OUT_STATE: begin
-          if (!session_valid) session_open = 1'b1;
-          else if (new_session_hit) new_open = 1'b1;
-          else session_start = 1'b1;
+          if (!session_valid) begin
+            session_open = 1'b1;
+          end else begin
+            session_start = 1'b1;
+            new_open = 1'b1;
+          end
         end
 
         OUT_EMIT, OUT_STORE: begin

@@ -534,7 +534,11 @@ least ``HOLD``. A gap that is split by a fill keeps the state and the
 deadlines of the gap it came from. A gap whose in-order fill has been
 emitted but has not yet ended is marked as being filled. It closes when the
 fill ends, so the held run behind it drains only then, and its deadlines
-wait until then. Units given back by a packet that ended short form
+wait until then. The fill ends only after its last byte has been read, so a
+fill of a published gap whose header completes at most 64 cycles before
+that last byte arrives, or later but before the end, can be decided on
+either side of the end. Its records then leave ahead of the held run or
+behind it, and both orders are correct. Units given back by a packet that ended short form
 a gap with fresh deadlines, except that they keep the deadlines of a gap
 they rejoin (see `End of an emitted packet`_).
 

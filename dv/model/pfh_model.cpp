@@ -133,6 +133,8 @@ struct Packet {
   bool yielded = false;
   bool yielding = false;
   std::pair<unsigned, uint64_t> yields_to{0, 0};
+  // Waits for the end of the fill in flight instead of a copy
+  bool waits_fill_end = false;
 };
 using PacketPtr = std::shared_ptr<Packet>;
 
@@ -1327,6 +1329,92 @@ struct Model::Impl {
     return false;
   }
 
+  // A fill of the oldest gap ends when the tracker takes its end report,
+  // after its last byte has been read, and the held run behind the gap drains
+  // from then on. An out-of-order fill whose header completed before that end
+  // may still be decided after it, within the decision bound, and is then
+  // placed behind the drained run. Where the block's records show the first
+  // drained packet ahead of this fill, the fill waits for the end, holding
+  // back its own source, at the latest until the bound.
+  bool waits_for_fill_end(unsigned f, const PacketPtr& pointer) {
+    FeedState& fs = feeds[f];
+    Packet& packet = *pointer;
+    if (!seen_known || packet.yielded || packet.accepted) return false;
+    auto held = fs.held.find(fs.next);
+    if (held == fs.held.end()) return false;
+    const OutItem* fill = nullptr;
+    for (const OutItem& item : fs.out) {
+      if (item.is_packet && item.fills_gap) fill = &item;
+    }
+    uint64_t bound = packet.header_cycle + kDecisionSlack;
+    if (!fill || fill->ready > bound || bound < now()) return false;
+    auto own = first_record.find({packet.source, packet.tod});
+    const Packet& drained = *held->second.packet;
+    auto ahead = first_record.find({drained.source, drained.tod});
+    if (own == first_record.end() || ahead == first_record.end() || ahead->second.second > own->second.second)
+      return false;
+
+    packet.yielded = true;
+    packet.yielding = true;
+    packet.waits_fill_end = true;
+    fs.yielding.push_back(pointer);
+    events.push(DecisionEvent{bound + 1, packet.source, packet.id, false, pointer});
+    warn("feed " + std::to_string(f) + " packet " + std::to_string(packet.id) + " from source " +
+         std::to_string(packet.source) + " waits for the end of the fill of unit " + std::to_string(fill->first) +
+         ", as the block placed the drained run first");
+    return true;
+  }
+
+  // A packet X that the block may keep undecided likewise lets a packet Y of
+  // the feed from another source go first, when Y's header completed after
+  // X's and within the bound, and the block's records show Y's first record
+  // ahead of X's. Y need not hold any unit of X. Only a run that starts at P
+  // or fills a published gap has its records placed at its decision, so only
+  // then does the block's output show the order of the decisions.
+  bool yields_to_later(unsigned f, const PacketPtr& pointer) {
+    FeedState& fs = feeds[f];
+    Packet& packet = *pointer;
+    if (!copies_known || packet.yielded || packet.free_until == 0 || packet.free_until < now()) return false;
+    if (packet.frame_error) return false;
+    const CopySeen* own_seen = copy_seen(packet.source, packet.tod);
+    if (!own_seen) return false;
+    Run run = find_run(fs, packet.resume, packet.first + packet.units);
+    if (!run.found) return false;
+    bool published = run.gap_index >= 0 && fs.gaps[size_t(run.gap_index)].published;
+    if (run.start != fs.next && !published) return false;
+
+    // Take the later packet whose first record leaves first
+    const Packet* ahead = nullptr;
+    const CopySeen* ahead_seen = nullptr;
+    for (unsigned source = 0; source < kSources; ++source) {
+      if (source == packet.source) continue;
+      for (const PacketPtr& other : arrivals[source]) {
+        if (other->feed != f || !before(packet.header_cycle, other->header_cycle) ||
+            packet.free_until < other->header_cycle)
+          continue;
+        const CopySeen* seen = copy_seen(other->source, other->tod);
+        if (!seen || seen->first > own_seen->first || (ahead_seen && seen->first > ahead_seen->first)) continue;
+        if (copy_settled(f, {other->source, other->tod})) continue;
+        ahead = other.get();
+        ahead_seen = seen;
+      }
+    }
+    if (!ahead) return false;
+
+    // Wait for it, at the latest until the bound or its first record
+    packet.yielded = true;
+    packet.yielding = true;
+    packet.yields_to = {ahead->source, ahead->tod};
+    fs.yielding.push_back(pointer);
+    uint64_t wake = std::min(packet.free_until, std::max(ahead_seen->first_left, now()));
+    events.push(DecisionEvent{wake + 1, packet.source, packet.id, false, pointer});
+    warn("feed " + std::to_string(f) + " packet " + std::to_string(packet.id) + " from source " +
+         std::to_string(packet.source) + " waits for packet " + std::to_string(ahead->id) + " from source " +
+         std::to_string(ahead->source) + " that the block took first, free until cycle " +
+         (packet.free_until == kNever ? std::string("unbounded") : std::to_string(packet.free_until)));
+    return true;
+  }
+
   // The copy has been decided, and is neither deferred nor waiting
   bool copy_settled(unsigned f, const std::pair<unsigned, uint64_t>& copy) const {
     auto found = by_copy.find(copy);
@@ -1351,7 +1439,8 @@ struct Model::Impl {
     FeedState& fs = feeds[f];
     for (size_t i = 0; i < fs.yielding.size();) {
       PacketPtr packet = fs.yielding[i];
-      if (!copy_settled(f, packet->yields_to)) {
+      bool settled = packet->waits_fill_end ? !filling(fs) : copy_settled(f, packet->yields_to);
+      if (!settled) {
         ++i;
         continue;
       }
@@ -1636,7 +1725,7 @@ struct Model::Impl {
         count(f, packet, PFH_CNT_LATE);
         return;
       }
-      uint64_t start = r.first_seen() ? first_seen_unit(packet, r) : r.first_sequence();
+      uint64_t start = r.first_seen() ? extend(packet, fs.next) : r.first_sequence();
 
       // With nothing missing the end falls due at this decision, and copies
       // whose headers completed earlier were decided before it
@@ -1689,7 +1778,7 @@ struct Model::Impl {
     }
 
     // Let a later copy that the block took go first where the order is free
-    if (may_yield && yields_to_copy(f, pointer)) return;
+    if (may_yield && (yields_to_copy(f, pointer) || yields_to_later(f, pointer))) return;
 
     bool quota_declared = false;
     uint64_t limit = packet.first + packet.units;
@@ -1710,6 +1799,7 @@ struct Model::Impl {
           return;
         }
         if (packet.frame_error) return;
+        if (waits_for_fill_end(f, pointer)) return;
         bool stored = may_store_behind_drain(f, packet);
         split_gap(f, run.gap_index, run.start, run.end);
         emit_item(f, pointer, run.start, run.end, true, packet.last_cycle);

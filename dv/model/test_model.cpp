@@ -2582,6 +2582,39 @@ void test_order_freedom() {
       expected.push_back(free ? expected_message(0, 105 + i, i, 1050) : expected_message(1, 105 + i, 5 + i, 1020));
     expect_records(model, expected, name + ": 105 to 109 from " + (free ? "line 0" : "line 1"));
   }
+
+  // Unit 101 is published, line 0 sends 103 to 107, and a recovered 101
+  // completes two cycles after 107's header. The block took the recovered
+  // packet first, which is free only while line 0's four earlier verdicts
+  // may still be pending at 107's header.
+  for (bool free : {true, false}) {
+    std::string name = free ? "recovered packet past a full verdict queue" : "recovered packet past a short queue";
+    pfh::Model model(pfh::Build::small());
+    configure(model, PFH_FEED_CTRL_PUBLISH, 500, 5000);
+    std::vector<pfh::Model::RecordSeen> seen;
+    seen.push_back(seen_message(0, 1000, 100, 1010));
+    seen.push_back(seen_message(0, 1100, 102, 1110));
+    for (unsigned n = 0; n < 4; ++n) {
+      uint64_t start = 1700 + 20 * n;
+      seen.push_back(seen_message(0, start, 103 + n, free ? 2000 : start + 20));
+    }
+    seen.push_back(seen_message(pfh::kSourceRecovery, 1785, 101, free ? 2050 : 1820));
+    seen.push_back(seen_message(0, 1780, 107, free ? 2100 : 1800));
+    model.records_seen(seen);
+    send(model, 0, 100, 1, 1000);
+    send(model, 0, 102, 1, 1100);
+    model.advance_to(1650);
+    for (unsigned n = 0; n < 5; ++n) send(model, 0, 103 + n, 1, 1700 + 20 * n);
+    recover(model, 101, 1, 1785);
+    model.advance_to(3000);
+    std::vector<uint64_t> units;
+    for (const pfh::Record& record : model.records(0))
+      if (record.kind() == PFH_KIND_MESSAGE) units.push_back(record.sequence());
+    std::vector<uint64_t> expected = {100, 102, 103, 104, 105, 106};
+    if (free) expected.insert(expected.end(), {101, 107});
+    else expected.insert(expected.end(), {107, 101});
+    check(units == expected, name + ": recovered unit " + (free ? "ahead of" : "behind") + " unit 107");
+  }
 }
 
 // Copies of a drained run
@@ -3238,6 +3271,30 @@ void run_early_end_in_block(bool next_seen) {
   check_value(model.session(0), 2, name + ": new session current");
 }
 
+// A later session's first 32-bit sequence under FIRST_SEEN, extended against the old P
+
+void test_session_extension() {
+  std::printf("later session extended against P\n");
+  pfh::Model model(pfh::Build::small());
+  Options options;
+  options.session = true;
+  options.narrow_sequence = true;
+  configure(model, 0, 3000, 6000, options);
+  send(model, 0, 0xFFFFFFF0u, 2, 1000, false, 1);
+  send(model, 0, 0x100000005ull, 1, 1200, false, 2);
+  model.advance_to(2000);
+
+  std::vector<std::pair<unsigned, uint64_t>> records;
+  for (const pfh::Record& record : model.records(0)) records.push_back({record.kind(), record.sequence()});
+  std::vector<std::pair<unsigned, uint64_t>> expected = {{PFH_KIND_MESSAGE, 0xFFFFFFF0u},
+                                                         {PFH_KIND_MESSAGE, 0xFFFFFFF1u},
+                                                         {PFH_KIND_SESSION, 0x100000005ull},
+                                                         {PFH_KIND_MESSAGE, 0x100000005ull}};
+  check(records == expected, "new session starts past the 2^32 boundary");
+  check_value(model.session(0), 2, "new session current");
+  check(model.next_sequence(0) == 0x100000006ull, "P follows the new session's first packet");
+}
+
 void test_early_end_in_block() {
   std::printf("early session end in the block\n");
   run_early_end_in_block(false);
@@ -3281,10 +3338,50 @@ void run_fill_end(bool fill_first) {
   check(units == expected, name + ": order of the drained unit and the recovered one");
 }
 
+// A recovered fill whose last beat comes before the fill of the oldest gap has ended
+
+void run_fill_end_after_recovered(bool fill_first) {
+  std::string name = std::string("long fill end ") + (fill_first ? "before" : "after") + " the recovered fill";
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  std::pair<unsigned, uint64_t> recovered = {pfh::kSourceRecovery, 0x1000 + 1915};
+  std::vector<std::pair<unsigned, uint64_t>> order = {{0, 0x1000 + 1000}, {0, 0x1000 + 1100}, {1, 0x1000 + 1900},
+                                                      {0, 0x1000 + 1800}};
+  order.insert(order.begin() + (fill_first ? 4 : 3), recovered);
+  std::set<std::pair<unsigned, uint64_t>> seen(order.begin(), order.end());
+  std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>> first_record;
+  for (size_t k = 0; k < order.size(); ++k) first_record[order[k]] = {0, k};
+  model.packets_seen(seen, {}, {}, first_record);
+  configure(model, PFH_FEED_CTRL_PUBLISH, 500, 5000);
+
+  // Unit 101 is published, then B's copy of 103 to 142 fills the gap in front of the held 143. The
+  // recovered 101 has fully arrived 18 cycles before B's last beat.
+  send(model, 0, 100, 1, 1000);
+  send(model, 0, 102, 1, 1100);
+  model.advance_to(1650);
+  send(model, 0, 143, 1, 1800);
+  send(model, 1, 103, 40, 1900);
+  recover(model, 101, 1, 1915);
+  model.advance_to(2100);
+  for (size_t k = model.records(0).size(); k > 0; --k) model.record_left(0);
+  model.advance_to(3000);
+
+  std::vector<uint64_t> units;
+  for (const pfh::Record& record : model.records(0))
+    if (record.kind() == PFH_KIND_MESSAGE) units.push_back(record.sequence());
+  std::vector<uint64_t> expected = {100, 102};
+  for (uint64_t unit = 103; unit < 143; ++unit) expected.push_back(unit);
+  if (fill_first) expected.insert(expected.end(), {143, 101});
+  else expected.insert(expected.end(), {101, 143});
+  check(units == expected, name + ": order of the drained unit and the recovered one");
+}
+
 void test_fill_end() {
   std::printf("fill end\n");
   run_fill_end(true);
   run_fill_end(false);
+  run_fill_end_after_recovered(true);
+  run_fill_end_after_recovered(false);
 }
 
 // Session change while the fill of the oldest gap is in flight
@@ -3679,6 +3776,7 @@ int main() {
   test_header_order_one_cycle();
   test_defer_order();
   test_order_freedom();
+  test_session_extension();
   test_drain_copies();
   test_disable();
   test_remembered_ranges();

@@ -176,14 +176,13 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-Three seeds of `loss_random` (3, 4 and 10, all of the large build) and
-`declare_table_full` in both builds are the only tests on the known-issue
+`declare_table_full` in both builds is the only test on the known-issue
 list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
 
-Faults and gaps that the `loss_random` seeds show:
+Order that the `loss_random` seeds leave to the block:
 
 - A copy of a unit can be decided after a younger copy of the same unit on
   the other line, so the other line's copy is emitted and the lines'
@@ -192,23 +191,30 @@ Faults and gaps that the `loss_random` seeds show:
   packet in flight, or its source holding four verdicts not yet carried
   out. The specification leaves the order free in both cases. The
   reference model takes the block's order where the records show that the
-  older copy could still be waiting and the younger copy had already
+  older copy could still be waiting and the younger packet had already
   started at its port, which covers copies whose headers complete close
-  together. Copies several hundred cycles apart, whose younger copy starts
-  after the older one is decided, are still compared in header order, so
-  such a case would fail, although no seed of the suite shows one now. A
-  recovered run against a line packet (large 3) differs in the same way
-  where the earlier packet's source may have held four verdicts.
-- After a reset with `FIRST_SEEN` set, a recovered packet of an earlier
-  session starts a session change whose new session begins at `FIRST_SEQ`
-  instead of the packet's sequence.
-- One seed (large 4) sends a recovery request for a gap of a new
-  session that the model does not send. The block opens such a gap at
-  its decision while the session change is pending and requests it after
-  the change, and the specification does not say when the timers of a
-  pending session's gaps run. The cause is not placed further.
-- In large seed 10 the block emits a unit in order where the model emits
-  it with the out-of-order flag. The cause is not placed.
+  together and also a recovered run taken ahead of a line packet at `P`
+  (large 3, where line 4's packet was decided 41 cycles after its header
+  and the records show that line 4 could hold four verdicts). Copies
+  several hundred cycles
+  apart, whose younger copy starts after the older one is decided, are
+  still compared in header order, so such a case would fail, although no
+  seed of the suite shows one now.
+- The fill of the oldest gap ends when its last byte has been read, so an
+  out-of-order fill whose header completes shortly before that can leave
+  ahead of the held run behind the gap or behind it (large 10). The
+  reference model takes the block's order there.
+
+Seeds 41 to 60 of `loss_random` in the large build and 41 to 50 in the
+small build are not in the suite. Four large seeds fail against the model,
+and none of the causes is placed:
+
+| Seed | First difference |
+| --- | --- |
+| 42 | Feed 3 emits line 7's copy of unit 4294966357 where the model takes line 6's, whose header completed in the same cycle (record 598). The duplicates counters of both lines differ too. |
+| 53 | Feed 1 emits an abandoned-gap record of units 4294966334 and 4294966335 where the model places a quota gap record of units 4294966722 to 4294966730 (record 911). |
+| 54 | Feed 0 emits an abandoned-gap record of units 138 to 140 where the model places the message record of unit 253 (record 728). |
+| 59 | Feed 1 emits an abandoned-gap record of units 4294965879 and 4294965880 where the model places the message record of unit 4294966182 (record 406). |
 
 Fault that `declare_table_full` shows:
 

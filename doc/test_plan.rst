@@ -2817,15 +2817,15 @@ minutes for the mutants is not shown.
      - killed by ``small/empty 1``
    * - 21
      - seq
-     - ``pfh_seq_packet.sv:286``
+     - ``pfh_seq_packet.sv:292``
      - killed by ``small/give_back_fill``
    * - 22
      - seq
-     - ``pfh_seq_packet.sv:352``
+     - ``pfh_seq_packet.sv:358``
      - killed by ``small/defer_head``
    * - 23
      - seq
-     - ``pfh_seq_packet.sv:297``
+     - ``pfh_seq_packet.sv:303``
      - killed by ``small/two_ranges``
    * - 25
      - seq

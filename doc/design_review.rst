@@ -861,10 +861,9 @@ was worked through the RTL by cases, with these findings.
      - Minor
      - None. The specification states the outcome, and the README lists
        it.
-     - ``declare_give_back`` in both builds, with a quota declaration. The
-       block meets the test's checks, and the test is a listed known issue
-       because the reference model does not follow the waiting
-       declaration.
+     - ``declare_give_back`` in both builds, with a quota declaration
+       under the stall policy. The block and the reference model both pass
+       it.
    * - The packet that needs a 17th gap still waits in header order for
        the table-full declaration, and so for the drain, because no entry
        can be freed before the declaration acts.

@@ -1804,6 +1804,16 @@ shows. The causes were assigned from the first differences of each log.
        where the test expects no drop (on seed 32 a dropped frame held the
        only copy of 8 units)
      - 20, 21, 32
+   * - Copies of old-session units on the lagging line, decided after the
+       session end fell due, counted as duplicates where they are late
+       (the cause of ``session_end_wait_dup``)
+     - 6, 18
+
+The last row comes from a later run of large seeds 1 to 20 and small seeds
+1 to 10 with ``dv/run_tests.sh``, after the model was changed to count such
+copies as late. Large seeds 3, 4, 6, 10 and 18 failed and the others passed.
+Seeds 6 and 18 fail on the counter reads only. The other seeds were not run
+again.
 
 Where the specification leaves a choice to the block that the ports do not
 show, the model takes the block's choice from its records and requests and
@@ -1812,9 +1822,8 @@ the order of two copies of one unit while the older one may be deferred or
 wait for room in its source's verdict queue, the cycle within a deadline's
 window at which a gap record is placed against decisions, the moment a short
 end or a gap fill's end reaches the tracker, the store decision at which
-drained blocks cross the quota mark, an early session end that does not wait
-for records in flight, and the stall policy's abandon deadline behind a
-request queue that ``m_req_tready`` keeps full. The model README gives each
+drained blocks cross the quota mark, and the stall policy's abandon deadline
+behind a request queue that ``m_req_tready`` keeps full. The model README gives each
 rule and its bound. Outside these windows the model keeps its own order, so
 a block order that no rule allows still fails.
 
@@ -1933,9 +1942,9 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        emit behind the drain
    * - ``session_end_wait_dup``
      - Fails, on the known-issue list. Line B's copies of frames 10 and 43
-       are counted as duplicates, not late. The model comparison passes,
-       because the model lets such a copy count either way until the
-       session record has left
+       are counted as duplicates, not late. The model counts them as late,
+       so the model's counter reads fail too, while the sum of duplicates
+       and late copies agrees
      - Fails in the same way
    * - ``quota_two_crossings``
      - Fails, on the known-issue list. The second crossing (frame 125) is
@@ -1949,13 +1958,13 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        comparison fails on the same record
      - Fails in the same way
    * - ``declare_give_back``
-     - Fails, on the known-issue list, on the model comparison only. The
-       block meets every check of the test: B's copy is late, the 3
-       given-back units get the quota record, and the gap of frame 101
-       keeps its request and abandon record. The model follows the block's
-       quota records and never declares frame 101's gap, so it emits B's
-       copy and sends no request
-     - Fails in the same way
+     - Passes. B's copy is late, the 3 given-back units get the quota
+       record, and the gap of frame 101 keeps its request and abandon
+       record. The model predicts the same records and request. It takes
+       from the block only the store at which the drained blocks crossed
+       ``HIGH_WATER``, which it learns from the quota record of the
+       given-back units
+     - Passes in the same way
    * - ``seq64_half_inflight``
      - Fails, on the known-issue list. The far packet is stored behind a
        gap from P0+30, which is requested and given up, so its five units

@@ -229,7 +229,7 @@ bool Bench::compare_with_model() {
         unsigned feed = record.feed();
         if (feed < shape.feeds && record.epoch == epoch &&
             feed_segment(feed, epoch, record.accept_cycle) == segment[feed])
-          model.record_left(feed, int(record.kind()));
+          model.record_left(feed);
         break;
       }
       case EventKind::Access: {

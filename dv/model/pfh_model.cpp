@@ -145,6 +145,9 @@ struct Gap {
   uint64_t abandon_at = 0;
   uint64_t order = 0;
   uint64_t request = 0;  // the feed's requests up to its own since the reset
+  // Named by a quota declaration that waits for a short end in flight, so
+  // its units count as abandoned until the declaration acts
+  bool named = false;
 };
 
 // Emitted or drained run, kept while the block may not have ended it
@@ -241,14 +244,14 @@ struct FeedState {
   std::deque<OutItem> out;
   std::vector<PacketPtr> deferred;
   uint64_t last_deadline = kNever;
+  unsigned quota_waiting = 0;  // quota declarations due that wait for the packets in flight
 
-  // Window around a session end in which an old-session copy may be a
-  // duplicate or late in the block, and the drops of the last kDecisionSlack
-  // cycles before it opens
+  // Window around the cycle a session end falls due in which an old-session
+  // copy may be a duplicate or late in the block, and the drops of the last
+  // kDecisionSlack cycles before it opens
   uint64_t window_session = 0;
   uint64_t window_from = kNever;
   uint64_t window_to = kNever;
-  uint64_t window_release = 0;  // release count up to the session record, once it is released
   std::deque<std::pair<uint64_t, std::pair<unsigned, unsigned>>> recent_drops;
 
   // Packets waiting for their last byte hold up the packets whose headers
@@ -493,14 +496,6 @@ struct Model::Impl {
     records[f].push_back(record);
     if (!follow_output) return;
     ++released_count[f];
-
-    // Note the session record that closes the window of a session end
-    FeedState& fs = feeds[f];
-    if (record.kind() == PFH_KIND_SESSION && fs.window_from != kNever && fs.window_to == kNever &&
-        fs.window_release == kNever && fs.window_session != fs.session) {
-      fs.window_release = released_count[f];
-      if (departed_count[f] >= fs.window_release) fs.window_to = now() + 1 + kDeadlineSlack;
-    }
     if (departed_ahead[f] > 0) {
       --departed_ahead[f];
       return;
@@ -508,16 +503,13 @@ struct Model::Impl {
     departing[f].push_back(departure);
   }
 
-  void record_left(unsigned f, int kind = -1) {
+  void record_left(unsigned f) {
     if (departing[f].empty())
       ++departed_ahead[f];
     else
       departing[f].pop_front();
     ++departed_count[f];
     FeedState& fs = feeds[f];
-    bool session_left = kind == PFH_KIND_SESSION && fs.window_from != kNever && fs.window_session != fs.session;
-    if (fs.window_to == kNever && (session_left || (fs.window_release != kNever && departed_count[f] >= fs.window_release)))
-      fs.window_to = now() + 1 + kDeadlineSlack;
     if (redecision_open[f] && departed_count[f] >= redecision_until[f]) {
       redecision_open[f] = false;
       redecision_settled[f] = now() + 1 + kDecisionSlack;
@@ -649,6 +641,11 @@ struct Model::Impl {
 
     for (size_t i = 0; i < fs.gaps.size(); ++i) {
       const Gap& gap = fs.gaps[i];
+      if (!before(unit, gap.start) && before(unit, gap.end) && gap.named) {
+        seg.kind = Segment::abandoned;
+        seg.end = serial_min(gap.end, end);
+        return seg;
+      }
       if (!before(unit, gap.start) && before(unit, gap.end)) {
         seg.kind = Segment::gap;
         seg.gap_index = int(i);
@@ -1096,15 +1093,18 @@ struct Model::Impl {
     ++source_either[source][k];
   }
 
-  // Open the window of the pending session end at cycle from. The block may
-  // end the session from the cycle the end falls due, so a copy decided up to
-  // kDecisionSlack cycles before can be late in the block.
+  // Open the window of a session end that falls due now, from cycle from.
+  // The block's end falls due up to kDeadlineSlack cycles after the model's,
+  // and a copy decided up to kDecisionSlack cycles before can be late in the
+  // block. Outside the window an old-session copy is decided as the model's
+  // end gives, because from the cycle the end falls due the old session's
+  // packets are decided as if it had acted, however long it waits.
   void open_window(unsigned f, uint64_t from) {
     FeedState& fs = feeds[f];
-    if (fs.window_from != kNever && fs.window_session == fs.session && fs.window_to == kNever) return;
+    if (fs.window_from != kNever && fs.window_session == fs.session) return;
     fs.window_session = fs.session;
     fs.window_from = from;
-    fs.window_to = kNever;
+    fs.window_to = now() + 1 + kDeadlineSlack;
     for (const auto& drop : fs.recent_drops)
       if (drop.first >= from) count_either(f, drop.second.first, drop.second.second);
     fs.recent_drops.clear();
@@ -1120,6 +1120,9 @@ struct Model::Impl {
     uint64_t end = packet.first + packet.units;
     for (const auto& range : fs.remembered) {
       if (before(range.first, end) && before(packet.first, range.second)) return true;
+    }
+    for (const Gap& gap : fs.gaps) {
+      if (gap.named && before(gap.start, end) && before(packet.first, gap.end)) return true;
     }
     return false;
   }
@@ -1393,18 +1396,50 @@ struct Model::Impl {
   // Whether the block's records hold the quota declaration that the model
   // would make now, for a check that drained blocks may decide
   bool quota_record_seen(unsigned f) {
-    const FeedState& fs = feeds[f];
-    for (const Gap& gap : fs.gaps) {
-      if (gap.published || fs.held.lower_bound(gap.end) == fs.held.end()) continue;
-      if (!seen_known) {
-        warn("feed " + std::to_string(f) + " quota check with drained blocks held, taken without them");
-        return false;
-      }
-      if (!seen_quota.count({f, gap.start})) return false;
+    FeedState& fs = feeds[f];
+    const Gap* gap = quota_gap(fs);
+    if (!gap) return false;
+    if (!seen_known) {
+      warn("feed " + std::to_string(f) + " quota check with drained blocks held, taken without them");
+      return false;
+    }
 
-      // The block places the declaration after the records of the packet ahead of it
-      auto ahead = quota_after.find({f, gap.start});
-      return ahead == quota_after.end() || fs.placed.count(ahead->second) != 0;
+    // Under the stall policy the declaration waits for a short end in flight
+    // and then acts on the units given back in front of the gap it named
+    uint64_t back_from = 0;
+    uint64_t declared = gap->start;
+    if (!regs[f].publish() && !seen_quota.count({f, declared}) && short_end_in_flight(f, &back_from))
+      declared = back_from;
+    if (!seen_quota.count({f, declared})) return false;
+
+    // The block places the declaration after the records of the packet ahead of it
+    auto ahead = quota_after.find({f, declared});
+    return ahead == quota_after.end() || fs.placed.count(ahead->second) != 0;
+  }
+
+  // Oldest unpublished gap with held data behind it that no waiting declaration names
+  Gap* quota_gap(FeedState& fs) {
+    for (Gap& gap : fs.gaps) {
+      if (gap.published || gap.named || fs.held.lower_bound(gap.end) == fs.held.end()) continue;
+      return &gap;
+    }
+    return nullptr;
+  }
+
+  // First packet in flight that will end short, and the first unit it gives back
+  bool short_end_in_flight(unsigned f, uint64_t* back_from = nullptr) {
+    for (const OutItem& item : feeds[f].out) {
+      if (!item.is_packet) continue;
+      FrameResult result;
+      if (item.ending) {
+        result.give_back = item.gives_back;
+        result.back_from = item.back_from;
+      } else {
+        result = frame(f, item, true);
+      }
+      if (!result.give_back) continue;
+      if (back_from) *back_from = result.back_from;
+      return true;
     }
     return false;
   }
@@ -1423,9 +1458,26 @@ struct Model::Impl {
   // Declare the oldest gap with held data behind it, cause quota
   bool declare_for_quota(unsigned f) {
     FeedState& fs = feeds[f];
+    Gap* named = quota_gap(fs);
+    if (!named) return false;
+
+    // Under the stall policy a declaration due while a packet in flight will
+    // end short names its gap and waits, because the units given back form a
+    // gap in front of it, and the declaration then acts on the gap its rule
+    // names at that time
+    if (!regs[f].publish() && (fs.quota_waiting > 0 || short_end_in_flight(f))) {
+      named->named = true;
+      ++fs.quota_waiting;
+      return true;
+    }
+    return act_for_quota(f);
+  }
+
+  bool act_for_quota(unsigned f) {
+    FeedState& fs = feeds[f];
     for (size_t index = 0; index < fs.gaps.size(); ++index) {
       Gap& gap = fs.gaps[index];
-      if (gap.published) continue;
+      if (gap.published || gap.named) continue;
       auto held = fs.held.lower_bound(gap.end);
       if (held == fs.held.end()) continue;
       gap_record(f, gap, PFH_CAUSE_QUOTA);
@@ -1443,21 +1495,28 @@ struct Model::Impl {
     return false;
   }
 
+  // Act on the waiting quota declarations once no packet of the feed is in
+  // flight. Each takes the gap its rule names now, and a gap named before
+  // that is no longer the one stays open with its deadlines.
+  void check_declarations(unsigned f) {
+    FeedState& fs = feeds[f];
+    if (fs.quota_waiting == 0 || packet_in_flight(fs)) return;
+    for (Gap& gap : fs.gaps) gap.named = false;
+    unsigned waiting = fs.quota_waiting;
+    fs.quota_waiting = 0;
+    for (unsigned i = 0; i < waiting; ++i) act_for_quota(f);
+  }
+
   // Change session
   void complete_change(unsigned f, uint64_t new_session, uint64_t new_start) {
     FeedState& fs = feeds[f];
     uint64_t old_session = fs.session;
 
-    // Close the window kDeadlineSlack cycles after the end. The block may wait
-    // for the records in flight, and it may treat the old session as open while
-    // its held data drains, so with departures reported the window stays open
-    // until the session record has left. The model ends a waiting session in
-    // the cycle before the last record leaves, hence one more cycle.
+    // Open the window here for an end by deadline or by the quota, which falls due now
     open_window(f, now() > kDecisionSlack ? now() - kDecisionSlack : 0);
-    fs.window_to = follow_output ? kNever : now() + 1 + kDeadlineSlack;
-    fs.window_release = kNever;
 
     // Declare what the old session still misses
+    fs.quota_waiting = 0;
     while (!fs.gaps.empty()) {
       Gap gap = fs.gaps.front();
       gap_record(f, gap, PFH_CAUSE_SESSION);
@@ -1585,7 +1644,7 @@ struct Model::Impl {
   // block, like a deadline, so decisions near it are flagged
   void check_session(unsigned f) {
     FeedState& fs = feeds[f];
-    if (!fs.changing || !fs.gaps.empty() || filling(fs)) return;
+    if (!session_end_due(fs)) return;
 
     open_window(f, now() > kDecisionSlack ? now() - kDecisionSlack : 0);
     if (end_waits(f)) return;
@@ -1593,11 +1652,9 @@ struct Model::Impl {
     complete_change(f, fs.new_session, fs.new_start);
   }
 
-  bool ended_early_in_block(unsigned f, const Packet& packet) const {
-    const FeedState& fs = feeds[f];
-    if (!fs.changing || !fs.gaps.empty() || filling(fs) || !follow_output || !seen_known) return false;
-    if (seen_packets.count({packet.source, packet.tod})) return false;
-    return find_run(fs, packet.resume, packet.first + packet.units).found;
+  // Nothing of the old session is missing, so the end of the change is due
+  bool session_end_due(const FeedState& fs) const {
+    return fs.changing && fs.gaps.empty() && !filling(fs);
   }
 
   // The end of a session may wait until every packet emitted before it fell due has ended.
@@ -1675,13 +1732,10 @@ struct Model::Impl {
       packet.resume = packet.first;
     }
 
-    // An early session end is due and waits for records in flight, which the
-    // block need not do. An old-session packet with useful units that has no
-    // record in the block's output was decided after the block's end.
-    if (ended_early_in_block(f, packet)) {
-      fs.last_deadline = now();
-      complete_change(f, fs.new_session, fs.new_start);
-      decide(f, pointer, last_byte);
+    // Drop the old session's packets as late once its end is due
+    if (session_end_due(fs)) {
+      open_window(f, now() > kDecisionSlack ? now() - kDecisionSlack : 0);
+      count(f, packet, PFH_CNT_LATE);
       return;
     }
 
@@ -1833,12 +1887,7 @@ struct Model::Impl {
   void declare_after_fill(unsigned f, size_t item) {
     FeedState& fs = feeds[f];
     if (!within_high_water(f, held(f) + draining_blocks(f))) return;
-    const Gap* declared = nullptr;
-    for (const Gap& gap : fs.gaps) {
-      if (gap.published || fs.held.lower_bound(gap.end) == fs.held.end()) continue;
-      declared = &gap;
-      break;
-    }
+    const Gap* declared = quota_gap(fs);
     if (!declared) return;
     if (!seen_known) {
       warn("feed " + std::to_string(f) + " fill that may be stored behind a drain met the high-water mark, "
@@ -2182,8 +2231,10 @@ struct Model::Impl {
     if (!packet.decoded) decode(f, packet);
     if (packet.malformed || packet.session_id != fs.session || (!regs[f].per_packet() && packet.count == 0))
       return false;
+    // Take only a packet that would be queued behind the short packet, because
+    // a stored one leaves records either way
     uint64_t first = packet.extended ? packet.first : extend(packet, fs.next);
-    return !before(first, fs.out.front().end);
+    return !before(first, fs.out.front().end) && !before(fs.next, first);
   }
 
   void take_end(unsigned f) {
@@ -2350,9 +2401,10 @@ struct Model::Impl {
     // A declaration waits for the fill of the oldest gap to end, a request or a published gap's
     // abandon does not
     bool wait = filling(fs);
-    bool short_end = short_end_ahead(fs);
+    bool short_end = short_end_ahead(fs) || fs.quota_waiting > 0;
     for (size_t i = 0; i < fs.gaps.size(); ++i) {
       const Gap& gap = fs.gaps[i];
+      if (gap.named) continue;
       bool declares = !gap.published && (wait || short_end);
       if (gap.hold_at < best.cycle && (!gap.requested || hold_records(f, i)))
         best = Deadline{gap.hold_at, 0, i};
@@ -2517,6 +2569,7 @@ struct Model::Impl {
   // Run events in cycle order
   void advance_to(uint64_t target) {
     for (unsigned f = 0; f < build.feeds; ++f) {
+      check_declarations(f);
       check_session(f);
       flush(f);
     }
@@ -2587,6 +2640,7 @@ struct Model::Impl {
         if (event.packet->feed < build.feeds) take_decision(event);
       }
       for (unsigned f = 0; f < build.feeds; ++f) {
+        check_declarations(f);
         check_session(f);
         flush(f);
       }
@@ -3296,7 +3350,7 @@ bool Model::direct_mode(unsigned feed) const { return impl_->direct_mode(feed); 
 bool Model::flushing(unsigned feed) const { return impl_->flushing(feed); }
 
 void Model::follow_record_output() { impl_->follow_output = true; }
-void Model::record_left(unsigned feed, int kind) { impl_->record_left(feed, kind); }
+void Model::record_left(unsigned feed) { impl_->record_left(feed); }
 
 void Model::packets_seen(const std::set<std::pair<unsigned, uint64_t>>& seen,
                          const std::set<std::pair<unsigned, uint64_t>>& quota,

@@ -280,10 +280,9 @@ class Model {
   // record_left for every record of the feed accepted at m_rec_tdata, in the
   // feed's order and at the cycle it was accepted. A bank is then known free
   // once the records of its last messages have left, instead of kRaceGuard
-  // cycles after their packets ended. kind, when given, is the record's kind,
-  // and a session record leaving closes the window of its session end.
+  // cycles after their packets ended.
   void follow_record_output();
-  void record_left(unsigned feed, int kind = -1);
+  void record_left(unsigned feed);
 
   // Sources (line, or kSourceRecovery) and ingress times of every packet
   // that has a record among the block's output, the feed and first unit of

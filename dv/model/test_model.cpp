@@ -2351,10 +2351,12 @@ void test_session_end_wait() {
   check_value(released, 3, "old session records released");
   check(model.session(0) == 1, "old session open while its records are in flight");
 
-  // Check that a copy decided before the records leave is a duplicate
+  // Check that a copy decided while the end waits is late, as if the end had acted
   send(model, 1, 102, 1, 1500, false, 1);
   model.advance_to(1600);
-  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "copy during the wait a duplicate");
+  check_value(model.feed_counters(0)[PFH_CNT_LATE], 1, "copy during the wait late");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 0, "copy during the wait no duplicate");
+  check_value(model.feed_either(0)[PFH_CNT_LATE], 0, "copy during the wait counts exactly");
 
   // Let the records leave, then check that a copy is late
   for (size_t i = 0; i < released; ++i) model.record_left(0);
@@ -2362,21 +2364,23 @@ void test_session_end_wait() {
   check(model.session(0) == 2, "session ends once the records have left");
   send(model, 1, 100, 1, 1800, false, 1);
   model.advance_to(1900);
-  check_value(model.feed_counters(0)[PFH_CNT_LATE], 1, "copy after the end late");
+  check_value(model.feed_counters(0)[PFH_CNT_LATE], 2, "copy after the end late");
 
   // Check the same wait for a change with nothing missing
   pfh::Model direct(pfh::Build::small());
   direct.follow_record_output();
   configure(direct, 0, 5000, 20000, options);
-  send(direct, 0, 100, 1, 1000, false, 1);
+  send(direct, 0, 100, 3, 1000, false, 1);
   send(direct, 0, 500, 1, 1100, false, 2);
   send(direct, 1, 100, 1, 1200, false, 1);
-  direct.advance_to(1300);
-  check(direct.session(0) == 1, "change with nothing missing waits for the record in flight");
-  check_value(direct.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "copy during that wait a duplicate");
-  direct.record_left(0);
+  send(direct, 1, 102, 1, 1300, false, 1);
   direct.advance_to(1400);
-  check(direct.session(0) == 2, "session ends once the record has left");
+  check(direct.session(0) == 1, "change with nothing missing waits for the records in flight");
+  check_value(direct.feed_counters(0)[PFH_CNT_LATE], 2, "copies during that wait late");
+  check_value(direct.feed_either(0)[PFH_CNT_LATE], 0, "copies during that wait count exactly");
+  for (size_t i = direct.records(0).size(); i > 0; --i) direct.record_left(0);
+  direct.advance_to(1500);
+  check(direct.session(0) == 2, "session ends once the records have left");
 }
 
 // Gap of a pending session
@@ -2408,7 +2412,7 @@ void test_pending_session_gap() {
 // Copies around a session end
 
 void test_session_end_window() {
-  std::printf("copies around a session end may count either way\n");
+  std::printf("copies near a session end may count either way\n");
   Options options;
   options.session = true;
   pfh::Model model(pfh::Build::small());
@@ -2423,42 +2427,45 @@ void test_session_end_window() {
   model.advance_to(1400);
   check_value(model.feed_either(0)[PFH_CNT_DUPLICATES], 0, "copy long before the end counts exactly");
 
-  // Fill the gap, so the end falls due, with a copy decided just before it
+  // Fill the gap, so the end falls due, with a copy decided just before it and one just after
   send(model, 1, 102, 1, 1460, false, 1);
   send(model, 1, 101, 1, 1500, false, 1);
+  send(model, 1, 100, 1, 1530, false, 1);
   model.advance_to(1550);
   check_value(model.feed_either(0)[PFH_CNT_DUPLICATES], 1, "copy just before the end falls due");
+  check_value(model.feed_either(0)[PFH_CNT_LATE], 1, "copy just after the end falls due");
 
-  // Check a copy while the records are in flight
+  // Check a copy while the records are in flight, past the window
   send(model, 0, 101, 1, 1600, false, 1);
   model.advance_to(1700);
-  check_value(model.feed_either(0)[PFH_CNT_DUPLICATES], 2, "copy during the wait");
+  check_value(model.feed_counters(0)[PFH_CNT_LATE], 2, "copy during the wait late");
+  check_value(model.feed_either(0)[PFH_CNT_LATE], 1, "copy during the wait counts exactly");
   size_t released = model.records(0).size();
   for (size_t i = 0; i < released; ++i) model.record_left(0);
   model.advance_to(1710);
   check(model.session(0) == 2, "session ended once the records left");
   for (size_t i = released; i < model.records(0).size(); ++i) model.record_left(0);
 
-  // Check a late copy just after the end and one past the window
+  // Check late copies after the end
   send(model, 1, 102, 1, 1740, false, 1);
-  model.advance_to(1800);
-  check_value(model.feed_either(0)[PFH_CNT_LATE], 1, "late copy inside the window");
   send(model, 0, 100, 1, 1900, false, 1);
   model.advance_to(2000);
-  check_value(model.feed_either(0)[PFH_CNT_LATE], 1, "late copy past the window counts exactly");
-  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 3, "duplicates");
-  check_value(model.feed_counters(0)[PFH_CNT_LATE], 2, "late copies");
-  check_value(model.source_either(1)[PFH_CNT_DUPLICATES], 1, "line 1 copy either way");
-  check_value(model.source_either(0)[PFH_CNT_DUPLICATES], 1, "line 0 copy either way");
+  check_value(model.feed_either(0)[PFH_CNT_LATE], 1, "late copies after the end count exactly");
+  check_value(model.feed_counters(0)[PFH_CNT_DUPLICATES], 2, "duplicates");
+  check_value(model.feed_counters(0)[PFH_CNT_LATE], 4, "late copies");
+  check_value(model.source_either(1)[PFH_CNT_DUPLICATES], 1, "line 1 duplicate either way");
+  check_value(model.source_either(1)[PFH_CNT_LATE], 1, "line 1 late copy either way");
+  check_value(model.source_either(0)[PFH_CNT_DUPLICATES] + model.source_either(0)[PFH_CNT_LATE], 0,
+              "line 0 copies exact");
   uint32_t below = 0, above = 0;
   model.read_slack(PFH_REG_FEED_CNT_LO(0, PFH_CNT_DUPLICATES), &below, &above);
-  check(below == 2 && above == 1, "feed duplicates may read 2 lower or 1 higher");
+  check(below == 1 && above == 1, "feed duplicates may read 1 lower or 1 higher");
   model.read_slack(PFH_REG_FEED_CNT_LO(0, PFH_CNT_LATE), &below, &above);
-  check(below == 1 && above == 2, "feed late copies may read 1 lower or 2 higher");
+  check(below == 1 && above == 1, "feed late copies may read 1 lower or 1 higher");
   model.read_slack(PFH_REG_FEED_CNT_LO(0, PFH_CNT_GAPS), &below, &above);
   check(below == 0 && above == 0, "other counters exact");
 
-  // An end forced by the quota may wait in the block for the records in flight
+  // An end forced by the quota falls due at the store decision, however long it waits
   pfh::Model forced(pfh::Build::small());
   forced.follow_record_output();
   Options small_quota = options;
@@ -2469,17 +2476,19 @@ void test_session_end_window() {
   send(forced, 0, 102, 1, 1100, false, 1);
   send(forced, 0, 500, 1, 1300, false, 2);
   send(forced, 0, 501, 1, 1400, false, 2);
+  send(forced, 1, 100, 1, 1420, false, 1);
   forced.advance_to(1490);
   check(forced.session(0) == 2, "quota ends the session at once in the model");
-  send(forced, 1, 100, 1, 1600, false, 1);
+  check_value(forced.feed_either(0)[PFH_CNT_LATE], 1, "copy near the end either way");
+  send(forced, 1, 102, 1, 1600, false, 1);
   forced.advance_to(1700);
-  check_value(forced.feed_either(0)[PFH_CNT_LATE], 1, "copy while the records are in flight either way");
+  check_value(forced.feed_either(0)[PFH_CNT_LATE], 1, "copy while the records are in flight counts exactly");
   size_t forced_released = forced.records(0).size();
   for (size_t i = 0; i < forced_released; ++i) forced.record_left(0);
-  send(forced, 1, 102, 1, 1900, false, 1);
+  send(forced, 1, 100, 1, 1900, false, 1);
   forced.advance_to(2000);
   check_value(forced.feed_either(0)[PFH_CNT_LATE], 1, "copy once the records have left counts exactly");
-  check_value(forced.feed_counters(0)[PFH_CNT_LATE], 2, "both copies late in the model");
+  check_value(forced.feed_counters(0)[PFH_CNT_LATE], 3, "all three copies late in the model");
 
   // A change with nothing missing falls due at the new session's decision
   pfh::Model direct(pfh::Build::small());
@@ -2488,10 +2497,13 @@ void test_session_end_window() {
   send(direct, 0, 100, 1, 1000, false, 1);
   send(direct, 1, 100, 1, 1050, false, 1);
   send(direct, 0, 500, 1, 1100, false, 2);
+  send(direct, 1, 100, 1, 1120, false, 1);
   send(direct, 1, 100, 1, 1200, false, 1);
   direct.advance_to(1300);
-  check_value(direct.feed_counters(0)[PFH_CNT_DUPLICATES], 2, "both copies duplicates in the model");
-  check_value(direct.feed_either(0)[PFH_CNT_DUPLICATES], 1, "only the copy after the new session's header either way");
+  check_value(direct.feed_counters(0)[PFH_CNT_DUPLICATES], 1, "copy ahead of the new session a duplicate");
+  check_value(direct.feed_either(0)[PFH_CNT_DUPLICATES], 0, "that copy counts exactly");
+  check_value(direct.feed_counters(0)[PFH_CNT_LATE], 2, "copies behind the new session late");
+  check_value(direct.feed_either(0)[PFH_CNT_LATE], 1, "only the copy near the end either way");
 }
 
 // Header order with room in every verdict queue
@@ -3240,10 +3252,11 @@ void test_quota_after() {
   run_quota_after(true);
 }
 
-// An early session end that the block took before the next old-session packet
+// An old-session packet decided while an early session end waits is late, whatever the block's output shows
 
 void run_early_end_in_block(bool next_seen) {
-  std::string name = std::string("early session end, next old packet ") + (next_seen ? "emitted" : "late");
+  std::string name = std::string("early session end, next old packet ") + (next_seen ? "in" : "not in") +
+                     " the block's output";
   pfh::Model model(pfh::Build::small());
   model.follow_record_output();
   std::set<std::pair<unsigned, uint64_t>> seen = {{0, 0x1000 + 1000}, {1, 0x1000 + 1005}};
@@ -3264,11 +3277,10 @@ void run_early_end_in_block(bool next_seen) {
   std::vector<unsigned> kinds;
   for (const pfh::Record& record : model.records(0)) kinds.push_back(record.kind());
   std::vector<unsigned> expected(5, PFH_KIND_MESSAGE);
-  if (next_seen) expected.insert(expected.end(), 2, PFH_KIND_MESSAGE);
   expected.push_back(PFH_KIND_SESSION);
   expected.insert(expected.end(), 2, PFH_KIND_MESSAGE);
   check(kinds == expected, name + ": records");
-  check_value(model.feed_counters(0)[PFH_CNT_LATE], next_seen ? 0 : 1, name + ": late copies");
+  check_value(model.feed_counters(0)[PFH_CNT_LATE], 1, name + ": late copies");
   check_value(model.session(0), 2, name + ": new session current");
 }
 
@@ -3657,6 +3669,67 @@ void test_quota_own_gap() {
   run_quota_own_gap(PFH_FEED_CTRL_PUBLISH);
 }
 
+// A quota declaration due while a drained packet will end short acts on the units it gives back
+
+void run_quota_give_back(bool block_record) {
+  std::string name = std::string("quota declaration behind a short end, ") +
+                     (block_record ? "crossing taken from the block" : "crossing on the model's count");
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  const unsigned behind = block_record ? 3 : 5;
+  std::set<std::pair<unsigned, uint64_t>> seen = {{0, 0x1000 + 1000}};
+  for (unsigned k = 0; k < 5; ++k) seen.insert({0, 0x1000 + 1100 + 100 * k});
+  for (unsigned k = 0; k < behind; ++k) seen.insert({0, 0x1000 + 1800 + 100 * k});
+  if (block_record)
+    model.packets_seen(seen, {{0, 106}}, {{{0, 106}, {0, 0x1000 + 1500}}});
+  else
+    model.packets_seen(seen);
+  Options options;
+  options.quota = 8;
+  options.high_water = 4;
+  configure(model, 0, 3000, 6000, options);
+
+  // Line 0 loses 101, and the store of 106 declares it. 106's message runs past its payload.
+  send(model, 0, 100, 1, 1000);
+  for (unsigned k = 0; k < 4; ++k) send(model, 0, 102 + k, 1, 1100 + 100 * k);
+  std::vector<uint8_t> broken = payload(106, messages(106, 1));
+  broken[12] = 14;
+  send_payload(model, 0, broken, 1500);
+  send(model, 0, 107, 1, 1600);
+
+  // With the drain's records still out, line 0 loses 108 and stores behind it
+  for (unsigned k = 0; k < behind; ++k) send(model, 0, 109 + k, 1, 1800 + 100 * k);
+  send(model, 1, 108, 1, 2500);
+  model.advance_to(2600);
+  check_value(model.source_counters(1)[PFH_CNT_LATE], 1, name + ": copy of the named gap late");
+  check(model.requests(0).empty(), name + ": no request yet");
+
+  // Release the output, so 106 ends short and gives back 106 and 107
+  for (size_t k = model.records(0).size(); k > 0; --k) model.record_left(0);
+  model.advance_to(12000);
+  std::vector<pfh::Record> expected = {expected_message(0, 100, 0, 1000),
+                                       expected_inserted(PFH_KIND_GAP, PFH_CAUSE_QUOTA, 101, 1)};
+  for (unsigned k = 0; k < 4; ++k) expected.push_back(expected_message(0, 102 + k, 0, 1100 + 100 * k));
+  expected.push_back(expected_error(0, PFH_CAUSE_LEN_PAST_END, 106, 1500, 106, 1));
+  expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_QUOTA, 106, 2));
+  expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_ABANDON, 108, 1));
+  for (unsigned k = 0; k < behind; ++k) expected.push_back(expected_message(0, 109 + k, 0, 1800 + 100 * k));
+  expect_records(model, expected, name + ": quota record for the given-back units, abandon for 108");
+  check_value(model.requests(0).size(), 1, name + ": one request");
+  if (!model.requests(0).empty()) {
+    check_value(model.requests(0).front().first, 108, name + ": request names 108");
+    check_value(model.requests(0).front().count, 1, name + ": request of one unit");
+  }
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 3, name + ": gap records");
+  check_value(model.held_blocks(0), 0, name + ": nothing held");
+}
+
+void test_quota_give_back() {
+  std::printf("quota declaration behind a short end\n");
+  run_quota_give_back(false);
+  run_quota_give_back(true);
+}
+
 int main() {
   test_converter();
   test_engine();
@@ -3733,6 +3806,7 @@ int main() {
   test_fill_blocks_counted();
   test_stored_fill_short();
   test_quota_own_gap();
+  test_quota_give_back();
   test_fill_over_quota();
   test_fill_wait_deadline();
   for (uint32_t seed = 1; seed <= 3; ++seed) {

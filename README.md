@@ -176,10 +176,10 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-Three seeds of `loss_random` (3, 4 and 10, all of the large build),
+Five seeds of `loss_random` (3, 4, 6, 10 and 18, all of the large build),
 `declare_table_full`, `declare_pub_hold`, `declare_published_fill`,
-`session_end_wait_dup`, `quota_two_crossings`, `abandon_published_order`,
-`declare_give_back` and `seq64_half_inflight` in both builds, and
+`session_end_wait_dup`, `quota_two_crossings`, `abandon_published_order`
+and `seq64_half_inflight` in both builds, and
 `quota_drain_declare_pub`, `declare_head_other_emit` and
 `fill_emit_stalled` in the large build are the only tests on the
 known-issue list of the top-level suite. Each row
@@ -279,15 +279,18 @@ Faults found by reasoning or by a test that still passes:
   the gap its rule names at that time. Copies of the gap it named before
   that were dropped as late are not taken back, and that gap stays open
   with its deadlines. `declare_give_back` drives this with a quota
-  declaration and the block passes its checks, but the reference model
-  never declares the gap named first, so the test fails on the model
-  comparison and is on the known-issue list.
+  declaration, and the block and the reference model both pass it. The
+  model takes from the block only the store at which the blocks of the
+  stalled drain crossed `HIGH_WATER`, because how far that drain has been
+  read out is not seen at the ports.
 - While a session end waits for the flight window, a copy of old-session
   units that holds no useful unit is counted as a duplicate, where a
   session closed when the end fell due would count it as late
   (`session_end_wait_dup`, on the known-issue list). The reference model
-  lets such a copy count either way until the session record has left, so
-  only the test's own counter check fails.
+  counts such a copy as late, so the test's counter check and the model's
+  counter reads fail. Large `loss_random` seeds 6 and 18 fail on their
+  counter reads for the same cause, where the lagging line's copies arrive
+  after the session end fell due.
 - A second store that crosses `HIGH_WATER` while a quota declaration waits
   is merged into the one waiting, so a single gap record of cause quota
   leaves where a declaration acting at each crossing would give two

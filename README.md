@@ -177,10 +177,11 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-`session_end_wait_dup`, `quota_two_crossings`, `abandon_published_order`,
-`declare_give_back` and `seq64_half_inflight` in both builds, and
-`declare_head_other_emit` and `fill_emit_stalled` in the large build are
-the only tests on the known-issue list of the top-level suite. Each row
+Two seeds of `loss_random` (6 and 18, both of the large build),
+`session_end_wait_dup`, `quota_two_crossings`, `abandon_published_order`
+and `seq64_half_inflight` in both builds, and `declare_head_other_emit`
+and `fill_emit_stalled` in the large build are the only tests on the
+known-issue list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -297,14 +298,14 @@ Faults found by reasoning or by a test that still passes:
   open with its deadlines. A table-full declaration whose entry was already
   freed acts on the gap it named, and the given-back units join that gap
   and are given up with it, so the other line's copy of them is lost in
-  the same way. The reference model declares at once and opens a fresh gap
-  for such units. Keeping them open would place the declaration's gap
+  the same way. Keeping them open would place the declaration's gap
   record behind a gap that is still missing, so the declaration would have
   to wait until that gap is filled, and a fill of the oldest gap is held
   back while a declaration is due. `declare_give_back` drives this with a
-  quota declaration, and the block passes its checks, but the reference
-  model never declares the gap named first, so the test fails on the
-  model comparison and is on the known-issue list.
+  quota declaration, and the block and the reference model both pass it.
+  The model takes from the block only the store at which the blocks of the
+  stalled drain crossed `HIGH_WATER`, because how far that drain has been
+  read out is not seen at the ports.
 - The table entry of a table-full declaration is freed at once only when
   another gap of the current session lies behind the oldest gap and no
   earlier table-full declaration still waits. Otherwise the packet that
@@ -315,8 +316,10 @@ Faults found by reasoning or by a test that still passes:
   units that holds no useful unit is counted as a duplicate, where a
   session closed when the end fell due would count it as late
   (`session_end_wait_dup`, on the known-issue list). The reference model
-  lets such a copy count either way until the session record has left, so
-  only the test's own counter check fails.
+  counts such a copy as late, so the test's counter check and the model's
+  counter reads fail. Large `loss_random` seeds 6 and 18 fail on their
+  counter reads for the same cause, where the lagging line's copies arrive
+  after the session end fell due.
 - A second store that crosses `HIGH_WATER` while a quota declaration waits
   is merged into the one waiting, so a single gap record of cause quota
   leaves where a declaration acting at each crossing would give two

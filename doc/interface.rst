@@ -398,10 +398,10 @@ several ranges. Messages outside every accepted range are dropped.
      - When
      - Effect
    * - Duplicate
-     - No useful unit, and the packet's session is current
+     - No useful unit, and the packet's session is current and its end is not due
      - Dropped, duplicates counted
    * - Late
-     - No useful unit, and at least one of its units lies in a remembered abandoned range, or the packet belongs to the session closed last
+     - No useful unit, and at least one of its units lies in a remembered abandoned range, or the packet belongs to the session closed last or to a session whose end is due
      - Dropped, late counted
    * - Emit
      - In direct mode the run starts at ``P``, or in any mode it starts at the start of the oldest gap that is not published
@@ -517,7 +517,10 @@ held run behind it drains, including the packet whose decision triggered
 it when that packet lies behind the gap. The declaration acts as described
 under `Waiting declarations`_, so during a drain it can act only when the
 drain has ended, while the feed's other packets are decided as if it had
-acted already. If the oldest gap is being filled, the declaration names the
+acted already. Each store decision that leaves fewer than ``HIGH_WATER``
+blocks free makes a declaration of its own, so while earlier quota
+declarations wait, the next one names the oldest gap behind the gaps they
+name. If the oldest gap is being filled, the declaration names the
 gap behind it, which becomes the oldest when the fill ends. A stored fill that closes the last
 unpublished gap of the session leaves no gap to declare. Under the stall policy the declared gap is given up, as at its abandon
 deadline, and under publish-through it becomes published. A packet that still does not fit
@@ -534,7 +537,9 @@ least ``HOLD``. A gap that is split by a fill keeps the state and the
 deadlines of the gap it came from. A gap whose in-order fill has been
 emitted but has not yet ended is marked as being filled. It closes when the
 fill ends, so the held run behind it drains only then, and its deadlines
-wait until then. Units given back by a packet that ended short form
+wait until then. Until it closes, its start takes the place of ``P`` when a
+unit beyond the highest unit seen is compared, so a unit 2^63 or more past
+that start precedes it and counts as emitted. Units given back by a packet that ended short form
 a gap with fresh deadlines, except that they keep the deadlines of a gap
 they rejoin (see `End of an emitted packet`_).
 
@@ -549,7 +554,9 @@ that issues a gap record or moves ``P`` past a gap (every action but
 a recovery request under the stall policy) may in addition wait until every
 packet of the feed that was emitted or queued for draining before the
 deadline fell due has ended (see `End of an emitted packet`_), and then acts
-within 64 cycles. The feed's records are the same as if the deadline had
+within 64 cycles. The abandon deadline of a published gap waits in the same
+way while such an action that fell due before it still waits, so that its
+abandoned-gap record follows the record of that action. The feed's records are the same as if the deadline had
 acted when it fell due, because the packets decided meanwhile follow the
 rules under `Waiting declarations`_. Unless it is deferred, waits as
 described there, waits for the last byte of a packet to be stored (its own
@@ -604,7 +611,8 @@ packet`_). While a drain of the feed is under way, that is when the whole
 drain has ended, which can take as long as draining the feed's quota. The
 abandoned-gap record that a full gap table or a session end gives a
 published oldest gap does not wait, and neither does a quota declaration
-that finds no gap left to declare.
+that finds no gap left to declare. The abandon deadline of a published gap
+waits only behind a declaration that fell due before it.
 
 Until a due declaration acts, the feed's packets are decided as if it had
 acted when it fell due:
@@ -617,8 +625,9 @@ acted when it fell due:
   decision, and a packet with other useful units is decided for those. No
   packet fills, splits or closes the gap, and its hold deadline sends no
   request any more.
-- While the end of a session change is due, a packet of the old session
-  that would be emitted or stored is dropped as late.
+- While the end of a session change is due, every packet of the old session
+  is dropped as late at its decision, as a packet of the session closed
+  last is. This includes a copy that holds no useful unit.
 - Stores go on. A packet beyond the highest unit seen and a fill of a gap
   that no declaration names are stored as usual.
 - A fill whose records would be placed at its decision (a fill of the
@@ -775,8 +784,8 @@ behind it. At the end of that time, or earlier once nothing of the old
 session is missing, the remaining gaps of the old session are declared
 with cause session, its held data drains, a session record is emitted and
 the new session follows, starting at ``FIRST_SEQ`` or at its first packet's
-sequence. From the cycle this end falls due, no packet of the old session
-is emitted or stored (see `Waiting declarations`_). If a store decision of the new session passes the high-water mark
+sequence. From the cycle this end falls due, every packet of the old
+session is dropped as late (see `Waiting declarations`_). If a store decision of the new session passes the high-water mark
 (see `Held mode and the reorder store`_) while
 nothing but the session boundary is left to declare, the old session ends
 at once in the same way. A packet of the session closed last is dropped as

@@ -51,7 +51,8 @@ module pfh_seq_commit
     input logic over_high_water,
     input logic packet_commit,
     input logic pending,
-    input logic quota_pending,
+    input logic [4:0] quota_count,
+    input logic [4:0] open_count,
     // Only the fence and short-end flags of the report are used
     /* verilator lint_off UNUSEDSIGNAL */
     input end_report_t rep,
@@ -86,7 +87,7 @@ module pfh_seq_commit
     output blk_t list_tail_d,
     output logic fencing_d,
     output logic give_back_d,
-    output logic quota_pending_d,
+    output logic [4:0] quota_count_d,
     output logic table_full_pending_d,
     output logic session_ending_d,
     output logic lost_set,
@@ -133,7 +134,7 @@ module pfh_seq_commit
   seq_t packet_top_seq;
   logic packet_list_valid;
   blk_t packet_list_tail;
-  logic packet_quota_pending;
+  logic [4:0] packet_quota_count;
   logic packet_table_full_pending;
   logic packet_session_ending;
   logic packet_push0;
@@ -182,7 +183,8 @@ module pfh_seq_commit
       .new_tail(new_tail),
       .next_seq(next_seq),
       .over_high_water(over_high_water),
-      .quota_pending(quota_pending),
+      .quota_count(quota_count),
+      .open_count(open_count),
       .run_first(run_first),
       .run_first_idx(run_first_idx),
       .run_flags(run_flags),
@@ -200,7 +202,7 @@ module pfh_seq_commit
       .top_seq_d(packet_top_seq),
       .list_valid_d(packet_list_valid),
       .list_tail_d(packet_list_tail),
-      .quota_pending_d(packet_quota_pending),
+      .quota_count_d(packet_quota_count),
       .table_full_pending_d(packet_table_full_pending),
       .session_ending_d(packet_session_ending),
       .session_open(session_open),
@@ -270,7 +272,7 @@ module pfh_seq_commit
     list_tail_d = packet_list_tail;
     fencing_d = fencing;
     give_back_d = give_back;
-    quota_pending_d = packet_quota_pending;
+    quota_count_d = packet_quota_count;
     table_full_pending_d = packet_table_full_pending;
     session_ending_d = packet_session_ending;
     abandon_set = 1'b0;
@@ -446,7 +448,7 @@ module pfh_seq_commit
         end
 
         EV_QUOTA: begin
-          quota_pending_d = 1'b0;
+          quota_count_d = quota_count - 1'b1;
           if (head_valid && (gap.state[cur_index] != GAP_FILLING)) begin
             declare = 1'b1;
             cause = CAUSE_QUOTA;
@@ -554,6 +556,7 @@ module pfh_seq_commit
       top_seq_d = new_valid ? new_next : fcfg.first_seq;
       flight_lo_d = new_valid ? new_first : fcfg.first_seq;
       session_ending_d = 1'b0;
+      quota_count_d = '0;
       clear_defer = 1'b1;
     end
 

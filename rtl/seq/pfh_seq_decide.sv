@@ -46,7 +46,7 @@ module pfh_seq_decide
     input logic top_gap,
     input logic top_clip,
     input seq_t top_seq,
-    input seq_t next_seq,
+    input seq_t half_base,
     input logic cur_room,
     input logic cur_tail_done,
     input logic cur_frame_error,
@@ -75,7 +75,7 @@ module pfh_seq_decide
   seq_t new_half_point;
 
   // Units 2^63 past the base point precede it
-  assign half_point = {~next_seq[63], next_seq[62:0]};
+  assign half_point = {~half_base[63], half_base[62:0]};
   assign new_half_point = {~new_first[63], new_first[62:0]};
 
   // Run of the packet inside the gap table or past the highest seen unit
@@ -144,6 +144,10 @@ module pfh_seq_decide
         outcome   = OUT_DROP;
         drop_kind = DROP_LATE;
       end
+    end else if (closing) begin
+      // Drop the old session as closed while its end is due
+      outcome   = OUT_DROP;
+      drop_kind = DROP_LATE;
     end else if (in_flight) begin
       outcome = OUT_DEFER;
     end else if (hit_any) begin
@@ -211,14 +215,6 @@ module pfh_seq_decide
     // Free a table entry first for a 17th gap
     if (((outcome == OUT_STORE) || (outcome == OUT_EMIT)) && need_insert && table_full) begin
       outcome = OUT_NONE;
-    end
-
-    // Give up the old session's units while its end is due
-    if (closing && same_session &&
-        ((outcome == OUT_EMIT) || (outcome == OUT_STORE) || (outcome == OUT_WAIT) ||
-         (outcome == OUT_DEFER))) begin
-      outcome   = OUT_DROP;
-      drop_kind = DROP_LATE;
     end
 
     // Keep records behind a due declaration. A fill that would be placed ahead of its record, or

@@ -15,7 +15,7 @@ module pfh_seq_event
     input logic    session_ending,
     input logic    pending,
     input logic    table_full_pending,
-    input logic    quota_pending,
+    input logic [4:0] quota_count,
     input logic    window_empty,
     input logic    commit_stage,
 
@@ -46,6 +46,9 @@ module pfh_seq_event
 );
 
   localparam int unsigned GAPS = GAPS_PER_FEED;
+
+  logic quota_pending;
+  assign quota_pending = (quota_count != '0);
 
   // Terms of the declarations that can fall due
   typedef struct packed {
@@ -94,23 +97,21 @@ module pfh_seq_event
   assign declare_due = declare(live_due);
   assign commit_declare_due = declare(commit_due);
 
-  // Name the gaps that the due declarations will give up or publish. A quota declaration acts on
-  // the oldest gap that is neither published nor being filled, because a fill in flight closes
-  // its gap before the declaration can act.
-  logic [GAPS-1:0] first_open;
+  // Name the gaps that the due declarations will give up or publish. Each due quota declaration
+  // names the next gap that is neither published nor being filled, because a fill in flight
+  // closes its gap before the declaration can act.
   logic [GAPS-1:0] quota_mask;
 
   always_comb begin
-    logic seen;
-    seen = 1'b0;
+    logic [4:0] named;
+    named = '0;
     for (int i = 0; i < GAPS; i++) begin
-      first_open[i] = is_current[i] && (gap_state[i] != GAP_PUBLISHED) &&
-          (gap_state[i] != GAP_FILLING) && !seen;
-      seen = seen || first_open[i];
+      quota_mask[i] = is_current[i] && (gap_state[i] != GAP_PUBLISHED) &&
+          (gap_state[i] != GAP_FILLING) && (named != quota_count);
+      named = named + 5'(quota_mask[i]);
     end
   end
 
-  assign quota_mask = quota_pending ? first_open : '0;
   assign closing = enable && session_valid && session_end_due && session_end_ready;
 
   // Find the gaps given up without the oldest one's deadline terms, for the request search. A
@@ -181,7 +182,9 @@ module pfh_seq_event
       ev_next_index = head_index;
     end else if (!enable || fencing || !session_valid) begin
       ev_next = EV_NONE;
-    end else if (pub_found) begin
+    end else if (pub_found && !declare_due) begin
+      // Keep a published gap's abandoned-gap record behind the record of a declaration that is
+      // already due and waits for the flight window
       ev_next = EV_PUB_ABANDON;
       ev_next_index = pub_index;
     end else if (req_found && gap_req_room) begin

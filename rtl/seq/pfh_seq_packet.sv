@@ -38,7 +38,8 @@ module pfh_seq_packet
     input blk_t new_tail,
     input seq_t next_seq,
     input logic over_high_water,
-    input logic quota_pending,
+    input logic [4:0] quota_count,
+    input logic [4:0] open_count,
     input seq_t run_first,
     input idx_t run_first_idx,
     input flags_t run_flags,
@@ -57,7 +58,7 @@ module pfh_seq_packet
     output seq_t top_seq_d,
     output logic list_valid_d,
     output blk_t list_tail_d,
-    output logic quota_pending_d,
+    output logic [4:0] quota_count_d,
     output logic table_full_pending_d,
     output logic session_ending_d,
     output logic session_open,
@@ -84,6 +85,22 @@ module pfh_seq_packet
     output cmd_t push0_cmd
 );
 
+  // Count a quota declaration at every store past the high-water mark while a gap is left for it
+  // to name, counting the gap that the store itself opens or closes
+  logic [4:0] open_after;
+  logic quota_room;
+  logic quota_store_room;
+
+  always_comb begin
+    open_after = open_count;
+    if (!new_session_hit && need_insert && (run != RUN_PUBLISHED)) open_after = open_count + 1'b1;
+    if (!new_session_hit && (run == RUN_FILL) && fill_start && fill_stop) begin
+      open_after = open_count - 1'b1;
+    end
+    quota_room = (quota_count == '0) || (open_count > quota_count);
+    quota_store_room = (quota_count == '0) || (open_after > quota_count);
+  end
+
   always_comb begin
     logic [3:0] k;
 
@@ -91,7 +108,7 @@ module pfh_seq_packet
     top_seq_d = top_seq;
     list_valid_d = list_valid;
     list_tail_d = list_tail;
-    quota_pending_d = quota_pending;
+    quota_count_d = quota_count;
     table_full_pending_d = table_full_pending;
     session_ending_d = session_ending;
     session_open = 1'b0;
@@ -169,8 +186,11 @@ module pfh_seq_packet
             default: ;
           endcase
           if ((drop_kind == DROP_NO_ROOM) && over_high_water) begin
-            if (head_valid) quota_pending_d = 1'b1;
-            else if (new_session_hit) session_ending_d = 1'b1;
+            if (head_valid) begin
+              if (quota_room) quota_count_d = quota_count + 1'b1;
+            end else if (new_session_hit && (quota_count == '0)) begin
+              session_ending_d = 1'b1;
+            end
           end
         end
 
@@ -218,9 +238,11 @@ module pfh_seq_packet
             take_handle = 1'b1;
             // A stored fill that closes the last unpublished gap leaves nothing to declare
             if (over_high_water) begin
-              if (head_valid && !((run == RUN_HEAD_FILL) && fill_stop && !head2_valid))
-                quota_pending_d = 1'b1;
-              else if (new_session_hit) session_ending_d = 1'b1;
+              if (head_valid && !((run == RUN_HEAD_FILL) && fill_stop && !head2_valid)) begin
+                if (quota_store_room) quota_count_d = quota_count + 1'b1;
+              end else if (new_session_hit && (quota_count == '0)) begin
+                session_ending_d = 1'b1;
+              end
             end
           end
 

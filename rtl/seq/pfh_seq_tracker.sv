@@ -66,6 +66,7 @@ module pfh_seq_tracker
   seq_t flight_lo;
   seq_t cut_top;
   seq_t drain_top;
+  seq_t fill_first;
   logic [4:0] stored_out_of_order;
   session_t session;
   logic session_valid;
@@ -84,7 +85,7 @@ module pfh_seq_tracker
   logic [QUOTA_W-1:0] held_blocks;
   logic fencing;
   logic give_back;
-  logic quota_pending;
+  logic [4:0] quota_count;
   logic table_full_pending;
   logic session_ending;
   logic lost_valid;
@@ -143,6 +144,7 @@ module pfh_seq_tracker
   logic [GAPS-1:0] is_current;
   logic [GAPS-1:0] is_unpub;
   logic [4:0] old_count;
+  logic [4:0] open_count;
   logic head_valid;
   logic [3:0] head_index;
   logic head2_valid;
@@ -155,10 +157,12 @@ module pfh_seq_tracker
     head_valid = 1'b0;
     head_index = '0;
     old_count  = '0;
+    open_count = '0;
     for (int i = GAPS - 1; i >= 0; i--) begin
       is_current[i] = gap.valid[i] && !gap.newer[i];
       is_unpub[i]   = is_current[i] && (gap.state[i] != GAP_PUBLISHED);
       old_count     = old_count + 5'(is_current[i]);
+      open_count    = open_count + 5'(is_unpub[i] && (gap.state[i] != GAP_FILLING));
       if (is_unpub[i]) begin
         head_valid = 1'b1;
         head_index = 4'(i);
@@ -178,6 +182,7 @@ module pfh_seq_tracker
   typedef struct packed {
     logic [GAPS-1:0] is_current;
     logic [4:0]      old_count;
+    logic [4:0]      open_count;
     logic [4:0]      count;
     logic            head_valid;
     logic [3:0]      head_index;
@@ -191,6 +196,7 @@ module pfh_seq_tracker
   localparam summary_t EMPTY_SUMMARY = '{
       is_current: '0,
       old_count: '0,
+      open_count: '0,
       count: '0,
       head_valid: 1'b0,
       head_index: 4'd0,
@@ -207,6 +213,7 @@ module pfh_seq_tracker
   assign live_summary = '{
           is_current: is_current,
           old_count: old_count,
+          open_count: open_count,
           count: gap.count,
           head_valid: head_valid,
           head_index: head_index,
@@ -249,7 +256,7 @@ module pfh_seq_tracker
       .session_ending    (session_ending),
       .pending           (pending),
       .table_full_pending(table_full_pending),
-      .quota_pending     (quota_pending),
+      .quota_count       (quota_count),
       .window_empty      (window_empty),
       .commit_stage      (stage == STAGE_COMMIT),
       .is_current        (is_current),
@@ -498,10 +505,24 @@ module pfh_seq_tracker
 
   assign after_store = (QUOTA_W + 1)'(held_blocks) + (QUOTA_W + 1)'(cur_blocks);
 
-  // Useful units past the highest seen unit, measured from a base point, P or the pending
-  // session's first unit. A unit 2^63 or more past the base precedes it and counts as emitted, so
-  // the run ends at the base plus 2^63, and a highest seen unit that far out leaves none. The
-  // packet is less than 2^32 units long, so each compare is exact where it decides.
+  // Measure half the range from the start of the oldest gap while its in-order fill is in flight.
+  // P has already moved to the end of that gap, which still counts as open until the fill ends.
+  logic filling;
+  seq_t half_base;
+
+  always_comb begin
+    filling = 1'b0;
+    for (int i = 0; i < GAPS; i++) begin
+      if (is_current[i] && (gap.state[i] == GAP_FILLING)) filling = 1'b1;
+    end
+  end
+
+  assign half_base = filling ? fill_first : next_seq;
+
+  // Useful units past the highest seen unit, measured from a base point, the half-range base or
+  // the pending session's first unit. A unit 2^63 or more past the base precedes it and counts as
+  // emitted, so the run ends at the base plus 2^63, and a highest seen unit that far out leaves
+  // none. The packet is less than 2^32 units long, so each compare is exact where it decides.
   typedef struct packed {
     logic useful;
     logic gap;
@@ -607,7 +628,7 @@ module pfh_seq_tracker
       hit_more <= hit_more_d;
       given_up <= |(meet_d & give_up_q);
       publish_hit <= |(hit_d & publish_q);
-      {top_useful, top_gap, top_clip} <= past_top(next_seq, top_seq, cur_a, cur_b);
+      {top_useful, top_gap, top_clip} <= past_top(half_base, top_seq, cur_a, cur_b);
       window_hit <= seq_before(
           cur_a, next_seq
       ) && seq_before(
@@ -707,7 +728,7 @@ module pfh_seq_tracker
       .top_gap(top_gap),
       .top_clip(top_clip),
       .top_seq(top_seq),
-      .next_seq(next_seq),
+      .half_base(half_base),
       .cur_room(verdict.room[cur_pos]),
       .cur_tail_done(desc.tail_done[cur_pos]),
       .cur_frame_error(desc.frame_error[cur_pos]),
@@ -738,7 +759,7 @@ module pfh_seq_tracker
   blk_t list_tail_d;
   logic fencing_d;
   logic give_back_d;
-  logic quota_pending_d;
+  logic [4:0] quota_count_d;
   logic table_full_pending_d;
   logic lost_set;
   logic session_ending_d;
@@ -818,7 +839,8 @@ module pfh_seq_tracker
       .over_high_water(over_high_water),
       .packet_commit(packet_commit),
       .pending(pending),
-      .quota_pending(quota_pending),
+      .quota_count(quota_count),
+      .open_count(commit_summary.open_count),
       .rep(rep),
       .rep_closes_fill(rep_closes_fill),
       .rep_end(rep_end),
@@ -849,7 +871,7 @@ module pfh_seq_tracker
       .list_tail_d(list_tail_d),
       .fencing_d(fencing_d),
       .give_back_d(give_back_d),
-      .quota_pending_d(quota_pending_d),
+      .quota_count_d(quota_count_d),
       .table_full_pending_d(table_full_pending_d),
       .lost_set(lost_set),
       .session_ending_d(session_ending_d),
@@ -904,6 +926,7 @@ module pfh_seq_tracker
       flight_lo <= '0;
       cut_top <= '0;
       drain_top <= '0;
+      fill_first <= '0;
       stored_out_of_order <= '0;
       session <= '0;
       session_valid <= 1'b0;
@@ -921,7 +944,7 @@ module pfh_seq_tracker
       list_tail <= '0;
       fencing <= 1'b0;
       give_back <= 1'b0;
-      quota_pending <= 1'b0;
+      quota_count <= '0;
       table_full_pending <= 1'b0;
       session_ending <= 1'b0;
       lost_valid <= 1'b0;
@@ -948,6 +971,11 @@ module pfh_seq_tracker
         drain_top <= flight_lo_d;
       end
 
+      // Keep the start of a gap whose in-order fill is in flight
+      if (packet_commit && (outcome == OUT_EMIT) && (run == RUN_HEAD_FILL) && fill_stop) begin
+        fill_first <= run_first;
+      end
+
       // Count stored out-of-order fills until they end, as they drain outside the flight window
       if (stored_published_add) begin
         stored_out_of_order <= stored_out_of_order + 1'b1;
@@ -958,7 +986,7 @@ module pfh_seq_tracker
       list_tail <= list_tail_d;
       fencing <= fencing_d;
       give_back <= give_back_d;
-      quota_pending <= quota_pending_d;
+      quota_count <= quota_count_d;
       table_full_pending <= table_full_pending_d;
       session_ending <= session_ending_d;
 

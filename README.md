@@ -261,20 +261,18 @@ Faults found by reasoning or by a test that still passes:
   that were dropped as late are not taken back, and that gap stays open
   with its deadlines. This was worked through the RTL only, and no test
   drives it.
-- While a session end waits for the flight window, a copy of old-session
-  units that holds no useful unit is counted as a duplicate, where a
-  session closed when the end fell due would count it as late.
-- A second store that crosses `HIGH_WATER` while a quota declaration waits
-  is merged into the one waiting, so a single gap record of cause quota
-  leaves where a declaration acting at each crossing would give two.
-- An abandoned-gap record of a published gap acts while another
-  declaration waits for the flight window, so it can be placed ahead of
-  the gap record of a declaration that fell due before it.
-- A packet that reaches across half the sequence range is measured from
-  `P`, which is the end of the oldest gap while that gap's in-order fill is
-  in flight, where the specification measures from the gap's start. In
-  that window a far packet can be stored where the specification calls it
-  a duplicate. No test drives it.
+- A store of the new session that leaves fewer than `HIGH_WATER` blocks
+  free while earlier quota declarations wait, and finds every gap left
+  already named by them, does not end the old session at once as the
+  specification states. The old session then ends at its own time.
+- The abandon deadline of a published gap waits while any declaration
+  that waits for the flight window is due. A declaration that falls due
+  after that deadline, while an earlier one still waits, therefore acts
+  ahead of it, and its record leaves before the abandoned-gap record.
+- When a quota declaration and a hold or abandon deadline of the oldest
+  gap are due together, the deadline acts first on that gap, whichever
+  fell due first, and the quota declaration then acts on the gap behind
+  it.
 - With a full gap table, given-back units can join the oldest gap and make
   it longer than 2^63 units. The gap search then misses units in its upper
   part, and `a_pointer_forward` fails when the gap is declared. This needs

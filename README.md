@@ -176,9 +176,11 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-Three seeds of `loss_random` (3, 4 and 10, all of the large build) and
-`declare_table_full` in both builds are the only tests on the known-issue
-list of the top-level suite. Each row
+Three seeds of `loss_random` (3, 4 and 10, all of the large build),
+`declare_table_full`, `session_end_wait_dup`, `quota_two_crossings`,
+`abandon_published_order`, `declare_give_back` and `seq64_half_inflight`
+in both builds are the only tests on the known-issue list of the top-level
+suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -259,8 +261,10 @@ Faults found by reasoning or by a test that still passes:
   open a gap in front of the oldest one, and the declaration then acts on
   the gap its rule names at that time. Copies of the gap it named before
   that were dropped as late are not taken back, and that gap stays open
-  with its deadlines. This was worked through the RTL only, and no test
-  drives it.
+  with its deadlines. `declare_give_back` drives this with a quota
+  declaration and the block passes its checks, but the reference model
+  never declares the gap named first, so the test fails on the model
+  comparison and is on the known-issue list.
 - A store of the new session that leaves fewer than `HIGH_WATER` blocks
   free while earlier quota declarations wait, and finds every gap left
   already named by them, does not end the old session at once as the

@@ -869,6 +869,34 @@ was worked through the RTL by cases, with these findings.
      - None yet. The specification states the wait, and the README lists
        it.
      - ``declare_table_full`` in both builds, a listed known issue.
+   * - A session end waits for the flight window, and a copy of old-session
+       units that holds no useful unit is decided meanwhile. It was
+       counted as a duplicate, where a session closed when the end fell due
+       counts it as late.
+     - Minor
+     - While the end is due, every packet of the old session is dropped as
+       late at its decision, as a packet of the session closed last is.
+     - ``session_end_wait_dup`` in both builds.
+   * - A second store leaves fewer than ``HIGH_WATER`` blocks free while a
+       quota declaration waits. It was merged into the waiting one, so a
+       single gap record of cause quota left where two were due.
+     - Minor
+     - The tracker counts the due quota declarations in ``quota_count``,
+       and each names the next gap that is neither published nor being
+       filled. A store counts the gap that it opens or closes itself. A
+       store of the new session that finds every gap named does not end
+       the old session early, and the README lists it.
+     - ``quota_two_crossings`` in both builds.
+   * - A published gap reaches its abandon deadline while a declaration
+       that fell due before it waits for the flight window. Its
+       abandoned-gap record left ahead of that declaration's gap record.
+     - Minor
+     - The abandoned-gap record of a published gap waits while a
+       declaration that waits for the flight window is due, and stores of
+       the current session wait with it, because the waiting drain would
+       otherwise carry them ahead of the record. A declaration that falls
+       due after it meanwhile still acts first, and the README lists it.
+     - ``abandon_published_order`` in both builds.
 
 Framing faults and the end of a packet
 --------------------------------------
@@ -933,8 +961,9 @@ with these findings.
        the specification takes the gap's start. A far packet in that
        window can be stored where the specification calls it a duplicate.
      - Minor
-     - None. The README lists it.
-     - Not covered.
+     - The start of the gap is kept in ``fill_first`` when its fill is
+       emitted, and it is the base while any gap is being filled.
+     - ``seq64_half_inflight`` in both builds.
    * - With a full gap table, given-back units can join the oldest gap and
        make it longer than 2^63 units, which the gap search cannot hold.
      - Minor

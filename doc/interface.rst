@@ -629,7 +629,10 @@ acted when it fell due:
   is dropped as late at its decision, as a packet of the session closed
   last is. This includes a copy that holds no useful unit.
 - Stores go on. A packet beyond the highest unit seen and a fill of a gap
-  that no declaration names are stored as usual.
+  that no declaration names are stored as usual. While the abandon deadline
+  of a published gap waits behind a declaration, a packet of the current
+  session that would be stored waits in header order instead, because as
+  if both had acted its records would follow the abandoned-gap record.
 - A fill whose records would be placed at its decision (a fill of the
   oldest gap that is not published, or of a published gap) and a fill of
   a gap that the declaration publishes (a hold deadline or a quota

@@ -1836,22 +1836,16 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        stores too, so they do not show that change
      - Pass
    * - ``session_end_wait_dup``
-     - Fails, on the known-issue list. Line B's copies of frames 10 and 43
-       are counted as duplicates, not late. The model comparison passes,
-       because the model lets such a copy count either way until the
-       session record has left
-     - Fails in the same way
+     - Passes. Line B's copies of frames 10 and 43 count as late
+     - Passes
    * - ``quota_two_crossings``
-     - Fails, on the known-issue list. The second crossing (frame 125) is
-       merged into the waiting declaration, so frame 104's gap gets no
-       quota record, B's copy of it is admitted as a fill and only one of
-       the two copies is late
-     - Fails in the same way, with the second crossing at frame 112
+     - Passes. The second crossing (frame 125) declares frame 104's gap, and
+       both of B's copies count as late
+     - Passes, with the second crossing at frame 112
    * - ``abandon_published_order``
-     - Fails, on the known-issue list. The abandoned-gap record of frame 20
-       leaves one record ahead of the gap record of frame 44, and the model
-       comparison fails on the same record
-     - Fails in the same way
+     - Passes. The gap record of frame 44 is record 86 and the
+       abandoned-gap record of frame 20 is record 90
+     - Passes, with records 83 and 87
    * - ``declare_give_back``
      - Fails, on the known-issue list, on the model comparison only. The
        block meets every check of the test: B's copy is late, the 3
@@ -1861,10 +1855,8 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        copy and sends no request
      - Fails in the same way
    * - ``seq64_half_inflight``
-     - Fails, on the known-issue list. The far packet is stored behind a
-       gap from P0+30, which is requested and given up, so its five units
-       leave and no duplicate is counted. The model comparison fails too
-     - Fails in the same way
+     - Passes. The far packet is a duplicate of line A
+     - Passes
 
 Requirements and review findings
 --------------------------------
@@ -2703,23 +2695,23 @@ minutes for the mutants is not shown.
      - killed by ``small/empty 1``
    * - 21
      - seq
-     - ``pfh_seq_packet.sv:285``
+     - ``pfh_seq_packet.sv:307``
      - killed by ``small/give_back_fill``
    * - 22
      - seq
-     - ``pfh_seq_packet.sv:351``
+     - ``pfh_seq_packet.sv:373``
      - killed by ``small/defer_head``
    * - 23
      - seq
-     - ``pfh_seq_packet.sv:296``
+     - ``pfh_seq_packet.sv:318``
      - killed by ``small/two_ranges``
    * - 25
      - seq
-     - ``pfh_seq_packet.sv:129``
+     - ``pfh_seq_packet.sv:146``
      - waived
    * - 26
      - seq
-     - ``pfh_seq_packet.sv:133``
+     - ``pfh_seq_packet.sv:150``
      - killed by ``small/recovery_publish``
    * - 27
      - store
@@ -2743,21 +2735,21 @@ minutes for the mutants is not shown.
      - waived, after it survived ``small/framing``, ``small/malformed`` and ``small/two_ranges``
    * - 32
      - seq
-     - ``pfh_seq_commit.sv:481``
+     - ``pfh_seq_commit.sv:483``
      - killed by ``small/gap_table_stall``
    * - 33
      - seq
-     - ``pfh_seq_tracker.sv:493``
+     - ``pfh_seq_tracker.sv:505``
      - killed by ``small/seq64_boundary``
    * - 34
      - seq
-     - ``pfh_seq_tracker.sv:493``
+     - ``pfh_seq_tracker.sv:505``
      - killed by ``small/seq64_span``
    * - 35
      - seq
-     - ``pfh_seq_tracker.sv:486``
+     - ``pfh_seq_tracker.sv:498``
      - killed by ``small/seq64_span``
    * - 36
      - seq
-     - ``pfh_seq_tracker.sv:494``
+     - ``pfh_seq_tracker.sv:506``
      - killed by ``small/seq64_span``

@@ -230,7 +230,8 @@ module pfh_seq_tracker_chk
   a_given_up_kept :
   assert property (@(posedge clk) disable iff (!rst_n) !given_up_moved);
 
-  // A store that is not in order goes on while a declaration is due
+  // A store that is not in order goes on while a declaration is due, unless the abandoned-gap
+  // record of a published gap waits behind that declaration
   a_store_not_held :
   assert property (@(posedge clk) disable iff (!rst_n) !store_held);
 
@@ -393,7 +394,7 @@ bind pfh_seq_tracker pfh_seq_tracker_chk #(
                        (gap.wr_state != gap.state[gap.wr_index]))))),
     .store_held(packet_commit && commit_declare_due && verdict.room[cur_pos] &&
                 store.handle_valid && !in_flight && !publish_hit &&
-                !(need_insert && commit_summary.table_full) &&
+                !(abandon_wait_q && same_session) && !(need_insert && commit_summary.table_full) &&
                 ((outcome == OUT_NONE) || (outcome == OUT_DEFER)) &&
                 ((hit_any && (run == RUN_FILL)) || (run == RUN_APPEND) || (run == RUN_NEW_GAP) ||
                  (run == RUN_NEW_SESSION) || (run == RUN_NEW_AHEAD))),

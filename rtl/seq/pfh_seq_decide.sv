@@ -54,6 +54,7 @@ module pfh_seq_decide
     input logic hold_back,
     input logic publish_hit,
     input logic closing,
+    input logic abandon_wait,
 
     output logic fill_start,
     output logic fill_stop,
@@ -200,6 +201,10 @@ module pfh_seq_decide
         outcome = OUT_DROP;
       end
     end
+
+    // Hold stores behind a waiting abandoned-gap record. As if the due declarations had acted, the
+    // store would follow that record, but the drain of a waiting declaration would carry it ahead.
+    if (abandon_wait && same_session && (outcome == OUT_STORE)) outcome = OUT_NONE;
 
     // Gate a store on its room
     if (outcome == OUT_STORE) begin

@@ -42,7 +42,8 @@ module pfh_seq_event
     output logic commit_declare_due,
     output logic [GAPS_PER_FEED-1:0] give_up_mask,
     output logic [GAPS_PER_FEED-1:0] publish_mask,
-    output logic closing
+    output logic closing,
+    output logic abandon_wait
 );
 
   localparam int unsigned GAPS = GAPS_PER_FEED;
@@ -174,6 +175,7 @@ module pfh_seq_event
         req_index = 4'(i);
       end
     end
+    abandon_wait = pub_found && declare_due;
 
     ev_next = EV_NONE;
     ev_next_index = '0;

@@ -242,6 +242,7 @@ module pfh_seq_tracker
   logic [GAPS-1:0] give_up_mask;
   logic [GAPS-1:0] publish_mask;
   logic closing;
+  logic abandon_wait;
 
   assign window_empty = (flight_lo == next_seq);
 
@@ -279,7 +280,8 @@ module pfh_seq_tracker
       .commit_declare_due(commit_declare_due),
       .give_up_mask      (give_up_mask),
       .publish_mask      (publish_mask),
-      .closing           (closing)
+      .closing           (closing),
+      .abandon_wait      (abandon_wait)
   );
 
   // Gaps under a due declaration, taken in the load stage so that they hold through the compare
@@ -287,16 +289,19 @@ module pfh_seq_tracker
   logic [GAPS-1:0] give_up_q;
   logic [GAPS-1:0] publish_q;
   logic closing_q;
+  logic abandon_wait_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       give_up_q <= '0;
       publish_q <= '0;
       closing_q <= 1'b0;
+      abandon_wait_q <= 1'b0;
     end else if (stage == STAGE_LOAD) begin
       give_up_q <= give_up_mask;
       publish_q <= publish_mask;
       closing_q <= closing;
+      abandon_wait_q <= abandon_wait;
     end
   end
 
@@ -736,6 +741,7 @@ module pfh_seq_tracker
       .hold_back(commit_declare_due),
       .publish_hit(publish_hit),
       .closing(closing_q),
+      .abandon_wait(abandon_wait_q),
       .fill_start(fill_start),
       .fill_stop(fill_stop),
       .run_first(run_first),

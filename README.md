@@ -177,10 +177,8 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 ## Known issues
 
 Three seeds of `loss_random` (3, 4 and 10, all of the large build),
-`declare_table_full`, `session_end_wait_dup`, `quota_two_crossings`,
-`abandon_published_order`, `declare_give_back` and `seq64_half_inflight`
-in both builds are the only tests on the known-issue list of the top-level
-suite. Each row
+`declare_table_full` and `declare_give_back` in both builds are the only
+tests on the known-issue list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -270,9 +268,11 @@ Faults found by reasoning or by a test that still passes:
   already named by them, does not end the old session at once as the
   specification states. The old session then ends at its own time.
 - The abandon deadline of a published gap waits while any declaration
-  that waits for the flight window is due. A declaration that falls due
-  after that deadline, while an earlier one still waits, therefore acts
-  ahead of it, and its record leaves before the abandoned-gap record.
+  that waits for the flight window is due, and every store of the current
+  session waits with it in header order, so the line FIFOs can fill during
+  a long drain. A declaration that falls due after that deadline, while an
+  earlier one still waits, acts ahead of it, and its record leaves before
+  the abandoned-gap record. No test drives either case.
 - When a quota declaration and a hold or abandon deadline of the oldest
   gap are due together, the deadline acts first on that gap, whichever
   fell due first, and the quota declaration then acts on the gap behind

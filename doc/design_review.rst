@@ -861,7 +861,8 @@ was worked through the RTL by cases, with these findings.
      - Minor
      - None. The specification states the outcome, and the README lists
        it.
-     - Not covered. Worked through the RTL only.
+     - ``declare_give_back`` in both builds, a listed known issue that
+       fails on the model comparison only.
    * - The packet that needs a 17th gap still waits in header order for
        the table-full declaration, and so for the drain, because no entry
        can be freed before the declaration acts.

@@ -611,8 +611,7 @@ packet`_). While a drain of the feed is under way, that is when the whole
 drain has ended, which can take as long as draining the feed's quota. The
 abandoned-gap record that a full gap table or a session end gives a
 published oldest gap does not wait, and neither does a quota declaration
-that finds no gap left to declare. The abandon deadline of a published gap
-waits only behind a declaration that fell due before it.
+that finds no gap left to declare.
 
 Until a due declaration acts, the feed's packets are decided as if it had
 acted when it fell due:

@@ -103,13 +103,18 @@ module pfh_seq_event
   // closes its gap before the declaration can act.
   logic [GAPS-1:0] quota_mask;
 
+  // Count the open gaps in front of each entry as a thermometer, one mux level per entry, because
+  // an adder chain across the table is too slow for the request search behind it
   always_comb begin
-    logic [4:0] named;
+    logic [GAPS-1:0] below;
+    logic [GAPS-1:0] named;
+    logic open;
+    for (int j = 0; j < GAPS; j++) below[j] = (5'(j) < quota_count);
     named = '0;
     for (int i = 0; i < GAPS; i++) begin
-      quota_mask[i] = is_current[i] && (gap_state[i] != GAP_PUBLISHED) &&
-          (gap_state[i] != GAP_FILLING) && (named != quota_count);
-      named = named + 5'(quota_mask[i]);
+      open = is_current[i] && (gap_state[i] != GAP_PUBLISHED) && (gap_state[i] != GAP_FILLING);
+      quota_mask[i] = open && |(below & ~named);
+      if (open) named = {named[GAPS-2:0], 1'b1};
     end
   end
 

@@ -1957,22 +1957,16 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        to 106 blocks with the fill stored, so these runs do not reach the
        emit behind the drain
    * - ``session_end_wait_dup``
-     - Fails, on the known-issue list. Line B's copies of frames 10 and 43
-       are counted as duplicates, not late. The model counts them as late,
-       so the model's counter reads fail too, while the sum of duplicates
-       and late copies agrees
-     - Fails in the same way
+     - Passes. Line B's copies of frames 10 and 43 count as late
+     - Passes
    * - ``quota_two_crossings``
-     - Fails, on the known-issue list. The second crossing (frame 125) is
-       merged into the waiting declaration, so frame 104's gap gets no
-       quota record, B's copy of it is admitted as a fill and only one of
-       the two copies is late
-     - Fails in the same way, with the second crossing at frame 112
+     - Passes. The second crossing (frame 125) declares frame 104's gap, and
+       both of B's copies count as late
+     - Passes, with the second crossing at frame 112
    * - ``abandon_published_order``
-     - Fails, on the known-issue list. The abandoned-gap record of frame 20
-       leaves one record ahead of the gap record of frame 44, and the model
-       comparison fails on the same record
-     - Fails in the same way
+     - Passes. The gap record of frame 44 is record 86 and the
+       abandoned-gap record of frame 20 is record 90
+     - Passes, with records 83 and 87
    * - ``declare_give_back``
      - Passes. B's copy is late, the 3 given-back units get the quota
        record, and the gap of frame 101 keeps its request and abandon
@@ -1982,10 +1976,8 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        given-back units
      - Passes in the same way
    * - ``seq64_half_inflight``
-     - Fails, on the known-issue list. The far packet is stored behind a
-       gap from P0+30, which is requested and given up, so its five units
-       leave and no duplicate is counted. The model comparison fails too
-     - Fails in the same way
+     - Passes. The far packet is a duplicate of line A
+     - Passes
 
 Requirements and review findings
 --------------------------------
@@ -2826,23 +2818,23 @@ minutes for the mutants is not shown.
      - killed by ``small/empty 1``
    * - 21
      - seq
-     - ``pfh_seq_packet.sv:292``
+     - ``pfh_seq_packet.sv:314``
      - killed by ``small/give_back_fill``
    * - 22
      - seq
-     - ``pfh_seq_packet.sv:358``
+     - ``pfh_seq_packet.sv:380``
      - killed by ``small/defer_head``
    * - 23
      - seq
-     - ``pfh_seq_packet.sv:303``
+     - ``pfh_seq_packet.sv:325``
      - killed by ``small/two_ranges``
    * - 25
      - seq
-     - ``pfh_seq_packet.sv:130``
+     - ``pfh_seq_packet.sv:147``
      - waived
    * - 26
      - seq
-     - ``pfh_seq_packet.sv:134``
+     - ``pfh_seq_packet.sv:151``
      - killed by ``small/recovery_publish``
    * - 27
      - store
@@ -2866,21 +2858,21 @@ minutes for the mutants is not shown.
      - waived, after it survived ``small/framing``, ``small/malformed`` and ``small/two_ranges``
    * - 32
      - seq
-     - ``pfh_seq_commit.sv:516``
+     - ``pfh_seq_commit.sv:518``
      - killed by ``small/gap_table_stall``
    * - 33
      - seq
-     - ``pfh_seq_tracker.sv:507``
+     - ``pfh_seq_tracker.sv:519``
      - killed by ``small/seq64_boundary``
    * - 34
      - seq
-     - ``pfh_seq_tracker.sv:507``
+     - ``pfh_seq_tracker.sv:519``
      - killed by ``small/seq64_span``
    * - 35
      - seq
-     - ``pfh_seq_tracker.sv:500``
+     - ``pfh_seq_tracker.sv:512``
      - killed by ``small/seq64_span``
    * - 36
      - seq
-     - ``pfh_seq_tracker.sv:508``
+     - ``pfh_seq_tracker.sv:520``
      - killed by ``small/seq64_span``

@@ -66,6 +66,7 @@ module pfh_seq_tracker
   seq_t flight_lo;
   seq_t cut_top;
   seq_t drain_top;
+  seq_t fill_first;
   logic [4:0] stored_out_of_order;
   session_t session;
   logic session_valid;
@@ -84,7 +85,7 @@ module pfh_seq_tracker
   logic [QUOTA_W-1:0] held_blocks;
   logic fencing;
   logic give_back;
-  logic quota_pending;
+  logic [4:0] quota_count;
   logic table_full_pending;
   logic session_ending;
   logic lost_valid;
@@ -148,6 +149,7 @@ module pfh_seq_tracker
   logic [GAPS-1:0] is_current;
   logic [GAPS-1:0] is_unpub;
   logic [4:0] old_count;
+  logic [4:0] open_count;
   logic head_valid;
   logic [3:0] head_index;
   logic head2_valid;
@@ -160,10 +162,12 @@ module pfh_seq_tracker
     head_valid = 1'b0;
     head_index = '0;
     old_count  = '0;
+    open_count = '0;
     for (int i = GAPS - 1; i >= 0; i--) begin
       is_current[i] = gap.valid[i] && !gap.newer[i];
       is_unpub[i]   = is_current[i] && (gap.state[i] != GAP_PUBLISHED);
       old_count     = old_count + 5'(is_current[i]);
+      open_count    = open_count + 5'(is_unpub[i] && (gap.state[i] != GAP_FILLING));
       if (is_unpub[i]) begin
         head_valid = 1'b1;
         head_index = 4'(i);
@@ -183,6 +187,7 @@ module pfh_seq_tracker
   typedef struct packed {
     logic [GAPS-1:0] is_current;
     logic [4:0]      old_count;
+    logic [4:0]      open_count;
     logic [4:0]      count;
     logic            head_valid;
     logic [3:0]      head_index;
@@ -196,6 +201,7 @@ module pfh_seq_tracker
   localparam summary_t EMPTY_SUMMARY = '{
       is_current: '0,
       old_count: '0,
+      open_count: '0,
       count: '0,
       head_valid: 1'b0,
       head_index: 4'd0,
@@ -212,6 +218,7 @@ module pfh_seq_tracker
   assign live_summary = '{
           is_current: is_current,
           old_count: old_count,
+          open_count: open_count,
           count: gap.count,
           head_valid: head_valid,
           head_index: head_index,
@@ -240,6 +247,7 @@ module pfh_seq_tracker
   logic [GAPS-1:0] give_up_mask;
   logic [GAPS-1:0] publish_mask;
   logic closing;
+  logic abandon_wait;
 
   assign window_empty = (flight_lo == next_seq);
 
@@ -254,7 +262,7 @@ module pfh_seq_tracker
       .session_ending    (session_ending),
       .pending           (pending),
       .table_full_pending(table_full_pending),
-      .quota_pending     (quota_pending),
+      .quota_count       (quota_count),
       .parked_valid      (parked_valid),
       .window_empty      (window_empty),
       .commit_stage      (stage == STAGE_COMMIT),
@@ -278,7 +286,8 @@ module pfh_seq_tracker
       .commit_declare_due(commit_declare_due),
       .give_up_mask      (give_up_mask),
       .publish_mask      (publish_mask),
-      .closing           (closing)
+      .closing           (closing),
+      .abandon_wait      (abandon_wait)
   );
 
   // Gaps under a due declaration, taken in the load stage so that they hold through the compare
@@ -291,6 +300,7 @@ module pfh_seq_tracker
   logic closing_q;
   logic named_filled;
   logic declared;
+  logic abandon_wait_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -298,11 +308,13 @@ module pfh_seq_tracker
       publish_q <= '0;
       skip_q <= '0;
       closing_q <= 1'b0;
+      abandon_wait_q <= 1'b0;
     end else if (stage == STAGE_LOAD) begin
       give_up_q <= give_up_mask;
       publish_q <= publish_mask;
       skip_q <= give_up_mask | (named_filled ? publish_mask : '0);
       closing_q <= closing;
+      abandon_wait_q <= abandon_wait;
     end
   end
 
@@ -512,10 +524,24 @@ module pfh_seq_tracker
 
   assign after_store = (QUOTA_W + 1)'(held_blocks) + (QUOTA_W + 1)'(cur_blocks);
 
-  // Useful units past the highest seen unit, measured from a base point, P or the pending
-  // session's first unit. A unit 2^63 or more past the base precedes it and counts as emitted, so
-  // the run ends at the base plus 2^63, and a highest seen unit that far out leaves none. The
-  // packet is less than 2^32 units long, so each compare is exact where it decides.
+  // Measure half the range from the start of the oldest gap while its in-order fill is in flight.
+  // P has already moved to the end of that gap, which still counts as open until the fill ends.
+  logic filling;
+  seq_t half_base;
+
+  always_comb begin
+    filling = 1'b0;
+    for (int i = 0; i < GAPS; i++) begin
+      if (is_current[i] && (gap.state[i] == GAP_FILLING)) filling = 1'b1;
+    end
+  end
+
+  assign half_base = filling ? fill_first : next_seq;
+
+  // Useful units past the highest seen unit, measured from a base point, the half-range base or
+  // the pending session's first unit. A unit 2^63 or more past the base precedes it and counts as
+  // emitted, so the run ends at the base plus 2^63, and a highest seen unit that far out leaves
+  // none. The packet is less than 2^32 units long, so each compare is exact where it decides.
   typedef struct packed {
     logic useful;
     logic gap;
@@ -625,7 +651,7 @@ module pfh_seq_tracker
           seq_before(parked_first, cur_b);
       publish_hit <= |(hit_d & publish_q);
       head_named <= head_valid && (publish_q[head_index] || give_up_q[head_index]);
-      {top_useful, top_gap, top_clip} <= past_top(next_seq, top_seq, cur_a, cur_b);
+      {top_useful, top_gap, top_clip} <= past_top(half_base, top_seq, cur_a, cur_b);
       window_hit <= seq_before(
           cur_a, next_seq
       ) && seq_before(
@@ -727,7 +753,7 @@ module pfh_seq_tracker
       .top_gap(top_gap),
       .top_clip(top_clip),
       .top_seq(top_seq),
-      .next_seq(next_seq),
+      .half_base(half_base),
       .cur_room(verdict.room[cur_pos]),
       .cur_tail_done(desc.tail_done[cur_pos]),
       .cur_frame_error(desc.frame_error[cur_pos]),
@@ -739,6 +765,7 @@ module pfh_seq_tracker
       .head2_valid(commit_summary.head2_valid),
       .head2_index(commit_summary.head2_index),
       .closing(closing_q),
+      .abandon_wait(abandon_wait_q),
       .fill_start(fill_start),
       .fill_stop(fill_stop),
       .run_first(run_first),
@@ -763,7 +790,7 @@ module pfh_seq_tracker
   blk_t list_tail_d;
   logic fencing_d;
   logic give_back_d;
-  logic quota_pending_d;
+  logic [4:0] quota_count_d;
   logic table_full_pending_d;
   logic lost_set;
   logic park_set;
@@ -845,7 +872,8 @@ module pfh_seq_tracker
       .over_high_water(over_high_water),
       .packet_commit(packet_commit),
       .pending(pending),
-      .quota_pending(quota_pending),
+      .quota_count(quota_count),
+      .open_count(commit_summary.open_count),
       .parked_valid(parked_valid),
       .parked_first(parked_first),
       .parked_stop(parked_stop),
@@ -882,7 +910,7 @@ module pfh_seq_tracker
       .list_tail_d(list_tail_d),
       .fencing_d(fencing_d),
       .give_back_d(give_back_d),
-      .quota_pending_d(quota_pending_d),
+      .quota_count_d(quota_count_d),
       .table_full_pending_d(table_full_pending_d),
       .lost_set(lost_set),
       .park_set(park_set),
@@ -951,6 +979,7 @@ module pfh_seq_tracker
       flight_lo <= '0;
       cut_top <= '0;
       drain_top <= '0;
+      fill_first <= '0;
       stored_out_of_order <= '0;
       session <= '0;
       session_valid <= 1'b0;
@@ -968,7 +997,7 @@ module pfh_seq_tracker
       list_tail <= '0;
       fencing <= 1'b0;
       give_back <= 1'b0;
-      quota_pending <= 1'b0;
+      quota_count <= '0;
       table_full_pending <= 1'b0;
       session_ending <= 1'b0;
       lost_valid <= 1'b0;
@@ -996,6 +1025,11 @@ module pfh_seq_tracker
         drain_top <= flight_lo_d;
       end
 
+      // Keep the start of a gap whose in-order fill is in flight
+      if (packet_commit && (outcome == OUT_EMIT) && (run == RUN_HEAD_FILL) && fill_stop) begin
+        fill_first <= run_first;
+      end
+
       // Count stored out-of-order fills until they end, as they drain outside the flight window
       if (stored_published_add) begin
         stored_out_of_order <= stored_out_of_order + 1'b1;
@@ -1006,7 +1040,7 @@ module pfh_seq_tracker
       list_tail <= list_tail_d;
       fencing <= fencing_d;
       give_back <= give_back_d;
-      quota_pending <= quota_pending_d;
+      quota_count <= quota_count_d;
       table_full_pending <= table_full_pending_d;
       session_ending <= session_ending_d;
 

@@ -177,11 +177,8 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-Two seeds of `loss_random` (6 and 18, both of the large build),
-`session_end_wait_dup`, `quota_two_crossings`, `abandon_published_order`
-and `seq64_half_inflight` in both builds, and `declare_head_other_emit`
-and `fill_emit_stalled` in the large build are the only tests on the
-known-issue list of the top-level suite. Each row
+`declare_head_other_emit` and `fill_emit_stalled` in the large build are
+the only tests on the known-issue list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -312,29 +309,20 @@ Faults found by reasoning or by a test that still passes:
   needs the 17th gap still waits in header order until the declaration has
   acted, which behind a drain is when the drain has ended, and a second
   17th gap during one drain waits in this way. No test drives either case.
-- While a session end waits for the flight window, a copy of old-session
-  units that holds no useful unit is counted as a duplicate, where a
-  session closed when the end fell due would count it as late
-  (`session_end_wait_dup`, on the known-issue list). The reference model
-  counts such a copy as late, so the test's counter check and the model's
-  counter reads fail. Large `loss_random` seeds 6 and 18 fail on their
-  counter reads for the same cause, where the lagging line's copies arrive
-  after the session end fell due.
-- A second store that crosses `HIGH_WATER` while a quota declaration waits
-  is merged into the one waiting, so a single gap record of cause quota
-  leaves where a declaration acting at each crossing would give two
-  (`quota_two_crossings`, on the known-issue list).
-- An abandoned-gap record of a published gap acts while another
-  declaration waits for the flight window, so it can be placed ahead of
-  the gap record of a declaration that fell due before it
-  (`abandon_published_order`, on the known-issue list).
-- A packet that reaches across half the sequence range is measured from
-  `P`, which is the end of the oldest gap while that gap's in-order fill is
-  in flight, where the specification measures from the gap's start. In
-  that window a far packet can be stored where the specification calls it
-  a duplicate (`seq64_half_inflight`, on the known-issue list). The
-  reference model measures from the gap's start, as the specification
-  does.
+- A store of the new session that leaves fewer than `HIGH_WATER` blocks
+  free while earlier quota declarations wait, and finds every gap left
+  already named by them, does not end the old session at once as the
+  specification states. The old session then ends at its own time.
+- The abandon deadline of a published gap waits while any declaration
+  that waits for the flight window is due, and every store of the current
+  session waits with it in header order, so the line FIFOs can fill during
+  a long drain. A declaration that falls due after that deadline, while an
+  earlier one still waits, acts ahead of it, and its record leaves before
+  the abandoned-gap record. No test drives either case.
+- When a quota declaration and a hold or abandon deadline of the oldest
+  gap are due together, the deadline acts first on that gap, whichever
+  fell due first, and the quota declaration then acts on the gap behind
+  it.
 - With a full gap table, given-back units can join the oldest gap and make
   it longer than 2^63 units. The gap search then misses units in its upper
   part, and `a_pointer_forward` fails when the gap is declared. This needs
@@ -547,7 +535,7 @@ Open design work:
   was removed, at 59,857 cells with submodules kept, and its timing after
   that change has not been run.
 
-- The tracker with its gap controller has 174,172 cells in the large build
+- The tracker with its gap controller has 171,154 cells in the large build
   (`synth-report` of `pfh_seq_tracker` with the hierarchy kept, by the
   commands in `syn/README.rst`), against the budget of 60,000 for a unit
   that `make pnr` lays out whole. The 64-bit

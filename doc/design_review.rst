@@ -802,8 +802,7 @@ Declarations during a drain
 A declaration that falls due while a drain of its feed is under way still
 waits for the drain to end, but the feed's packets are now decided meanwhile
 as if it had acted. The gaps that it gives up count as abandoned, stores go
-on, and fills whose records must follow its record are either stored at
-the end of the run it drains or wait in header order. The change
+on, and fills whose records must follow its record wait in header order. The change
 was worked through the RTL by cases, with these findings.
 
 .. list-table::
@@ -848,18 +847,13 @@ was worked through the RTL by cases, with these findings.
        the large build failed), and a deferral behind a declaration that
        acts with no packet in flight had no packet end to release it.
      - Major
-     - A fill of a published gap, and the first copy that covers the
-       whole gap being published, are stored at once when they fit, at the
-       end of the held run that the declaration drains after its record.
-       The named gap stays in the table for the
-       declaration's record, and a later copy of its units is a duplicate.
-       A copy of only part of that gap still waits in header order, and
-       the README lists that wait.
-     - ``declare_pub_hold`` and ``declare_published_fill`` in both builds
-       and ``quota_drain_declare_pub`` in the large build check that the
-       fill is stored, that no line drops a frame and that the fill leaves
-       after the gap record with the out-of-order flag. No test sends a
-       copy of only part of the gap.
+     - The fill waits in header order, as before the change, so the feed
+       can still wait for the whole drain under publish-through. Storing
+       the fill at once and queuing its drain behind the gap record is
+       not built, and the README lists the wait.
+     - ``declare_hold_publish`` in both builds checks that the fill leaves
+       after the gap record with the out-of-order flag. No test checks
+       line flow during this wait.
    * - A packet ends short while a declaration waits. The given-back units
        open a gap in front of the one the declaration named, and the
        declaration then names another gap or none. The copies of the first

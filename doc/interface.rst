@@ -411,7 +411,7 @@ several ranges. Messages outside every accepted range are dropped.
      - Held until its run can be emitted in order
    * - Out-of-order emit
      - The run fills part of a published gap
-     - Emitted with the out-of-order flag once its last byte has arrived, or stored and drained with that flag during a drain or while a declaration is due
+     - Emitted with the out-of-order flag once its last byte has arrived, or stored and drained with that flag during a drain
    * - Defer
      - The run overlaps units of an emitted or drained packet that has not yet ended, and an in-order packet of the feed emitted in cut-through has not yet ended
      - Decided again when that packet ends
@@ -486,8 +486,7 @@ is under way from the step that queues held packets for emission (a store
 of an in-order packet or of such a fill, a gap that closes or is declared
 with a held run behind it, or the end of a session change) until the last
 packet queued by the newest such step has ended, and also while a fill of
-a published gap stored by this rule, or behind a due declaration, has not
-yet ended. A packet ends when
+a published gap stored by this rule has not yet ended. A packet ends when
 the tracker takes its end report (see `End of an emitted packet`_), so a
 fill decided while the last records of a drain are still leaving can find
 the drain under way or not. During a drain such a fill is handled as
@@ -653,29 +652,17 @@ acted when it fell due:
   of a published gap waits behind a declaration, a packet of the current
   session that would be stored waits in header order instead, because as
   if both had acted its records would follow the abandoned-gap record.
-- While the declaration names the oldest unpublished gap, a fill of a
-  published gap is stored at once, and so is the first copy that covers
-  the whole of a gap that the declaration publishes (a hold deadline or a
-  quota declaration under publish-through). Each is decided once its last
-  byte has arrived, and one that carries the frame-error flag is dropped
-  as lost. It is placed at the end of the held run that the declaration
-  drains, so its records, with the out-of-order flag, follow the
-  declaration's record and that run, and precede the records of every
-  packet decided after it. A later copy of the published gap's units is a
-  duplicate.
-- Such a fill waits in header order instead when it does not fit in the
-  quota, when the declaration names another gap or none, or when its
-  published gap lies right behind the oldest unpublished gap. A copy that
-  covers only part of a gap that the declaration publishes waits in the
-  same way. The feed's later packets wait with it, so during a drain this
-  wait can last until the drain has ended.
+- A fill whose records would be placed at its decision (a fill of the
+  oldest gap that is not published, or of a published gap) and a fill of
+  a gap that the declaration publishes (a hold deadline or a quota
+  declaration under publish-through) wait in header order until the
+  declaration has acted, because their records must follow the
+  declaration's record. The feed's later packets wait with them, so
+  during a drain this wait can last until the drain has ended.
 - An in-order packet that would be emitted in cut-through or stored to
-  drain at once waits in header order, and so does a fill of the oldest
-  unpublished gap that the declaration does not name. This can happen
-  only while no unpublished gap is open or while a full gap table
-  declares a published oldest gap. The declarations that can be due then
-  do not wait for the flight window, so the packet waits at most 64
-  cycles.
+  drain at once waits in header order. This can happen only while no
+  unpublished gap is open, and the declarations that can be due then do
+  not wait for the flight window, so it waits at most 64 cycles.
 - The packet that needs a 17th gap waits in header order, and the feed's
   later packets with it, until the oldest gap's table entry is freed. The
   entry is freed without waiting for the emitted units in flight, unless
@@ -693,10 +680,7 @@ them together with the declared gap. Each other declaration that is still
 due acts on the gap that its rule names at that time. When that is no
 longer the gap it named before, that gap stays open with its deadlines, and
 the copies of its units that were dropped as late meanwhile are not taken
-back. A copy of a gap to be
-published that was stored meanwhile stays in the held run behind that
-gap, and the gap stays in the table when it is published later, so a
-later copy can emit the same units again.
+back.
 
 End of an emitted packet
 ~~~~~~~~~~~~~~~~~~~~~~~~

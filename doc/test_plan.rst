@@ -1921,23 +1921,23 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        stores too, so they do not show that change
      - Pass
    * - ``quota_drain_declare_pub``
-     - Passes. B's copy of frame 462 was admitted at cycle 12,211 and
-       stored, and the gap record of cause quota that publishes its gap
-       left at cycle 15,662. No line dropped a frame, the 2,263 messages
-       that a line delivered on feed 0 leave once, and the model agrees with
-       all 9,191 records
+     - Fails, on the known-issue list. B's copy of frame 462 was admitted
+       at cycle 12,211, and the gap record of cause quota that publishes
+       its gap left at cycle 15,663, when the second drain had ended.
+       Meanwhile line 1 dropped 113 frames and line 0 dropped 112 from
+       cycle 12,970, and 327 messages that a line delivered were never
+       emitted. Given the dropped frames, the model agrees with all 8,868
+       records, and the fill's record carries the out-of-order flag
      - Not run
    * - ``declare_pub_hold``
-     - Passes. ``HELD`` rose from 7 to 86 blocks with the fill and every
-       frame of A while the output was stalled, and no line dropped a
-       frame. The hold expiry record of frame 44 is record 86, and the
-       fill's first record, with the out-of-order flag, is record 93
-     - Passes in the same way, with ``HELD`` at 106 blocks and the records
-       at 83 and 90
+     - Fails, on the known-issue list. ``HELD`` rose from 7 to 9 blocks
+       while the output was stalled, where 86 were due, and each line
+       dropped 10 frames. The fill's records carried the out-of-order flag
+       and followed the hold expiry record of frame 44
+     - Fails in the same way, with ``HELD`` at 31 of 106 blocks
    * - ``declare_published_fill``
-     - Passes in the same way as ``declare_pub_hold``, with the fill's
-       first record at record 93
-     - Passes in the same way, with ``HELD`` at 107 blocks
+     - Fails in the same way as ``declare_pub_hold``
+     - Fails in the same way, with ``HELD`` at 31 of 107 blocks
    * - ``declare_head_other``
      - Passes. ``HELD`` rose to 86 blocks with the fill and every frame of
        A, no line dropped a frame, and the fill's first record came right
@@ -2818,23 +2818,23 @@ minutes for the mutants is not shown.
      - killed by ``small/empty 1``
    * - 21
      - seq
-     - ``pfh_seq_packet.sv:314``
+     - ``pfh_seq_packet.sv:313``
      - killed by ``small/give_back_fill``
    * - 22
      - seq
-     - ``pfh_seq_packet.sv:380``
+     - ``pfh_seq_packet.sv:379``
      - killed by ``small/defer_head``
    * - 23
      - seq
-     - ``pfh_seq_packet.sv:325``
+     - ``pfh_seq_packet.sv:324``
      - killed by ``small/two_ranges``
    * - 25
      - seq
-     - ``pfh_seq_packet.sv:147``
+     - ``pfh_seq_packet.sv:146``
      - waived
    * - 26
      - seq
-     - ``pfh_seq_packet.sv:151``
+     - ``pfh_seq_packet.sv:150``
      - killed by ``small/recovery_publish``
    * - 27
      - store
@@ -2858,21 +2858,21 @@ minutes for the mutants is not shown.
      - waived, after it survived ``small/framing``, ``small/malformed`` and ``small/two_ranges``
    * - 32
      - seq
-     - ``pfh_seq_commit.sv:518``
+     - ``pfh_seq_commit.sv:514``
      - killed by ``small/gap_table_stall``
    * - 33
      - seq
-     - ``pfh_seq_tracker.sv:519``
+     - ``pfh_seq_tracker.sv:512``
      - killed by ``small/seq64_boundary``
    * - 34
      - seq
-     - ``pfh_seq_tracker.sv:519``
+     - ``pfh_seq_tracker.sv:512``
      - killed by ``small/seq64_span``
    * - 35
      - seq
-     - ``pfh_seq_tracker.sv:512``
+     - ``pfh_seq_tracker.sv:505``
      - killed by ``small/seq64_span``
    * - 36
      - seq
-     - ``pfh_seq_tracker.sv:520``
+     - ``pfh_seq_tracker.sv:513``
      - killed by ``small/seq64_span``

@@ -1029,6 +1029,41 @@ void test_declare_table_disable(Bench &bench) {
   final_checks(bench);
 }
 
+// Under publish-through the hold deadline of frame 44's gap falls due while
+// the drain is held still, and then A opens 16 more gaps. The table-full
+// declaration falls due after the publication and must find frame 44's gap
+// published, so that gap keeps its hold expiry record and gets an
+// abandoned-gap record, and the records must match the model.
+void test_declare_table_after_hold(Bench &bench) {
+  bench.reset();
+  if (!bench.load_case("drain_declare")) return;
+  const Context context = load_context(bench);
+  const unsigned next = context.fill;
+  const uint32_t stalled = start_stalled(bench, context, true, context.long_abandon);
+  open_second_gap(bench, context, stalled, " for now");
+  bench.note("waiting past the hold deadline of frame " + std::to_string(next) + " with the output stalled");
+  bench.run(context.hold + 300);
+
+  // Open 16 more gaps behind it
+  std::set<unsigned> gaps;
+  for (unsigned k = 1; k <= 16; ++k) gaps.insert(next + 2 * k);
+  const unsigned opened_end = next + 34;
+  bench.note("A sends frames " + std::to_string(next + 2) + " to " + std::to_string(opened_end - 1) +
+             ", losing every other one");
+  send_frames(bench, line_a_of(kFeed), next + 2, opened_end, gaps);
+  wait_idle(bench, 300);
+  read_held(bench, "after the 16 gaps");
+
+  finish_lines(bench, context, opened_end, opened_end, context.packets, context.long_abandon + 1000);
+  const std::vector<uint64_t> second_gap = context.units(next);
+  printf("  frame %u holds units %" PRIu64 " to %" PRIu64 "\n", next, second_gap.front(), second_gap.back());
+  for (const Record &r : bench.records)
+    if (r.feed() == kFeed && (r.kind() == PFH_KIND_GAP || r.kind() == PFH_KIND_ABANDON))
+      printf("  record kind %u cause %u first %" PRIu64 " accepted at %" PRIu64 "\n", r.kind(), r.index(),
+             r.field64(PFH_REC_BODY), r.accept_cycle);
+  final_checks(bench);
+}
+
 }  // namespace
 
 const std::vector<TestEntry> &drain_declare_tests() {
@@ -1048,6 +1083,7 @@ const std::vector<TestEntry> &drain_declare_tests() {
       {"abandon_published_order", test_abandon_published_order},
       {"declare_give_back", test_declare_give_back},
       {"declare_table_disable", test_declare_table_disable},
+      {"declare_table_after_hold", test_declare_table_after_hold},
   };
   return tests;
 }

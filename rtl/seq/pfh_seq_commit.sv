@@ -38,7 +38,6 @@ module pfh_seq_commit
     input blk_t list_tail,
     input logic list_valid,
     input logic need_insert,
-    input logic link_behind,
     input seq_t new_first,
     input blk_t new_head,
     input logic new_list_valid,
@@ -85,7 +84,6 @@ module pfh_seq_commit
     input seq_t top_seq,
     input logic cur_room,
     input blk_t store_handle,
-    input logic named_filled,
 
     output seq_t next_seq_d,
     output seq_t top_seq_d,
@@ -129,8 +127,7 @@ module pfh_seq_commit
     output logic push0,
     output logic push1,
     output cmd_t push0_cmd,
-    output cmd_t push1_cmd,
-    output logic declared
+    output cmd_t push1_cmd
 );
 
   assign start_seq = fcfg.first_seen ? cur_ext : fcfg.first_seq;
@@ -186,7 +183,6 @@ module pfh_seq_commit
       .list_tail(list_tail),
       .list_valid(list_valid),
       .need_insert(need_insert),
-      .link_behind(link_behind),
       .new_list_valid(new_list_valid),
       .new_next(new_next),
       .new_session_hit(new_session_hit),
@@ -533,8 +529,7 @@ module pfh_seq_commit
         push1_cmd =
             drain_command(gap.next[head_index], head2_valid ? gap.prev[head2_index] : list_tail);
       end
-      // Remove instead a gap whose copy was stored while the declaration waited
-      if (publish && !named_filled) begin
+      if (publish) begin
         gap.wr_valid = 1'b1;
         gap.wr_index = head_index;
         gap.wr_state = GAP_PUBLISHED;
@@ -548,7 +543,7 @@ module pfh_seq_commit
       end else begin
         gap.rm_valid = 1'b1;
         gap.rm_index = head_index;
-        if ((cause != CAUSE_NONE) && !publish) abandon_set = 1'b1;
+        if (cause != CAUSE_NONE) abandon_set = 1'b1;
       end
       next_seq_d = head2_valid ? gap.first[head2_index] : top_seq;
       if (!head2_valid) list_valid_d = 1'b0;
@@ -567,8 +562,6 @@ module pfh_seq_commit
       abandon_first_d = gap.first[declare?head_index : cur_index];
       abandon_stop_d  = gap.stop[declare?head_index : cur_index];
     end
-
-    declared = event_commit && declare;
 
     // Close the old session and start the new one
     if (session_switch) begin

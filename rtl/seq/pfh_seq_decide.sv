@@ -53,10 +53,6 @@ module pfh_seq_decide
     input logic handle_valid,
     input logic hold_back,
     input logic publish_hit,
-    input logic named_filled,
-    input logic head_named,
-    input logic head2_valid,
-    input logic [3:0] head2_index,
     input logic closing,
     input logic abandon_wait,
 
@@ -69,7 +65,6 @@ module pfh_seq_decide
     output run_e run,
     output drop_e drop_kind,
     output logic need_insert,
-    output logic link_behind,
     output idx_t run_first_idx,
     output idx_t run_last_idx,
     output seq_t run_seq,
@@ -113,7 +108,6 @@ module pfh_seq_decide
     run = RUN_FILL;
     drop_kind = DROP_QUIET;
     need_insert = 1'b0;
-    link_behind = 1'b0;
 
     if (!cur_room) begin
       outcome = OUT_NONE;
@@ -228,30 +222,13 @@ module pfh_seq_decide
       outcome = OUT_NONE;
     end
 
-    // Keep records behind a due declaration. A fill of a published gap, and the first copy of the
-    // whole gap that the declaration publishes, are stored at the end of the held run behind the
-    // oldest gap, which drains right after the declaration's record. The gap named stays in the
-    // table for that record. Other fills that would be placed ahead of the record, and in-order
-    // packets, wait in header order.
-    if (hold_back && ((outcome == OUT_EMIT) || (outcome == OUT_STORE))) begin
-      if (publish_hit || (run == RUN_PUBLISHED)) begin
-        if (!head_named || (publish_hit && !(fill_start && fill_stop && !named_filled)) ||
-            ((run == RUN_PUBLISHED) && head2_valid && (hit_index == head2_index))) begin
-          outcome = OUT_NONE;
-        end else if (!cur_tail_done) begin
-          outcome = OUT_WAIT;
-        end else if (cur_frame_error) begin
-          outcome = OUT_DROP;
-        end else if (!fits || !handle_valid) begin
-          outcome = OUT_NONE;
-        end else begin
-          outcome = OUT_STORE;
-          link_behind = 1'b1;
-          if (publish_hit) run = RUN_NAMED;
-        end
-      end else if ((run == RUN_HEAD_FILL) || (run == RUN_DIRECT) || (run == RUN_IN_ORDER)) begin
-        outcome = OUT_NONE;
-      end
+    // Keep records behind a due declaration. A fill that would be placed ahead of its record, or
+    // that fills a gap it publishes, waits in header order, as does an in-order emit or store that
+    // would lengthen the flight window. Only stores of other gaps and beyond the highest unit go on.
+    if (hold_back && ((outcome == OUT_EMIT) || (outcome == OUT_STORE)) &&
+        (publish_hit || (run == RUN_PUBLISHED) || (run == RUN_HEAD_FILL) || (run == RUN_DIRECT) ||
+         (run == RUN_IN_ORDER))) begin
+      outcome = OUT_NONE;
     end
   end
 
@@ -272,7 +249,7 @@ module pfh_seq_decide
   always_comb begin
     run_flags = '0;
     run_flags[FLAG_RECOVERED] = cur.recovery;
-    run_flags[FLAG_OUT_OF_ORDER] = (run == RUN_PUBLISHED) || (run == RUN_NAMED);
+    run_flags[FLAG_OUT_OF_ORDER] = (run == RUN_PUBLISHED);
   end
 
 endmodule

@@ -32,7 +32,6 @@ module pfh_seq_packet
     input blk_t list_tail,
     input logic list_valid,
     input logic need_insert,
-    input logic link_behind,
     input logic new_list_valid,
     input seq_t new_next,
     input logic new_session_hit,
@@ -409,9 +408,6 @@ module pfh_seq_packet
               top_seq_d = run_stop;
             end
 
-            // Leave the named gap in the table for the record of the declaration that publishes it
-            RUN_NAMED: ;
-
             default: begin
               new_append = 1'b1;
               new_next_d = run_stop;
@@ -433,34 +429,6 @@ module pfh_seq_packet
               end
             end
           endcase
-
-          // Link a fill stored behind a due declaration at the end of the held run behind the
-          // oldest gap, which the declaration drains after its record
-          if (link_behind) begin
-            push0 = 1'b0;
-            link0_to = store_handle;
-            link1_from = store_handle;
-            if (head2_valid) begin
-              link0_valid = gap.prev_valid[head2_index];
-              link0_from = gap.prev[head2_index];
-              link1_valid = gap.next_valid[head2_index];
-              link1_to = gap.next[head2_index];
-              gap.nprev_valid = 1'b1;
-              gap.nprev_index = head2_index;
-              gap.nprev = store_handle;
-            end else begin
-              link0_valid = gap.next_valid[head_index] && list_valid;
-              link0_from = list_tail;
-              link1_valid = 1'b0;
-              list_valid_d = 1'b1;
-              list_tail_d = store_handle;
-            end
-            if (!link0_valid) begin
-              gap.pnext_valid = 1'b1;
-              gap.pnext_index = head_index;
-              gap.pnext = store_handle;
-            end
-          end
         end
 
         default: begin

@@ -42,8 +42,7 @@ package pfh_seq_pkg;
     RUN_APPEND      = 4'd5,
     RUN_IN_ORDER    = 4'd6,
     RUN_NEW_SESSION = 4'd7,
-    RUN_NEW_AHEAD   = 4'd8,
-    RUN_NAMED       = 4'd9
+    RUN_NEW_AHEAD   = 4'd8
   } run_e;
 
   typedef enum logic [2:0] {

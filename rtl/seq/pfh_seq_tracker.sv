@@ -291,28 +291,21 @@ module pfh_seq_tracker
   );
 
   // Gaps under a due declaration, taken in the load stage so that they hold through the compare
-  // and commit stages. Only a commit moves the table, and one always lies between them. A gap
-  // whose copy is already stored behind its publishing declaration is skipped like a given-up one,
-  // so that a later copy of its units counts as a duplicate.
+  // and commit stages. Only a commit moves the table, and one always lies between them.
   logic [GAPS-1:0] give_up_q;
   logic [GAPS-1:0] publish_q;
-  logic [GAPS-1:0] skip_q;
   logic closing_q;
-  logic named_filled;
-  logic declared;
   logic abandon_wait_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       give_up_q <= '0;
       publish_q <= '0;
-      skip_q <= '0;
       closing_q <= 1'b0;
       abandon_wait_q <= 1'b0;
     end else if (stage == STAGE_LOAD) begin
       give_up_q <= give_up_mask;
       publish_q <= publish_mask;
-      skip_q <= give_up_mask | (named_filled ? publish_mask : '0);
       closing_q <= closing;
       abandon_wait_q <= abandon_wait;
     end
@@ -602,7 +595,6 @@ module pfh_seq_tracker
   logic hit_more;
   logic given_up;
   logic publish_hit;
-  logic head_named;
 
   // Gap starts before the base unit, the packet's first unit or the end of a report
   logic [GAPS-1:0] first_before_base;
@@ -624,7 +616,7 @@ module pfh_seq_tracker
       meet_d[i] = !gap.clear && gap.valid[i] && (gap.newer[i] != same_session_d) &&
           (first_before_base[i] ? a_before_stop : first_before_b) &&
           (gap.state[i] != GAP_FILLING);
-      hit_d[i] = meet_d[i] && !skip_q[i];
+      hit_d[i] = meet_d[i] && !give_up_q[i];
       if (hit_d[i]) begin
         hit_any_d   = 1'b1;
         hit_index_d = 4'(i);
@@ -650,7 +642,6 @@ module pfh_seq_tracker
       parked_hit <= parked_valid && seq_before(cur_a, parked_stop) &&
           seq_before(parked_first, cur_b);
       publish_hit <= |(hit_d & publish_q);
-      head_named <= head_valid && (publish_q[head_index] || give_up_q[head_index]);
       {top_useful, top_gap, top_clip} <= past_top(half_base, top_seq, cur_a, cur_b);
       window_hit <= seq_before(
           cur_a, next_seq
@@ -710,7 +701,6 @@ module pfh_seq_tracker
   run_e run;
   drop_e drop_kind;
   logic need_insert;
-  logic link_behind;
   idx_t run_first_idx;
   idx_t run_last_idx;
   seq_t run_seq;
@@ -760,10 +750,6 @@ module pfh_seq_tracker
       .handle_valid(store.handle_valid),
       .hold_back(commit_declare_due),
       .publish_hit(publish_hit),
-      .named_filled(named_filled),
-      .head_named(head_named),
-      .head2_valid(commit_summary.head2_valid),
-      .head2_index(commit_summary.head2_index),
       .closing(closing_q),
       .abandon_wait(abandon_wait_q),
       .fill_start(fill_start),
@@ -775,7 +761,6 @@ module pfh_seq_tracker
       .run(run),
       .drop_kind(drop_kind),
       .need_insert(need_insert),
-      .link_behind(link_behind),
       .run_first_idx(run_first_idx),
       .run_last_idx(run_last_idx),
       .run_seq(run_seq),
@@ -858,7 +843,6 @@ module pfh_seq_tracker
       .list_tail(list_tail),
       .list_valid(list_valid),
       .need_insert(need_insert),
-      .link_behind(link_behind),
       .new_first(new_first),
       .new_head(new_head),
       .new_list_valid(new_list_valid),
@@ -902,7 +886,6 @@ module pfh_seq_tracker
       .top_seq(top_seq),
       .cur_room(verdict.room[cur_pos]),
       .store_handle(store.handle),
-      .named_filled(named_filled),
       .next_seq_d(next_seq_d),
       .top_seq_d(top_seq_d),
       .flight_lo_d(flight_lo_d),
@@ -945,8 +928,7 @@ module pfh_seq_tracker
       .push0(push0),
       .push1(push1),
       .push0_cmd(push0_cmd),
-      .push1_cmd(push1_cmd),
-      .declared(declared)
+      .push1_cmd(push1_cmd)
   );
 
   // Append in-order stores and stored fills of the oldest gap to the newest queued drain
@@ -956,20 +938,8 @@ module pfh_seq_tracker
 
   assign extend_request = packet_commit && (outcome == OUT_STORE) &&
       ((run == RUN_IN_ORDER) || (run == RUN_HEAD_FILL));
-  assign stored_published_add = packet_commit && (outcome == OUT_STORE) &&
-      ((run == RUN_PUBLISHED) || (run == RUN_NAMED));
+  assign stored_published_add = packet_commit && (outcome == OUT_STORE) && (run == RUN_PUBLISHED);
   assign stored_published_end = end_commit && rep.from_store && rep.out_of_order && !rep.fence;
-
-  // Mark the named gap's copy as stored until the declaration acts
-  always_ff @(posedge clk) begin
-    if (!rst_n || !fcfg.enable) begin
-      named_filled <= 1'b0;
-    end else if (packet_commit && (outcome == OUT_STORE) && (run == RUN_NAMED)) begin
-      named_filled <= 1'b1;
-    end else if (declared || session_switch || (event_commit && (cur_ev == EV_GIVE_BACK))) begin
-      named_filled <= 1'b0;
-    end
-  end
 
   // Feed state registers
   always_ff @(posedge clk) begin

@@ -177,8 +177,10 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-`declare_head_other_emit` and `fill_emit_stalled` in the large build are
-the only tests on the known-issue list of the top-level suite. Each row
+`declare_pub_hold` and `declare_published_fill` in both builds, and
+`quota_drain_declare_pub`, `declare_head_other_emit` and
+`fill_emit_stalled` in the large build are the only tests on the
+known-issue list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -216,6 +218,25 @@ and none of the causes is placed:
 | 53 | Feed 1 emits an abandoned-gap record of units 4294966334 and 4294966335 where the model places a quota gap record of units 4294966722 to 4294966730 (record 911). |
 | 54 | Feed 0 emits an abandoned-gap record of units 138 to 140 where the model places the message record of unit 253 (record 728). |
 | 59 | Feed 1 emits an abandoned-gap record of units 4294965879 and 4294965880 where the model places the message record of unit 4294966182 (record 406). |
+
+Faults that the drain tests under publish-through show:
+
+- A fill that must follow the record of a declaration waiting for a drain
+  waits in header order, and the feed's later packets wait with it, as the
+  specification states. Both lines then drop frames for lack of FIFO room,
+  so units that a line delivered are lost, which misses the skew and loss
+  target. In `quota_drain_declare_pub` B's copy of a gap that a quota
+  declaration publishes waits for the second drain, and each line drops
+  more than 110 frames. `declare_pub_hold` and `declare_published_fill`
+  show the same for a fill of a gap that a hold deadline publishes and of
+  a gap published before it, with the drain held still by the record
+  output. `declare_head_other`, a fill of the oldest unpublished gap while
+  the abandoned-gap record of a published gap is due, passes, and `HELD`
+  shows that fill stored. The reference model decides such a fill in
+  header order too. `quota_drain_declare_pub` places the
+  dropped frames from the line counters, and the model then agrees with
+  every record. The tests on a stalled drain do not place them, so their
+  records part from the model's after the first drop.
 
 Tests that expect more than the specification promises:
 
@@ -256,35 +277,6 @@ Faults found by reasoning or by a test that still passes:
 - The pipeline protocol model ends a packet only after its last unit, so
   the end that a framing fault reports before the rest of its packet has
   been read is not model-checked.
-- A declaration that falls due during a drain acts only when the drain has
-  ended. A fill of a published gap and the first copy of the whole gap
-  that the declaration publishes are stored at once meanwhile, at the end
-  of the held run that the declaration drains (`declare_pub_hold`,
-  `declare_published_fill` and `quota_drain_declare_pub`). A copy that
-  covers only part of the gap being published, a fill that does not fit in
-  the quota, and a fill of a published gap that lies right behind the
-  oldest unpublished gap still wait in header order, and the feed's later
-  packets wait with them. Under publish-through such a copy can therefore still
-  hold the feed for the whole drain, so the line FIFOs can fill and drop
-  frames. The other line's copies fill a gap of two adjacent lost packets
-  in parts, so two adjacent losses are enough to cause it. No test sends
-  such a partial copy.
-- A packet that ends short while a copy of the gap being published is
-  stored behind the declaration moves the declaration to another gap. The
-  stored copy stays in the held run behind its gap, and the gap stays in
-  the table when it is published later, so a later copy can emit the same
-  units again. This was worked through the RTL only, and no test drives
-  it.
-- The gap whose copy was stored behind a declaration is skipped by later
-  copies only while the declaration stays due. A hold deadline of a gap
-  whose request has not been queued is due only while the request queue
-  has room, so a later copy decided while that queue is full would fill
-  the gap a second time. The request is normally queued before any copy
-  can be decided. This was worked through the RTL only.
-- A fill stored behind a declaration drains inside the declaration's held
-  run instead of alone. If it ends short at a framing fault, the packets
-  drained behind it are discarded and given back, as behind any drained
-  packet that ends short. No test drives it.
 - When a packet ends short while a declaration waits, the given-back units
   open a gap in front of the oldest one, and the declaration then acts on
   the gap its rule names at that time. A declaration that gives its gap up

@@ -998,3 +998,82 @@ with these findings.
        which the serial order allows, and the output checker takes such a
        unit as following the last one.
      - ``seq64_half_one`` in both builds.
+
+Parked table-full declaration, quota count and published-gap abandon wait
+-------------------------------------------------------------------------
+
+The parked table-full declaration, the count of due quota declarations, the
+half-range base of a gap being filled, the late count of old-session copies
+while a session end waits, the abandon wait of a published gap and the
+session start of a recovered packet's change were read against the
+specification by cases. One further change, which stored a fill of a gap
+that a waiting declaration publishes at the end of the held run that the
+declaration drains, was reviewed and then taken back before it reached the
+release, because the review found cases where it emitted a gap's units
+twice or gave up units whose copy it then emitted. The findings below apply
+to the revision as it stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Publish-through, the oldest gap's hold deadline falls due and waits
+       for the flight window, and then a packet needs a 17th gap. The
+       table-full declaration acts first and gives that gap a gap record of
+       cause gap table full, where the specification, as if each
+       declaration had acted when it fell due, publishes it and then gives
+       it an abandoned-gap record. A session end, and under the stall
+       policy an abandon or quota declaration, are overtaken the same way.
+     - Major
+     - None yet. The README lists it.
+     - ``declare_table_after_hold`` in both builds, a listed known issue.
+   * - While the stores of the current session wait behind a published
+       gap's abandoned-gap record, which itself waits for another
+       declaration, the line FIFOs can fill during a long drain.
+     - Major
+     - None yet. Only stores that the waiting drain would carry ahead of
+       the record need to wait. The README lists it.
+     - Not covered.
+   * - While a table-full declaration is parked, ``NEXT_SEQ`` and the open
+       gap count of ``STATE`` already read past the parked gap.
+     - Minor
+     - None yet.
+     - Not covered. ``check_next_seq_coverage`` runs only at the end of a
+       test.
+   * - A fill that closes the gap being filled can withdraw a table-full
+       declaration meant for a published oldest gap, in a window of a few
+       cycles.
+     - Minor
+     - None yet.
+     - Not covered. Worked through the RTL only.
+   * - No cover point shows the parked state, the parked event with its
+       drain, a give-back while parked, the abandon wait or two counted
+       quota declarations, so ``a_parked_at_pointer`` and the narrowed
+       ``a_store_not_held`` are not shown to be reached.
+     - Minor
+     - None yet.
+     - ``declare_table_full``, ``abandon_published_order`` and
+       ``quota_two_crossings`` reach these states by their records, but no
+       cover point counts them.
+   * - The abandoned-gap record of a published gap also waits behind a
+       declaration that fell due one or two cycles after it.
+     - Minor
+     - None. The wait lies inside the 64-cycle action bound.
+     - Not covered.
+   * - While a table-full declaration is parked, a published gap's abandon
+       wait holds the packet that needs the 17th gap for the whole drain
+       again.
+     - Minor
+     - None yet.
+     - Not covered.
+   * - The reference model gives a gap being filled no table entry and
+       takes the oldest gap as the first created, where the specification
+       and the block take the lowest in sequence.
+     - Minor
+     - None yet. Both differ only after a short end in front of older gaps
+       or while the oldest gap is being filled.
+     - Not covered.

@@ -1227,6 +1227,14 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        and the record output released. ``FLUSHING`` must clear, ``HELD``
        must read 0, and the store's free and held blocks must add up to its
        size, so the held run behind the declared gap must go back too
+   * - ``declare_table_after_hold``
+     - ``declare_hold_publish``'s stalled drain under publish-through.
+       Both lines lose frame 44, and the output stays stalled past its hold
+       deadline, whose publication then waits for the drain. A then sends
+       32 frames losing every other one, so the table fills and a table-full
+       declaration falls due after the publication. The records must match
+       the model, which publishes frame 44's gap with a hold expiry record
+       and then gives it an abandoned-gap record
    * - ``table_give_back``
      - Publish-through with the ``le32`` format, a hold of 1,500 and an
        abandon time of 20,000 cycles, and no recovery answers. Both lines

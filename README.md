@@ -177,7 +177,8 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-`declare_pub_hold` and `declare_published_fill` in both builds, and
+`declare_pub_hold`, `declare_published_fill` and
+`declare_table_after_hold` in both builds, and `loss_random` seed 4,
 `quota_drain_declare_pub`, `declare_head_other_emit` and
 `fill_emit_stalled` in the large build are the only tests on the
 known-issue list of the top-level suite. Each row
@@ -315,6 +316,21 @@ Faults found by reasoning or by a test that still passes:
   gap are due together, the deadline acts first on that gap, whichever
   fell due first, and the quota declaration then acts on the gap behind
   it.
+- A table-full declaration or a session end that falls due while an
+  earlier declaration of the oldest gap waits for the flight window acts
+  first, and gives that gap a gap record of its own cause. Under
+  publish-through the gap's hold expiry record and its published state are
+  lost, and under the stall policy an earlier abandon or quota declaration
+  of the oldest gap is overtaken the same way, so the table-full
+  declaration gives up that gap and leaves the one behind it open
+  (`declare_table_after_hold`).
+- While a table-full declaration is parked, `NEXT_SEQ` and the open gap
+  count of `STATE` already read past the parked gap, and a published gap's
+  abandon wait holds the packet that needs the 17th gap until the drain
+  has ended. A fill that closes the gap being filled, taken a few cycles
+  before a table-full declaration meant for a published oldest gap acts,
+  withdraws that declaration. These were found by reading, and no test
+  drives them.
 - With a full gap table, given-back units can join the oldest gap and make
   it longer than 2^63 units. The gap search then misses units in its upper
   part, and `a_pointer_forward` fails when the gap is declared. This needs

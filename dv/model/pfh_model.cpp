@@ -1213,6 +1213,13 @@ struct Model::Impl {
       }
       // Taking a short end decides the waiting packets again from the start
       if (end_before(f, *packet)) return;
+
+      // Act on a deadline first where the block placed its record ahead of this late decision
+      for (Deadline deadline = next_deadline(f); deadline_first(f, deadline); deadline = next_deadline(f)) {
+        claim_seen_record(f, deadline);
+        run_deadline(f, deadline);
+        take_fill_end_when_placed(f);
+      }
       size_t position = size_t(it - fs.waiting.begin());
       fs.waiting.erase(it);
       warn_if_racing(f, *packet);
@@ -1491,9 +1498,36 @@ struct Model::Impl {
       }
       if (!seen_quota.count({f, gap.start})) return false;
 
-      // The block places the declaration after the records of the packet ahead of it
+      // The block places the declaration after the records of the packet ahead of it, and after the
+      // records of deadlines that acted while it waited for a drain
       auto ahead = quota_after.find({f, gap.start});
-      return ahead == quota_after.end() || fs.placed.count(ahead->second) != 0;
+      if (ahead != quota_after.end() && fs.placed.count(ahead->second) == 0) return false;
+      return !deadline_before_quota(f, gap.start);
+    }
+    return false;
+  }
+
+  // An unclaimed hold-expiry or abandon record of the block that lies between the quota gap record of
+  // the gap and the record of the packet placed last before it
+  bool deadline_before_quota(unsigned f, uint64_t start) const {
+    if (f >= seen_order.size() || !seen_order[f].known) return false;
+    const SeenOrder& seen = seen_order[f];
+    long quota = -1;
+    for (const SeenInserted& record : seen.inserted) {
+      if (record.epoch == epoch && record.kind == PFH_KIND_GAP && record.cause == PFH_CAUSE_QUOTA &&
+          record.first == start) {
+        quota = record.position;
+        break;
+      }
+    }
+    if (quota < 0) return false;
+    long from = -1;
+    for (const auto& entry : seen.packets) {
+      if (entry.first < quota && std::get<0>(entry.second) == epoch) from = entry.first;
+    }
+    for (const SeenInserted& record : seen.inserted) {
+      if (record.claimed || record.epoch != epoch || record.position <= from || record.position >= quota) continue;
+      if (record.cause == PFH_CAUSE_HOLD_EXPIRY || record.cause == PFH_CAUSE_ABANDON) return true;
     }
     return false;
   }
@@ -2244,7 +2278,28 @@ struct Model::Impl {
     const FeedState& fs = feeds[f];
     auto held = fs.held.find(fs.next);
     return item.fills_gap && end_may_wait(f) && held != fs.held.end() &&
-           unplaced_between(f, *item.packet, *held->second.packet);
+           (unplaced_between(f, *item.packet, *held->second.packet) ||
+            deadline_between(f, *item.packet, *held->second.packet));
+  }
+
+  // A deadline that acts before the fill's end places its record ahead of the drained run. Find an
+  // unclaimed hold-expiry or abandon record of the block between the fill and the first drained
+  // packet.
+  bool deadline_between(unsigned f, const Packet& fill, const Packet& drained) const {
+    if (f >= seen_order.size() || !seen_order[f].known) return false;
+    const SeenOrder& seen = seen_order[f];
+    PacketKey fill_key = packet_key(fill), drained_key = packet_key(drained);
+    long from = -1, to = -1;
+    for (const auto& entry : seen.packets) {
+      if (entry.second == fill_key) from = entry.first;
+      if (entry.second == drained_key) to = entry.first;
+    }
+    if (from < 0 || to < 0) return false;
+    for (const SeenInserted& record : seen.inserted) {
+      if (record.claimed || record.epoch != epoch || record.position <= from || record.position >= to) continue;
+      if (record.cause == PFH_CAUSE_HOLD_EXPIRY || record.cause == PFH_CAUSE_ABANDON) return true;
+    }
+    return false;
   }
 
   bool unplaced_between(unsigned f, const Packet& fill, const Packet& drained) const {
@@ -2261,7 +2316,9 @@ struct Model::Impl {
     FeedState& fs = feeds[f];
     if (fs.out.empty() || !fs.out.front().ending || fs.out.front().gives_back) return;
     auto held = fs.held.find(fs.next);
-    if (held != fs.held.end() && unplaced_between(f, *fs.out.front().packet, *held->second.packet)) return;
+    if (held != fs.held.end() && (unplaced_between(f, *fs.out.front().packet, *held->second.packet) ||
+                                  deadline_between(f, *fs.out.front().packet, *held->second.packet)))
+      return;
     take_end(f);
   }
 
@@ -2671,6 +2728,7 @@ struct Model::Impl {
         resolve_head(feed);
       } else if (phase == 1) {
         run_deadline(feed, deadline);
+        take_fill_end_when_placed(feed);
       } else {
         DecisionEvent event = events.top();
         events.pop();

@@ -700,6 +700,40 @@ void test_deadline_window() {
   }
 }
 
+// A packet held in header order behind a fill that waits for its last byte is decided after that
+// byte, so the block can place the abandoned-gap record of a deadline due right after it first
+void test_deadline_after_tail_wait() {
+  std::printf("deadline after a tail wait\n");
+  const uint64_t abandon_due = 2007 + 5000;
+  const uint64_t fill_start = abandon_due - 17;
+  pfh::Record abandon = expected_inserted(PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, 101, 1);
+  pfh::Record packet = expected_message(0, 105, 0, fill_start + 1);
+  for (bool record_first : {true, false}) {
+    std::vector<pfh::Record> order = {
+        expected_message(0, 100, 0, 1000),
+        expected_inserted(PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, 101, 1),
+        expected_message(0, 102, 0, 2000),
+        expected_inserted(PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, 103, 1),
+        expected_message(0, 104, 0, 2500),
+        expected_message(1, 103, 0, fill_start, PFH_FLAG_OUT_OF_ORDER)};
+    order.push_back(record_first ? abandon : packet);
+    order.push_back(record_first ? packet : abandon);
+
+    // Give the block's order, then replay with the header of 105 one cycle behind the fill's
+    pfh::Model model(pfh::Build::small());
+    configure(model, PFH_FEED_CTRL_PUBLISH, 1000, 5000);
+    model.records_seen(0, in_epoch(order));
+    send(model, 0, 100, 1, 1000);
+    send(model, 0, 102, 1, 2000);
+    send(model, 0, 104, 1, 2500);
+    send(model, 1, 103, 1, fill_start);
+    send(model, 0, 105, 1, fill_start + 1);
+    model.advance_to(abandon_due + 1000);
+    expect_records(model, order,
+                   std::string("deadline after a tail wait: ") + (record_first ? "record first" : "packet first"));
+  }
+}
+
 // Under the stall policy an abandon deadline waits while a gap lies in front of its gap
 void test_stall_abandon_behind() {
   std::printf("stall abandon behind a given-back unit\n");
@@ -3267,10 +3301,53 @@ void run_quota_after(bool after_fill) {
   check_value(gaps, 2, name + ": gap records");
 }
 
+// A quota declaration that waits for a drain while the abandon deadline of a published gap acts
+
+void run_quota_behind_deadline(bool deadline_first) {
+  std::string name = std::string("quota declared ") + (deadline_first ? "after" : "before") + " an abandon deadline";
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  model.packets_seen({}, {{0, 127}}, {});
+  pfh::Record abandon = expected_inserted(PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, 101, 1);
+  pfh::Record quota = expected_inserted(PFH_KIND_GAP, PFH_CAUSE_QUOTA, 127, 6);
+  std::vector<pfh::Record> order = {expected_message(0, 100, 0, 1000),
+                                    expected_inserted(PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, 101, 1)};
+  for (unsigned k = 0; k < 5; ++k)
+    for (unsigned i = 0; i < 5; ++i) order.push_back(expected_message(0, 102 + 5 * k + i, i, 1100 + 50 * k));
+  order.push_back(deadline_first ? abandon : quota);
+  order.push_back(deadline_first ? quota : abandon);
+  model.records_seen(0, in_epoch(order));
+  Options options;
+  options.quota = 20;
+  options.high_water = 10;
+  configure(model, PFH_FEED_CTRL_PUBLISH, 500, 1000, options);
+
+  // 101 is published and drains 102 to 126, whose records stay out, and falls due for abandon at
+  // about 2110. 127 to 132 are lost, and the stores of 133 to 152 meet the high-water mark.
+  send(model, 0, 100, 1, 1000);
+  for (unsigned k = 0; k < 5; ++k) send(model, 0, 102 + 5 * k, 5, 1100 + 50 * k);
+  send(model, 0, 133, 5, 1800);
+  send(model, 0, 138, 5, 1850);
+  send(model, 0, 143, 5, 2000);
+  send(model, 0, 148, 5, 2200);
+  model.advance_to(4000);
+
+  int quota_at = -1, abandon_at = -1, index = 0;
+  for (const pfh::Record& record : model.records(0)) {
+    if (record.kind() == PFH_KIND_GAP && record.index() == PFH_CAUSE_QUOTA && record.sequence() == 127) quota_at = index;
+    if (record.kind() == PFH_KIND_ABANDON && record.sequence() == 101) abandon_at = index;
+    ++index;
+  }
+  check(quota_at >= 0 && abandon_at >= 0, name + ": quota gap record and abandoned-gap record present");
+  check(deadline_first ? abandon_at < quota_at : quota_at < abandon_at, name + ": records placed as in the block");
+}
+
 void test_quota_after() {
   std::printf("quota declared after a fill\n");
   run_quota_after(false);
   run_quota_after(true);
+  run_quota_behind_deadline(true);
+  run_quota_behind_deadline(false);
 }
 
 // An early session end that the block took before the next old-session packet
@@ -3410,12 +3487,54 @@ void run_fill_end_after_recovered(bool fill_first) {
   check(units == expected, name + ": order of the drained unit and the recovered one");
 }
 
+// An abandon deadline of a published gap that acts before the fill of the oldest gap has ended
+
+void run_fill_end_after_abandon(bool record_first) {
+  std::string name = std::string("fill end ") + (record_first ? "after" : "before") + " an abandon deadline";
+  pfh::Model model(pfh::Build::small());
+  model.follow_record_output();
+  pfh::Record abandon = expected_inserted(PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, 101, 1);
+  pfh::Record drained = expected_message(0, 105, 0, 1800);
+  std::vector<pfh::Record> order = {expected_message(0, 100, 0, 1000),
+                                    expected_inserted(PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, 101, 1),
+                                    expected_message(0, 102, 0, 1100), expected_message(0, 103, 0, 1700),
+                                    expected_message(1, 104, 0, 1900)};
+  order.push_back(record_first ? abandon : drained);
+  order.push_back(record_first ? drained : abandon);
+  std::set<std::pair<unsigned, uint64_t>> seen;
+  std::map<std::pair<unsigned, uint64_t>, std::pair<unsigned, uint64_t>> first_record;
+  for (size_t k = 0; k < order.size(); ++k) {
+    if (order[k].kind() != PFH_KIND_MESSAGE) continue;
+    std::pair<unsigned, uint64_t> key = {order[k].source(), order[k].time()};
+    seen.insert(key);
+    first_record[key] = {0, k};
+  }
+  model.packets_seen(seen, {}, {}, first_record);
+  model.records_seen(0, in_epoch(order));
+  configure(model, PFH_FEED_CTRL_PUBLISH, 500, 850);
+
+  // Unit 101 is published and falls due for abandon at 1957, while B's fill of 104 lost on A ends
+  // at the latest when its record leaves at 2000
+  send(model, 0, 100, 1, 1000);
+  send(model, 0, 102, 1, 1100);
+  model.advance_to(1650);
+  send(model, 0, 103, 1, 1700);
+  send(model, 0, 105, 1, 1800);
+  send(model, 1, 104, 1, 1900);
+  model.advance_to(2000);
+  for (size_t k = model.records(0).size(); k > 0; --k) model.record_left(0);
+  model.advance_to(3000);
+  expect_records(model, order, name + ": abandoned-gap record against the drained unit");
+}
+
 void test_fill_end() {
   std::printf("fill end\n");
   run_fill_end(true);
   run_fill_end(false);
   run_fill_end_after_recovered(true);
   run_fill_end_after_recovered(false);
+  run_fill_end_after_abandon(true);
+  run_fill_end_after_abandon(false);
 }
 
 // Session change while the fill of the oldest gap is in flight
@@ -3770,6 +3889,7 @@ int main() {
   test_publish_front(false);
   test_stall_abandon_request();
   test_deadline_window();
+  test_deadline_after_tail_wait();
   test_framing();
   test_short_length_field();
   test_feed_packets();

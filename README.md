@@ -179,8 +179,8 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 `session_end_wait_dup`, `quota_two_crossings`, `abandon_published_order`,
 `declare_give_back` and `seq64_half_inflight` in both builds, and
-`declare_head_other_emit` and `fill_emit_stalled` in the large build are
-the only tests on the known-issue list of the top-level suite. Each row
+`declare_head_other_emit`, `fill_emit_stalled` and `loss_random.42` in the
+large build are the only tests on the known-issue list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
@@ -207,17 +207,21 @@ Order that the `loss_random` seeds leave to the block:
   out-of-order fill whose header completes shortly before that can leave
   ahead of the held run behind the gap or behind it (large 10). The
   reference model takes the block's order there.
+- A deadline can act in the block while a packet waits in header order
+  behind another packet's last byte (large 54), while the fill of the
+  oldest gap has not yet ended (large 59), or while a quota declaration
+  waits for a drain (large 53). Its record then leaves ahead of that
+  packet, of the held run behind the fill or of the quota gap record. The
+  reference model takes the block's order there.
 
-Seeds 41 to 60 of `loss_random` in the large build and 41 to 50 in the
-small build are not in the suite. Four large seeds fail against the model,
-and none of the causes is placed:
+Large seeds 42, 53, 54 and 59 of `loss_random` are in the suite. The other
+seeds from 41 to 60 in the large build and 41 to 50 in the small build are
+not. Two large seeds fail against the model at this revision:
 
 | Seed | First difference |
 | --- | --- |
-| 42 | Feed 3 emits line 7's copy of unit 4294966357 where the model takes line 6's, whose header completed in the same cycle (record 598). The duplicates counters of both lines differ too. |
-| 53 | Feed 1 emits an abandoned-gap record of units 4294966334 and 4294966335 where the model places a quota gap record of units 4294966722 to 4294966730 (record 911). |
-| 54 | Feed 0 emits an abandoned-gap record of units 138 to 140 where the model places the message record of unit 253 (record 728). |
-| 59 | Feed 1 emits an abandoned-gap record of units 4294965879 and 4294965880 where the model places the message record of unit 4294966182 (record 406). |
+| 42 | Feed 3 emits line 7's copy of unit 4294966357 where the model takes line 6's, whose header completed in the same cycle (record 598). The duplicates counters of both lines differ too. The seed is on the known-issue list, and the cause is not placed. |
+| 46 | Feed 2 emits line 5's out-of-order fill of unit 610 where the model places the message record of unit 662 from line 4 (record 226 after the reset). The seed is not in the suite, and the cause is not placed. |
 
 Tests that expect more than the specification promises:
 

@@ -379,7 +379,8 @@ behind the verdict of another feed's packet that is emitted behind a drain,
 for as long as that drain lasts, and the lines of its own feed must not wait
 with it. While a head waits for
 room in this way, the order between it and packets of other sources whose
-headers completed later is free. A test that checks the order of two copies
+headers completed later is free. A header that completed in the same cycle
+at a higher line index counts as later here. A test that checks the order of two copies
 of one unit must therefore keep the verdict queue of the earlier copy's
 source below four entries.
 

@@ -1764,8 +1764,8 @@ counter with the model, as described under Test cases. The table gives the
 result of ``make test`` on the current revision.
 
 Large seeds 42, 53, 54 and 59 are lines of ``tests.list`` as well. Seeds 53,
-54 and 59 pass, and seed 42 is on the known-issue list with the cause given in
-the README.
+54 and 59 pass, and seed 42 is on the known-issue list, where its remaining
+difference is described.
 
 .. list-table:: Random loss sweep, seeds 1 to 40
    :header-rows: 1

@@ -1268,7 +1268,7 @@ struct Model::Impl {
     return next->second.last_left;
   }
 
-  uint64_t order_free_until(unsigned f, const Packet& packet) const {
+  uint64_t order_free_until(unsigned f, const Packet& packet, bool deferral = true) const {
     if (!copies_known) return 0;
     const FeedState& fs = feeds[f];
     uint64_t header = packet.header_cycle;
@@ -1286,7 +1286,7 @@ struct Model::Impl {
       if (before(run.first, end) && before(packet.first, run.end))
         overlapped = std::max(overlapped, seen->last_left + kDecisionSlack);
     }
-    if (cut_through) until = std::max(until, overlapped);
+    if (cut_through && deferral) until = std::max(until, overlapped);
 
     // Check for four verdicts of the source that may not be carried out
     std::vector<uint64_t> pending;
@@ -1316,7 +1316,27 @@ struct Model::Impl {
     if (packet.frame_error) return false;
     Run run = find_run(fs, packet.resume, packet.first + packet.units);
     if (!run.found) return false;
-    auto copies = unit_copies.find({f, run.start});
+    return yields_to_copy_of(f, pointer, run.start);
+  }
+
+  // A packet of a new session is never deferred, but its source can hold four verdicts
+  bool yields_in_change(unsigned f, const PacketPtr& pointer, uint64_t first) {
+    Packet& packet = *pointer;
+    if (!copies_known || packet.yielded || packet.frame_error) return false;
+    if (!packet.order_checked) {
+      packet.order_checked = true;
+      packet.free_until = order_free_until(f, packet, false);
+      uint64_t& source_until = source_free_until[packet.source];
+      source_until = std::max(source_until, packet.free_until);
+    }
+    return packet.free_until != 0 && packet.free_until >= now() && yields_to_copy_of(f, pointer, first);
+  }
+
+  // Wait for the copy of the unit that the block took first
+  bool yields_to_copy_of(unsigned f, const PacketPtr& pointer, uint64_t unit) {
+    FeedState& fs = feeds[f];
+    Packet& packet = *pointer;
+    auto copies = unit_copies.find({f, unit});
     if (copies == unit_copies.end()) return false;
     const std::pair<unsigned, uint64_t> own{packet.source, packet.tod};
     for (const auto& copy : copies->second) {
@@ -1342,7 +1362,7 @@ struct Model::Impl {
       uint64_t wake = std::min(packet.free_until, std::max(other->first_left, now()));
       events.push(DecisionEvent{wake + 1, packet.source, packet.id, false, pointer});
       warn("feed " + std::to_string(f) + " packet " + std::to_string(packet.id) + " from source " +
-           std::to_string(packet.source) + " waits for the copy of unit " + std::to_string(run.start) +
+           std::to_string(packet.source) + " waits for the copy of unit " + std::to_string(unit) +
            " from source " + std::to_string(copy.first) + " that the block took first, free until cycle " +
            (packet.free_until == kNever ? std::string("unbounded") : std::to_string(packet.free_until)));
       return true;
@@ -1766,6 +1786,7 @@ struct Model::Impl {
     }
     if (packet.session_id != fs.session) {
       if (fs.changing && packet.session_id == fs.new_session) {
+        if (may_yield && yields_in_change(f, pointer, extend(packet, fs.new_start))) return;
         new_session_packet(f, pointer, last_byte);
         return;
       }
@@ -1774,6 +1795,10 @@ struct Model::Impl {
         return;
       }
       uint64_t start = r.first_seen() ? extend(packet, fs.next) : r.first_sequence();
+
+      // Let a copy that the block took first start the change where the order is free
+      if (may_yield && yields_in_change(f, pointer, extend(packet, r.first_seen() ? fs.next : r.first_sequence())))
+        return;
 
       // With nothing missing the end falls due at this decision, and copies
       // whose headers completed earlier were decided before it

@@ -2628,6 +2628,36 @@ void test_order_freedom() {
     check_value(model.source_counters(free ? 0 : 1)[PFH_CNT_DUPLICATES], 1, name + ": other copy is the duplicate");
   }
 
+  // Line 0 sends 100 to 102 and 104 of one session, 103 is lost, and both
+  // lines send 200 of the next session with headers complete in the same
+  // cycle, so the change waits for its deadline. The block stored line 1's
+  // copy, which is free only while line 0's four earlier verdicts may be
+  // pending.
+  for (bool free : {true, false}) {
+    std::string name = free ? "new session, verdict queue full" : "new session, verdict queue short";
+    pfh::Model model(pfh::Build::small());
+    Options options;
+    options.session = true;
+    configure(model, 0, 1000, 200000, options);
+    std::vector<pfh::Model::RecordSeen> seen;
+    const uint64_t units[] = {100, 101, 102, 104};
+    for (unsigned n = 0; n < 4; ++n) {
+      uint64_t start = 1000 + 20 * n;
+      seen.push_back(seen_message(0, start, units[n], free || n == 3 ? 2200 : start + 20));
+    }
+    seen.push_back(seen_message(1, 1090, 200, 2210));
+    model.records_seen(seen);
+    for (unsigned n = 0; n < 4; ++n) send(model, 0, units[n], 1, 1000 + 20 * n, false, 1);
+    send(model, 0, 200, 1, 1090, false, 2);
+    send(model, 1, 200, 1, 1090, false, 2);
+    model.advance_to(4000);
+    unsigned source = 2;
+    for (const pfh::Record& record : model.records(0))
+      if (record.kind() == PFH_KIND_MESSAGE && record.sequence() == 200) source = record.source();
+    check_value(source, free ? 1 : 0, name + ": unit 200 from " + (free ? "line 1" : "line 0"));
+    check_value(model.source_counters(free ? 0 : 1)[PFH_CNT_DUPLICATES], 1, name + ": other copy is the duplicate");
+  }
+
   // Line 0 emits 100 to 104, line 1 copies 100 to 109 after line 0's last
   // beat, and line 0 sends 105 to 109 thirty cycles later. The block took
   // line 0's 105 to 109, which is free only while line 0's first packet may

@@ -202,7 +202,10 @@ Order that the `loss_random` seeds leave to the block:
   several hundred cycles
   apart, whose younger copy starts after the older one is decided, are
   still compared in header order, so such a case would fail, although no
-  seed of the suite shows one now.
+  seed of the suite shows one now. Copies of a new session's packets are
+  taken the same way where the older copy's source could hold four
+  verdicts (large 42, where line 6's verdict queue was full from cycle
+  5811 to 5849 while line 7's copy was decided).
 - The fill of the oldest gap ends when its last byte has been read, so an
   out-of-order fill whose header completes shortly before that can leave
   ahead of the held run behind the gap or behind it (large 10). The
@@ -220,8 +223,8 @@ not. Two large seeds fail against the model at this revision:
 
 | Seed | First difference |
 | --- | --- |
-| 42 | Feed 3 emits line 7's copy of unit 4294966357 where the model takes line 6's, whose header completed in the same cycle (record 598). The duplicates counters of both lines differ too. The seed is on the known-issue list, and the cause is not placed. |
-| 46 | Feed 2 emits line 5's out-of-order fill of unit 610 where the model places the message record of unit 662 from line 4 (record 226 after the reset). The seed is not in the suite, and the cause is not placed. |
+| 42 | Feed 3 counts two of line 7's copies late where the model counts them as duplicates, outside any session-end window, so reads of the duplicates and late counters of feed 3 and line 7 differ from the model (first at cycle 16207). The records and the sums of both counters agree. The seed is on the known-issue list, and the cause is not placed. |
+| 46 | Feed 2 emits line 5's out-of-order fill of unit 610 (header at cycle 6959) ahead of unit 662 from line 4, whose header completed about 20 cycles earlier (record 226 after the reset). Line 4 then held the verdicts of four packets whose records had not left, so the specification leaves this order free. The model learns line 5's frame only at its first beat (cycle 6952), after it has decided unit 662, so it cannot let that packet wait, as described in the model's README. The seed is not in the suite. |
 
 Tests that expect more than the specification promises:
 

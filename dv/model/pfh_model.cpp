@@ -1320,16 +1320,20 @@ struct Model::Impl {
   }
 
   // A packet of a new session is never deferred, but its source can hold four verdicts
+  // Keep this bound off the packet unless it waits, because once the change has ended at its
+  // decision the packet can still be deferred as a packet of the current session
   bool yields_in_change(unsigned f, const PacketPtr& pointer, uint64_t first) {
     Packet& packet = *pointer;
     if (!copies_known || packet.yielded || packet.frame_error) return false;
-    if (!packet.order_checked) {
-      packet.order_checked = true;
-      packet.free_until = order_free_until(f, packet, false);
-      uint64_t& source_until = source_free_until[packet.source];
-      source_until = std::max(source_until, packet.free_until);
-    }
-    return packet.free_until != 0 && packet.free_until >= now() && yields_to_copy_of(f, pointer, first);
+    uint64_t until = order_free_until(f, packet, false);
+    uint64_t& source_until = source_free_until[packet.source];
+    source_until = std::max(source_until, until);
+    if (until == 0 || until < now()) return false;
+    uint64_t kept = packet.free_until;
+    packet.free_until = until;
+    if (yields_to_copy_of(f, pointer, first)) return true;
+    packet.free_until = kept;
+    return false;
   }
 
   // Wait for the copy of the unit that the block took first

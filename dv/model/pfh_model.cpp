@@ -1216,6 +1216,13 @@ struct Model::Impl {
       }
       // Taking a short end decides the waiting packets again from the start
       if (end_before(f, *packet)) return;
+
+      // Act on a deadline first where the block placed its record ahead of this late decision
+      for (Deadline deadline = next_deadline(f); deadline_first(f, deadline); deadline = next_deadline(f)) {
+        claim_seen_record(f, deadline);
+        run_deadline(f, deadline);
+        take_fill_end_when_placed(f);
+      }
       size_t position = size_t(it - fs.waiting.begin());
       fs.waiting.erase(it);
       warn_if_racing(f, *packet);
@@ -1264,7 +1271,7 @@ struct Model::Impl {
     return next->second.last_left;
   }
 
-  uint64_t order_free_until(unsigned f, const Packet& packet) const {
+  uint64_t order_free_until(unsigned f, const Packet& packet, bool deferral = true) const {
     if (!copies_known) return 0;
     const FeedState& fs = feeds[f];
     uint64_t header = packet.header_cycle;
@@ -1282,7 +1289,7 @@ struct Model::Impl {
       if (before(run.first, end) && before(packet.first, run.end))
         overlapped = std::max(overlapped, seen->last_left + kDecisionSlack);
     }
-    if (cut_through) until = std::max(until, overlapped);
+    if (cut_through && deferral) until = std::max(until, overlapped);
 
     // Check for four verdicts of the source that may not be carried out
     std::vector<uint64_t> pending;
@@ -1312,7 +1319,31 @@ struct Model::Impl {
     if (packet.frame_error) return false;
     Run run = find_run(fs, packet.resume, packet.first + packet.units);
     if (!run.found) return false;
-    auto copies = unit_copies.find({f, run.start});
+    return yields_to_copy_of(f, pointer, run.start);
+  }
+
+  // A packet of a new session is never deferred, but its source can hold four verdicts
+  // Keep this bound off the packet unless it waits, because once the change has ended at its
+  // decision the packet can still be deferred as a packet of the current session
+  bool yields_in_change(unsigned f, const PacketPtr& pointer, uint64_t first) {
+    Packet& packet = *pointer;
+    if (!copies_known || packet.yielded || packet.frame_error) return false;
+    uint64_t until = order_free_until(f, packet, false);
+    uint64_t& source_until = source_free_until[packet.source];
+    source_until = std::max(source_until, until);
+    if (until == 0 || until < now()) return false;
+    uint64_t kept = packet.free_until;
+    packet.free_until = until;
+    if (yields_to_copy_of(f, pointer, first)) return true;
+    packet.free_until = kept;
+    return false;
+  }
+
+  // Wait for the copy of the unit that the block took first
+  bool yields_to_copy_of(unsigned f, const PacketPtr& pointer, uint64_t unit) {
+    FeedState& fs = feeds[f];
+    Packet& packet = *pointer;
+    auto copies = unit_copies.find({f, unit});
     if (copies == unit_copies.end()) return false;
     const std::pair<unsigned, uint64_t> own{packet.source, packet.tod};
     for (const auto& copy : copies->second) {
@@ -1338,7 +1369,7 @@ struct Model::Impl {
       uint64_t wake = std::min(packet.free_until, std::max(other->first_left, now()));
       events.push(DecisionEvent{wake + 1, packet.source, packet.id, false, pointer});
       warn("feed " + std::to_string(f) + " packet " + std::to_string(packet.id) + " from source " +
-           std::to_string(packet.source) + " waits for the copy of unit " + std::to_string(run.start) +
+           std::to_string(packet.source) + " waits for the copy of unit " + std::to_string(unit) +
            " from source " + std::to_string(copy.first) + " that the block took first, free until cycle " +
            (packet.free_until == kNever ? std::string("unbounded") : std::to_string(packet.free_until)));
       return true;
@@ -1501,9 +1532,11 @@ struct Model::Impl {
       declared = back_from;
     if (!seen_quota.count({f, declared})) return false;
 
-    // The block places the declaration after the records of the packet ahead of it
+    // The block places the declaration after the records of the packet ahead of it, and after the
+    // records of deadlines that acted while it waited for a drain
     auto ahead = quota_after.find({f, declared});
-    return ahead == quota_after.end() || fs.placed.count(ahead->second) != 0;
+    if (ahead != quota_after.end() && fs.placed.count(ahead->second) == 0) return false;
+    return !deadline_before_quota(f, declared);
   }
 
   // Oldest unpublished gap with held data behind it that no waiting declaration names
@@ -1529,6 +1562,31 @@ struct Model::Impl {
       if (!result.give_back) continue;
       if (back_from) *back_from = result.back_from;
       return true;
+    }
+    return false;
+  }
+
+  // An unclaimed hold-expiry or abandon record of the block that lies between the quota gap record of
+  // the gap and the record of the packet placed last before it
+  bool deadline_before_quota(unsigned f, uint64_t start) const {
+    if (f >= seen_order.size() || !seen_order[f].known) return false;
+    const SeenOrder& seen = seen_order[f];
+    long quota = -1;
+    for (const SeenInserted& record : seen.inserted) {
+      if (record.epoch == epoch && record.kind == PFH_KIND_GAP && record.cause == PFH_CAUSE_QUOTA &&
+          record.first == start) {
+        quota = record.position;
+        break;
+      }
+    }
+    if (quota < 0) return false;
+    long from = -1;
+    for (const auto& entry : seen.packets) {
+      if (entry.first < quota && std::get<0>(entry.second) == epoch) from = entry.first;
+    }
+    for (const SeenInserted& record : seen.inserted) {
+      if (record.claimed || record.epoch != epoch || record.position <= from || record.position >= quota) continue;
+      if (record.cause == PFH_CAUSE_HOLD_EXPIRY || record.cause == PFH_CAUSE_ABANDON) return true;
     }
     return false;
   }
@@ -1789,6 +1847,7 @@ struct Model::Impl {
     }
     if (packet.session_id != fs.session) {
       if (fs.changing && packet.session_id == fs.new_session) {
+        if (may_yield && yields_in_change(f, pointer, extend(packet, fs.new_start))) return;
         new_session_packet(f, pointer, last_byte);
         return;
       }
@@ -1797,6 +1856,10 @@ struct Model::Impl {
         return;
       }
       uint64_t start = r.first_seen() ? extend(packet, fs.next) : r.first_sequence();
+
+      // Let a copy that the block took first start the change where the order is free
+      if (may_yield && yields_in_change(f, pointer, extend(packet, r.first_seen() ? fs.next : r.first_sequence())))
+        return;
 
       // With nothing missing the end falls due at this decision, and copies
       // whose headers completed earlier were decided before it
@@ -2293,7 +2356,28 @@ struct Model::Impl {
     const FeedState& fs = feeds[f];
     auto held = fs.held.find(fs.next);
     return item.fills_gap && end_may_wait(f) && held != fs.held.end() &&
-           unplaced_between(f, *item.packet, *held->second.packet);
+           (unplaced_between(f, *item.packet, *held->second.packet) ||
+            deadline_between(f, *item.packet, *held->second.packet));
+  }
+
+  // A deadline that acts before the fill's end places its record ahead of the drained run. Find an
+  // unclaimed hold-expiry or abandon record of the block between the fill and the first drained
+  // packet.
+  bool deadline_between(unsigned f, const Packet& fill, const Packet& drained) const {
+    if (f >= seen_order.size() || !seen_order[f].known) return false;
+    const SeenOrder& seen = seen_order[f];
+    PacketKey fill_key = packet_key(fill), drained_key = packet_key(drained);
+    long from = -1, to = -1;
+    for (const auto& entry : seen.packets) {
+      if (entry.second == fill_key) from = entry.first;
+      if (entry.second == drained_key) to = entry.first;
+    }
+    if (from < 0 || to < 0) return false;
+    for (const SeenInserted& record : seen.inserted) {
+      if (record.claimed || record.epoch != epoch || record.position <= from || record.position >= to) continue;
+      if (record.cause == PFH_CAUSE_HOLD_EXPIRY || record.cause == PFH_CAUSE_ABANDON) return true;
+    }
+    return false;
   }
 
   bool unplaced_between(unsigned f, const Packet& fill, const Packet& drained) const {
@@ -2310,7 +2394,9 @@ struct Model::Impl {
     FeedState& fs = feeds[f];
     if (fs.out.empty() || !fs.out.front().ending || fs.out.front().gives_back) return;
     auto held = fs.held.find(fs.next);
-    if (held != fs.held.end() && unplaced_between(f, *fs.out.front().packet, *held->second.packet)) return;
+    if (held != fs.held.end() && (unplaced_between(f, *fs.out.front().packet, *held->second.packet) ||
+                                  deadline_between(f, *fs.out.front().packet, *held->second.packet)))
+      return;
     take_end(f);
   }
 
@@ -2724,6 +2810,7 @@ struct Model::Impl {
         resolve_head(feed);
       } else if (phase == 1) {
         run_deadline(feed, deadline);
+        take_fill_end_when_placed(feed);
       } else {
         DecisionEvent event = events.top();
         events.pop();

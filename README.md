@@ -178,8 +178,8 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 ## Known issues
 
 `declare_pub_hold`, `declare_published_fill` and
-`declare_table_after_hold` in both builds, and `loss_random` seeds 4 and
-42, `quota_drain_declare_pub`, `declare_head_other_emit` and
+`declare_table_after_hold` in both builds, and `loss_random` seeds 4, 42
+and 53, `quota_drain_declare_pub`, `declare_head_other_emit` and
 `fill_emit_stalled` in the large build are the only tests on the
 known-issue list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
@@ -218,14 +218,16 @@ Order that the `loss_random` seeds leave to the block:
   packet, of the held run behind the fill or of the quota gap record. The
   reference model takes the block's order there.
 
-Large seeds 42, 53, 54 and 59 of `loss_random` are in the suite. The other
-seeds from 41 to 60 in the large build and 41 to 50 in the small build are
-not. Two large seeds fail against the model at this revision:
+Large seeds 42, 46, 53, 54 and 59 of `loss_random` are in the suite. The
+other seeds from 41 to 60 in the large build and 41 to 50 in the small build
+are not, and passed in a run of `dv/run_tests.sh` on an earlier revision of
+the tracker. Two large seeds fail against the model at this revision and are
+on the known-issue list:
 
 | Seed | First difference |
 | --- | --- |
-| 42 | Feed 3 counts two of line 7's copies late where the model counts them as duplicates, outside any session-end window, so reads of the duplicates and late counters of feed 3 and line 7 differ from the model (first at cycle 16207). The records and the sums of both counters agree. The seed is on the known-issue list, and the cause is not placed. |
-| 46 | Feed 2 emits line 5's out-of-order fill of unit 610 (header at cycle 6959) ahead of unit 662 from line 4, whose header completed about 20 cycles earlier (record 226 after the reset). Line 4 then held the verdicts of four packets whose records had not left, so the specification leaves this order free. The model learns line 5's frame only at its first beat (cycle 6952), after it has decided unit 662, so it cannot let that packet wait, as described in the model's README. The seed is not in the suite. |
+| 42 | Feed 3 counts two of line 7's copies late where the model counts them as duplicates, outside any session-end window, so reads of the duplicates and late counters of feed 3 and line 7 differ from the model (first at cycle 16207). The records and the sums of both counters agree. The cause is not placed. |
+| 53 | Feed 1 places a gap record of cause quota for units 4294966658 to 4294966660 (record 848 after the reset) where the model places the abandoned-gap record of units 4294966278 to 4294966288 first. The seed passed against a revision that stored fills behind a waiting declaration, and the cause on this revision is not placed. |
 
 Faults that the drain tests under publish-through show:
 

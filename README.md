@@ -552,7 +552,7 @@ Open design work:
   was removed, at 59,857 cells with submodules kept, and its timing after
   that change has not been run.
 
-- The tracker with its gap controller has 171,154 cells in the large build
+- The tracker with its gap controller has 174,660 cells in the large build
   (`synth-report` of `pfh_seq_tracker` with the hierarchy kept, by the
   commands in `syn/README.rst`), against the budget of 60,000 for a unit
   that `make pnr` lays out whole. The 64-bit

@@ -467,80 +467,52 @@ bool gap_of(const Record &record, unsigned kind, unsigned cause, uint64_t first)
 }
 
 // A hold deadline under publish-through falls due while the drain is held
-// still, and B's copy of the gap it publishes comes before the gap record
-// can leave. The fill must not hold back the frames behind it, and it must
-// leave after the gap record with the out-of-order flag.
-void test_declare_pub_hold(Bench &bench) {
+// still, and B's copy of a published gap comes before the gap record can
+// leave. The fill must not hold back the frames behind it, and it must leave
+// after the gap record with the out-of-order flag. B's copy is either of the
+// gap that the waiting deadline publishes, or of the first gap, published
+// before that deadline fell due, in which case frame 44 stays lost and its
+// gap is later abandoned.
+void run_published_fill(Bench &bench, bool earlier_gap) {
   bench.reset();
   if (!bench.load_case("drain_declare")) return;
   const Context context = load_context(bench);
   const unsigned next = context.fill;
+  const unsigned fill_frame = earlier_gap ? context.lost : next;
   const uint32_t stalled = start_stalled(bench, context, true, context.long_abandon);
-  open_second_gap(bench, context, stalled, " for now");
-  bench.note("waiting past the hold deadline of frame " + std::to_string(next) + "'s gap with the output stalled");
-  bench.run(context.hold + 300);
-  const unsigned flow_end = send_fill_and_flow(bench, context, stalled + context.blocks(next + 1, next + 2), next);
-
-  finish_lines(bench, context, flow_end, flow_end, context.packets, context.long_abandon + 1000);
-  Expected expected;
-  add_line_units(bench, kFeed, *context.format, expected);
-  const std::vector<uint64_t> first_gap = context.units(context.lost), second_gap = context.units(next);
-  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, first_gap.front(), first_gap.size()});
-  expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, second_gap.front(), second_gap.size()});
-  expected.gaps.push_back({PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, first_gap.front(), first_gap.size()});
-  expected.out_of_order.insert(second_gap.begin(), second_gap.end());
-  check_units(bench, kFeed, expected);
-  expect_fill_follows(
-      bench, second_gap.front(),
-      [&](const Record &r) { return gap_of(r, PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, second_gap.front()); },
-      "hold expiry record of frame " + std::to_string(next));
-  final_checks(bench);
-  expect_model_reaches(
-      bench,
-      [&](const Record &r) {
-        return r.kind() == PFH_KIND_MESSAGE && r.sequence() == second_gap.front() && r.source() == line_b_of(kFeed) &&
-               (r.flags() & PFH_FLAG_OUT_OF_ORDER);
-      },
-      "out-of-order record of B's fill");
-}
-
-// The same with B's copy of frame 20, whose gap was published before the
-// hold deadline of the second gap fell due. Frame 44 stays lost, so its gap
-// is published and later abandoned.
-void test_declare_published_fill(Bench &bench) {
-  bench.reset();
-  if (!bench.load_case("drain_declare")) return;
-  const Context context = load_context(bench);
-  const unsigned next = context.fill;
-  const uint32_t stalled = start_stalled(bench, context, true, context.long_abandon);
-  open_second_gap(bench, context, stalled, "");
+  open_second_gap(bench, context, stalled, earlier_gap ? "" : " for now");
   bench.note("waiting past the hold deadline of frame " + std::to_string(next) + "'s gap with the output stalled");
   bench.run(context.hold + 300);
   const unsigned flow_end =
-      send_fill_and_flow(bench, context, stalled + context.blocks(next + 1, next + 2), context.lost);
+      send_fill_and_flow(bench, context, stalled + context.blocks(next + 1, next + 2), fill_frame);
 
   finish_lines(bench, context, flow_end, flow_end, context.packets, context.long_abandon + 1000);
   Expected expected;
   add_line_units(bench, kFeed, *context.format, expected);
   const std::vector<uint64_t> first_gap = context.units(context.lost), second_gap = context.units(next);
+  const std::vector<uint64_t> &filled = earlier_gap ? first_gap : second_gap;
+  const std::vector<uint64_t> &abandoned = earlier_gap ? second_gap : first_gap;
   expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, first_gap.front(), first_gap.size()});
   expected.gaps.push_back({PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, second_gap.front(), second_gap.size()});
-  expected.gaps.push_back({PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, second_gap.front(), second_gap.size()});
-  expected.out_of_order.insert(first_gap.begin(), first_gap.end());
+  expected.gaps.push_back({PFH_KIND_ABANDON, PFH_CAUSE_ABANDON, abandoned.front(), abandoned.size()});
+  expected.out_of_order.insert(filled.begin(), filled.end());
   check_units(bench, kFeed, expected);
   expect_fill_follows(
-      bench, first_gap.front(),
+      bench, filled.front(),
       [&](const Record &r) { return gap_of(r, PFH_KIND_GAP, PFH_CAUSE_HOLD_EXPIRY, second_gap.front()); },
       "hold expiry record of frame " + std::to_string(next));
   final_checks(bench);
   expect_model_reaches(
       bench,
       [&](const Record &r) {
-        return r.kind() == PFH_KIND_MESSAGE && r.sequence() == first_gap.front() && r.source() == line_b_of(kFeed) &&
+        return r.kind() == PFH_KIND_MESSAGE && r.sequence() == filled.front() && r.source() == line_b_of(kFeed) &&
                (r.flags() & PFH_FLAG_OUT_OF_ORDER);
       },
-      "out-of-order record of B's fill of the first gap");
+      earlier_gap ? "out-of-order record of B's fill of the first gap" : "out-of-order record of B's fill");
 }
+
+void test_declare_pub_hold(Bench &bench) { run_published_fill(bench, false); }
+void test_declare_published_fill(Bench &bench) { run_published_fill(bench, true); }
 
 enum class HeadFill { kStored, kEmitted, kEmittedAlone };
 

@@ -245,6 +245,30 @@ void wait_idle(Bench &bench, uint64_t extra) {
 // Fills of the oldest gap during a drain, seen through HELD while the record
 
 // Hold a run behind a frame lost on both lines, start its drain and stall the output
+// Stall the record output once the first gap record of this epoch has left
+void stall_after_gap_record(Bench &bench, uint64_t limit, const std::string &what) {
+  const unsigned epoch = unsigned(bench.log.reset_low_cycles.size());
+  bench.run_until(
+      [&] {
+        for (auto &record : bench.records)
+          if (record.kind() == PFH_KIND_GAP && record.epoch == epoch) {
+            bench.sink_ready = 0.0;
+            return true;
+          }
+        return false;
+      },
+      limit, what);
+}
+
+// Read HELD twice, 300 cycles apart, and fail if it moves with the output stalled
+uint32_t read_held_still(Bench &bench) {
+  const uint32_t held = read_held(bench, "with the output stalled");
+  bench.run(300);
+  if (read_held(bench, "300 cycles later") != held)
+    bench.fail("HELD still moves with the record output stalled, so the case misses its scenario");
+  return held;
+}
+
 uint32_t stall_drain(Bench &bench, const StallSetup &setup) {
   const unsigned line_a = line_a_of(0), line_b = line_b_of(0);
   const bool publish = setup.ctrl & PFH_FEED_CTRL_PUBLISH;
@@ -264,22 +288,9 @@ uint32_t stall_drain(Bench &bench, const StallSetup &setup) {
 
   // Stall once the gap record has left, so the drain stays under way
   bench.note("stalling the record output after the gap record");
-  const unsigned epoch = unsigned(bench.log.reset_low_cycles.size());
-  bench.run_until(
-      [&] {
-        for (auto &record : bench.records)
-          if (record.kind() == PFH_KIND_GAP && record.epoch == epoch) {
-            bench.sink_ready = 0.0;
-            return true;
-          }
-        return false;
-      },
-      uint64_t(abandon) + 2000, "the gap record");
+  stall_after_gap_record(bench, uint64_t(abandon) + 2000, "the gap record");
   bench.run(500);
-  const uint32_t held = read_held(bench, "with the output stalled");
-  bench.run(300);
-  if (read_held(bench, "300 cycles later") != held)
-    bench.fail("HELD still moves with the record output stalled, so the case misses its scenario");
+  const uint32_t held = read_held_still(bench);
   if (held == 0)
     bench.abort_test("the held run left the store before the output stalled, so the case misses its scenario");
   return held;

@@ -67,5 +67,7 @@ struct StallSetup {
 };
 
 uint32_t stall_drain(Bench &bench, const StallSetup &setup);
+void stall_after_gap_record(Bench &bench, uint64_t limit, const std::string &what);
+uint32_t read_held_still(Bench &bench);
 
 }  // namespace drain

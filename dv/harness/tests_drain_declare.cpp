@@ -138,17 +138,7 @@ void test_declare_quota(Bench &bench) {
   const unsigned line_b = line_b_of(kFeed);
   send_frames(bench, line_a_of(kFeed), 0, crossing + 2, {lost});
   bench.macs[line_b]->load(*context.frames_b, lagging_line(bench, context), bench.cycle() + 16, 0, crossing + 2);
-  const unsigned epoch = unsigned(bench.log.reset_low_cycles.size());
-  bench.run_until(
-      [&] {
-        for (auto &record : bench.records)
-          if (record.kind() == PFH_KIND_GAP && record.epoch == epoch) {
-            bench.sink_ready = 0.0;
-            return true;
-          }
-        return false;
-      },
-      200000, "the gap record of the first crossing");
+  stall_after_gap_record(bench, 200000, "the gap record of the first crossing");
   const std::vector<uint64_t> first_gap = context.units(lost);
   const size_t first_record = find_record(bench, [](const Record &r) { return r.kind() == PFH_KIND_GAP; });
   if (bench.records[first_record].index() != PFH_CAUSE_QUOTA ||
@@ -156,10 +146,7 @@ void test_declare_quota(Bench &bench) {
     bench.fail("the first gap record is not the quota declaration of frame " + std::to_string(lost) +
                ", so the case misses its scenario: " + bench.records[first_record].describe());
   wait_idle(bench, 500);
-  const uint32_t stalled = read_held(bench, "with the output stalled");
-  bench.run(300);
-  if (read_held(bench, "300 cycles later") != stalled)
-    bench.fail("HELD still moves with the record output stalled, so the case misses its scenario");
+  const uint32_t stalled = read_held_still(bench);
 
   // Open a gap that A alone loses, and store behind it up to the next crossing
   const unsigned alone = crossing + 2;
@@ -709,17 +696,7 @@ std::pair<uint32_t, unsigned> start_quota_stall(Bench &bench, const Context &con
   if (!faulty.empty())
     for (unsigned frame = *faulty.begin(); frame < crossing + 2; ++frame) lagging.lose.insert(frame);
   bench.macs[line_b_of(kFeed)]->load(*context.frames_b, lagging, bench.cycle() + 16, 0, crossing + 2);
-  const unsigned epoch = unsigned(bench.log.reset_low_cycles.size());
-  bench.run_until(
-      [&] {
-        for (auto &record : bench.records)
-          if (record.kind() == PFH_KIND_GAP && record.epoch == epoch) {
-            bench.sink_ready = 0.0;
-            return true;
-          }
-        return false;
-      },
-      200000, "the gap record of the first crossing");
+  stall_after_gap_record(bench, 200000, "the gap record of the first crossing");
   const std::vector<uint64_t> first_gap = context.units(context.lost);
   const size_t first_record = find_record(bench, [](const Record &r) { return r.kind() == PFH_KIND_GAP; });
   if (bench.records[first_record].index() != PFH_CAUSE_QUOTA ||
@@ -727,10 +704,7 @@ std::pair<uint32_t, unsigned> start_quota_stall(Bench &bench, const Context &con
     bench.fail("the first gap record is not the quota declaration of frame " + std::to_string(context.lost) +
                ", so the case misses its scenario: " + bench.records[first_record].describe());
   wait_idle(bench, 500);
-  const uint32_t stalled = read_held(bench, "with the output stalled");
-  bench.run(300);
-  if (read_held(bench, "300 cycles later") != stalled)
-    bench.fail("HELD still moves with the record output stalled, so the case misses its scenario");
+  const uint32_t stalled = read_held_still(bench);
   return {stalled, crossing + 2};
 }
 

@@ -1771,9 +1771,9 @@ Every run is compared record for record, request for request and counter for
 counter with the model, as described under Test cases. The table gives the
 result of ``make test`` on the current revision.
 
-Large seeds 42, 53, 54 and 59 are lines of ``tests.list`` as well. Seeds 53,
-54 and 59 pass, and seed 42 is on the known-issue list, where its remaining
-difference is described.
+Large seeds 42, 46, 53, 54 and 59 are lines of ``tests.list`` as well.
+Seeds 46, 54 and 59 pass, and seeds 42 and 53 are on the known-issue list,
+where their remaining differences are described.
 
 .. list-table:: Random loss sweep, seeds 1 to 40
    :header-rows: 1
@@ -1783,53 +1783,22 @@ difference is described.
      - Fail
      - Failing seeds
    * - Large
-     - 27
-     - 13
-     - 3, 4, 10, 13, 15, 19, 20, 21, 24, 27, 32, 35, 38
+     - 39
+     - 1
+     - 4
    * - Small
      - 40
      - 0
      -
 
-Every failing seed is in ``known_issues.txt`` with the kinds of failure it
-shows. The causes were assigned from the first differences of each log.
-
-.. list-table:: Causes of the failing seeds
-   :header-rows: 1
-
-   * - Cause
-     - Large seeds
-   * - A recovered out-of-order run and a line packet leave in the other
-       order while the source of the earlier header may hold four verdicts
-       not carried out, where the specification leaves the order free
-     - 3, 24, 35
-   * - Copies of one unit on the two lines taken in the other order, with the
-       younger copy starting after the older one was decided, which the
-       model does not follow
-     - 19, 38
-   * - A unit emitted in order where the model emits it with the
-       out-of-order flag, not placed
-     - 10, 13, 27
-   * - A recovery request of a new session's gap that the model does not
-       send, where the specification does not say when a pending session's
-       timers run, and on seed 4 a new session started by a recovered packet
-       after a reset at ``FIRST_SEQ`` although ``FIRST_SEEN`` is set
-     - 4, 15, 21
-   * - The lagging line drops frames for lack of FIFO room while its fill of
-       the oldest gap waits behind a drain, which the specification allows,
-       where the test expects no drop (on seed 32 a dropped frame held the
-       only copy of 8 units)
-     - 20, 21, 32
-   * - Copies of old-session units on the lagging line, decided after the
-       session end fell due, counted as duplicates where they are late
-       (the cause of ``session_end_wait_dup``)
-     - 6, 18
-
-The last row comes from a later run of large seeds 1 to 20 and small seeds
-1 to 10 with ``dv/run_tests.sh``, after the model was changed to count such
-copies as late. Large seeds 3, 4, 6, 10 and 18 failed and the others passed.
-Seeds 6 and 18 fail on the counter reads only. The other seeds were not run
-again.
+Large seed 4 is on the known-issue list. One copy of line 5 on feed 2 is
+counted late by the block where the model counts it as a duplicate, around a
+session end, and the cause is not placed. Seeds 3 and 10, and the seeds that
+failed on earlier revisions, pass: the model now takes the block's order
+where the specification leaves it free (a fill's end against a decision, a
+packet behind a source with four verdicts not carried out, a deadline
+around a late decision or a waiting quota declaration), and a recovered
+packet's session change now opens the new session at its own first unit.
 
 Where the specification leaves a choice to the block that the ports do not
 show, the model takes the block's choice from its records and requests and

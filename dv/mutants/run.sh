@@ -76,7 +76,7 @@ prove() {
 # Pick the rows, by id if asked, and gather the list lines of each suite
 rows=()
 declare -A wanted
-while IFS=$'\t' read -r id unit file number class old new spec _; do
+while IFS=$'\t' read -r id unit file number class old new spec _ || [ -n "$id" ]; do
   [[ $id == id || $id == \#* ]] && continue
   [ -z "${IDS:-}" ] || grep -qw -- "$id" <<< "$IDS" || continue
   parse "$spec" || { echo "mutants: row $id names no suite or an unlisted test ($spec)"; exit 1; }
@@ -139,7 +139,7 @@ mutant() {
 # Run the rows side by side
 start=$SECONDS
 rm -f "$out"/m*.result
-while IFS=$'\t' read -r id unit file number class old new spec notes; do
+while IFS=$'\t' read -r id unit file number class old new spec notes || [ -n "$id" ]; do
   [[ " ${rows[*]} " == *" $id "* ]] || continue
   while [ "$(jobs -rp | wc -l)" -ge "${MUTANT_JOBS:-3}" ]; do wait -n; done
   echo "mutant $id ($unit, $file:$number): $spec"

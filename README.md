@@ -164,12 +164,12 @@ figure for each count.
 
 | Figure | Measured | Target | Measured by |
 | --- | --- | --- | --- |
-| Lines of the shipped RTL reached | 98.8% (4,226 of 4,276) | 90% | `make coverage` |
-| Branch arms of the shipped RTL reached | 97.2% (1,721 of 1,770) | 90% | `make coverage` |
+| Lines of the shipped RTL reached | 98.8% (4,295 of 4,349) | 90% | `make coverage` |
+| Branch arms of the shipped RTL reached | 96.9% (1,757 of 1,813) | 90% | `make coverage` |
 | Test plan cover points reached | 50 of 50 | all | `make coverage` |
 
-The least covered unit is `rtl/seq`, the tracker and gap controller (98.4% of
-its lines and 95.4% of its arms). Most of its unreached lines are in the
+The least covered unit is `rtl/seq`, the tracker and gap controller (98.2% of
+its lines and 94.5% of its arms). Most of its unreached lines are in the
 tracker's commit stages, `pfh_seq_commit.sv` and `pfh_seq_packet.sv`, and
 the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 `pfh_ingress_filter.sv`.

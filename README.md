@@ -155,7 +155,7 @@ printed by the tests themselves in `make test`.
 | Formal proofs, thirteen tasks, eleven unbounded or by k-induction, the line FIFO order at depth 9 and the store links at depth 13 | 13 passed | | no failure or undecided result | `make formal` |
 | Mutant rows killed, proved equivalent and waived (top-level rows on the small build) | | 31, 1 and 2 of 34 | every row, at most two waived | `make mutants` |
 | Whole mutant run from an empty compiler cache, on 8 cores | | 9 min 15 s (4 min 41 s of reference runs) | | `make mutants` |
-| Whole CI command from a clean clone with an empty HOME, on 8 cores, both builds | 20 min 4 s | 20 min 4 s | about half an hour | `.ci/run` |
+| Whole CI command from a clean clone with an empty HOME, on 8 cores, both builds | 19 min 30 s | 19 min 30 s | about half an hour | `.ci/run` |
 
 The synthesis figures of units and the top are in `syn/README.rst`.
 

@@ -127,8 +127,18 @@ synth:
 	$(ORFS) UNIT=pfh_top BUILD=$(SYN_BUILD) WORK_HOME=$(SYN_OUT)/pfh_top_$(SYN_BUILD) $(PATHS) \
 		PATHS_ODB=2_1_floorplan.odb PATHS_SDC=2_1_floorplan.sdc RUN_LOG_NAME_STEM=paths_floorplan
 
-# Lay out units one by one
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# Lay out units one by one, and go on past a unit that fails so that every miss is reported
+PNR_LEAVES = $(foreach unit,$(PNR_UNITS),$(or $(PARTS_$(filter $(PNR_SPLIT),$(unit))),$(unit)))
+pnr_home = $(SYN_OUT)/$(1)_$(or $(PNR_BUILD_$(1)),$(SYN_BUILD))
+
+pnr:
+	@status=0; $(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
+	echo "pnr: summary"; \
+	for leaf in $(foreach leaf,$(PNR_LEAVES),$(leaf):$(call pnr_home,$(leaf))); do \
+	  if [ -f $${leaf#*:}/pnr.pass ]; then echo "pnr: $${leaf%%:*} passed"; \
+	  else echo "pnr: $${leaf%%:*} FAILED"; status=1; fi; \
+	done; \
+	exit $$status
 
 $(foreach unit,$(PNR_SPLIT),$(eval pnr-$(unit): $(addprefix pnr-,$(PARTS_$(unit)))))
 
@@ -137,10 +147,13 @@ pnr-%: PNR_HOME = $(SYN_OUT)/$*_$(PNR_BUILD)
 
 $(addprefix pnr-,$(PNR_WHOLE)): pnr-%:
 	@echo "pnr: $* $(PNR_BUILD) build"
+	@rm -f $(PNR_HOME)/pnr.pass
 	$(ORFS) UNIT=$* BUILD=$(PNR_BUILD) WORK_HOME=$(PNR_HOME)
 	@echo "pnr: $* routed timing"
 	$(ORFS) UNIT=$* BUILD=$(PNR_BUILD) WORK_HOME=$(PNR_HOME) $(PATHS) \
 		PATHS_ODB=6_final.odb PATHS_SDC=6_final.sdc PATHS_SPEF=6_final.spef PATHS_STRICT=1 \
 		RUN_LOG_NAME_STEM=paths_final
 	@echo "pnr: $* router violations"
+	test -f $(PNR_HOME)/reports/asap7/$*_$(PNR_BUILD)/base/5_route_drc.rpt
 	test ! -s $(PNR_HOME)/reports/asap7/$*_$(PNR_BUILD)/base/5_route_drc.rpt
+	@touch $(PNR_HOME)/pnr.pass

@@ -37,6 +37,26 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Count signal nets left without wires in a routed design
+if { [env_var_equals PATHS_STRICT 1] } {
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if { [$net getSigType] == "POWER" || [$net getSigType] == "GROUND" } {
+      continue
+    }
+    if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+      continue
+    }
+    if { [$net getWire] == "NULL" } {
+      incr unrouted
+    }
+  }
+  puts "paths: $unrouted unrouted nets"
+  if { $unrouted > 0 } {
+    set failed 1
+  }
+}
+
 # List worst endpoints with logic depth
 proc list_paths { title path_ends } {
   puts "paths: $title"
@@ -80,6 +100,6 @@ report_checks -path_delay max -fields {fanout} -digits 0 -from $registers -to $r
 
 # Fail a sign-off run on negative slack
 if { $failed && [env_var_equals PATHS_STRICT 1] } {
-  puts "paths: FAIL negative slack"
+  puts "paths: FAIL negative slack or unrouted nets"
   exit 1
 }

@@ -43,8 +43,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Size the floorplan
+# Give the feed flush a fixed die, because its few cells at the usual utilization would
+# make a die too small for its 238 ports
+ifeq ($(UNIT),pfh_feed_flush)
+export DIE_AREA  = 0 0 30 30
+export CORE_AREA = 2.16 2.16 27.84 27.84
+else
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
+endif
 export PLACE_DENSITY ?= 0.55
 
 # Keep large modules of the top apart, because ABC stalls on the whole top flattened

@@ -38,6 +38,12 @@ constexpr bool kFirstSeenExtendsAgainstFirstSeq = false;
 // Enabling a feed clears its tracker, so the next packet sets the session
 constexpr bool kEnableResetsTracker = true;
 
+// A fill of a gap whose publishing declaration still waits in the block for
+// the packets in flight is placed at its decision, behind the held run that
+// the declaration drains. The other reading places it right behind the
+// declaration's gap record.
+constexpr bool kWaitingPublicationFillAtDecision = true;
+
 // Framing
 
 // A computed message length of zero or below is the zero-length fault

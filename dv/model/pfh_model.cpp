@@ -1932,12 +1932,15 @@ struct Model::Impl {
         if (packet.frame_error) return;
         if (waits_for_fill_end(f, pointer)) return;
         bool stored = may_store_behind_drain(f, packet);
+        long publication = publication_waiting(fs, fs.gaps[size_t(run.gap_index)]);
         split_gap(f, run.gap_index, run.start, run.end);
         emit_item(f, pointer, run.start, run.end, true, packet.last_cycle);
         fs.out.back().stored = stored;
+        size_t item = fs.out.size() - 1;
+        if (publication >= 0 && !choice::kWaitingPublicationFillAtDecision) item = place_after(fs, item, publication);
         accept(f, packet);
         packet.resume = run.end;
-        if (stored) declare_after_fill(f, fs.out.size() - 1);
+        if (stored) declare_after_fill(f, item);
         continue;
       }
 
@@ -2029,6 +2032,34 @@ struct Model::Impl {
         declare_for_quota(f);
       }
     }
+  }
+
+  // Position in the feed's output order of the gap record that published the
+  // gap, while that record still waits there behind a packet in flight. The
+  // declaration behind it then still waits in the block for the flight window.
+  long publication_waiting(const FeedState& fs, const Gap& gap) const {
+    bool in_flight = false;
+    for (size_t i = 0; i < fs.out.size(); ++i) {
+      const OutItem& item = fs.out[i];
+      if (item.is_packet) {
+        in_flight = true;
+        continue;
+      }
+      const Record& record = item.record;
+      if (!in_flight || record.kind() != PFH_KIND_GAP) continue;
+      if (record.index() != PFH_CAUSE_QUOTA && record.index() != PFH_CAUSE_HOLD_EXPIRY) continue;
+      uint64_t first = record.body_word(0);
+      if (!before(gap.start, first) && before(gap.start, first + record.body_word(1))) return long(i);
+    }
+    return -1;
+  }
+
+  // Move an output item to right behind the record at position, and return its new index
+  size_t place_after(FeedState& fs, size_t index, long position) {
+    OutItem item = fs.out[index];
+    fs.out.erase(fs.out.begin() + long(index));
+    fs.out.insert(fs.out.begin() + position + 1, item);
+    return size_t(position + 1);
   }
 
   // A fill stored behind a drain leaves fewer than HIGH_WATER blocks free and
@@ -2244,6 +2275,7 @@ struct Model::Impl {
       }
       if (choice::kNonPositiveLengthIsZero ? length <= 0 : length == 0) {
         fault(PFH_CAUSE_ZERO_LEN, unit);
+        if (packet.frame_error) fault(PFH_CAUSE_FRAME_ERROR, unit);
         return result;
       }
 

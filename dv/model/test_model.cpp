@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "pfh_choices.h"
 #include "pfh_model.h"
 
 namespace {
@@ -304,6 +305,8 @@ struct Options {
   bool narrow_sequence = false;
   uint32_t quota = 0;
   uint32_t high_water = PFH_HIGH_WATER_RESET;
+  bool first_seen = true;
+  uint64_t first_seq = 0;
 };
 
 // Feed 0 with a one-byte message length at message byte 0 and the type at byte 1
@@ -327,6 +330,8 @@ void configure(pfh::Model& model, uint32_t policy, uint32_t hold, uint32_t aband
   model.write_reg(PFH_REG_ABANDON(0), abandon);
   if (options.quota) model.write_reg(PFH_REG_QUOTA(0), options.quota);
   model.write_reg(PFH_REG_HIGH_WATER(0), options.high_water);
+  model.write_reg(PFH_REG_FIRST_SEQ_LO(0), uint32_t(options.first_seq));
+  model.write_reg(PFH_REG_FIRST_SEQ_HI(0), uint32_t(options.first_seq >> 32));
   model.write_reg(PFH_REG_SLOT_CFG(0), 1);
 
   // Program: value to body 0, action 7
@@ -334,7 +339,8 @@ void configure(pfh::Model& model, uint32_t policy, uint32_t hold, uint32_t aband
   for (unsigned w = 0; w < 4; ++w) model.write_reg(PFH_REG_UC(0, 0, w), program.word().word[w]);
   model.write_reg(PFH_REG_JT(0, 0x41), PFH_JT_ENTRY(0));
   model.write_reg(PFH_REG_BANK_SWAP, 1u);
-  model.write_reg(PFH_REG_FEED_CTRL(0), PFH_FEED_CTRL_ENABLE | PFH_FEED_CTRL_FIRST_SEEN | policy);
+  model.write_reg(PFH_REG_FEED_CTRL(0),
+                  PFH_FEED_CTRL_ENABLE | (options.first_seen ? PFH_FEED_CTRL_FIRST_SEEN : 0) | policy);
 }
 
 pfh::Record expected_message(unsigned source, uint64_t sequence, unsigned index, uint64_t start,
@@ -944,6 +950,36 @@ void test_short_length_field() {
     expect_records(model, {expected_message(0, 300, 0, 1000), fault}, name + ": records");
     check_value(model.next_sequence(0), 301, name + ": P returns to the message");
   }
+}
+
+// A zero length before the last beat of a packet with the frame-error flag
+
+void test_zero_length_frame_error() {
+  std::printf("zero length under a frame error\n");
+  pfh::Model model(pfh::Build::small());
+  configure(model, 0, 100000, 200000);
+  send(model, 0, 9000, 4, 1000);
+
+  // Message 9005 has a zero length, the 84-byte payload releases messages ending before byte 80
+  std::vector<std::vector<uint8_t>> list = messages(9004, 12);
+  list[1] = {0, 0x41, 0, 0, 0, 0};
+  std::vector<uint8_t> bytes = frame(payload(9004, list));
+  model.line_frame(0, bytes, beats(bytes.size(), 1200), true, 0x1000 + 1200);
+  send(model, 1, 9004, 12, 2000);
+  model.advance_to(3000);
+
+  std::vector<pfh::Record> expected;
+  for (unsigned i = 0; i < 4; ++i) expected.push_back(expected_message(0, 9000 + i, i, 1000));
+  expected.push_back(expected_message(0, 9004, 0, 1200));
+  expected.push_back(expected_error(0, PFH_CAUSE_ZERO_LEN, 9005, 1200, 9005, 11));
+  pfh::Record error = expected_error(0, PFH_CAUSE_FRAME_ERROR, 9005, 1200, 9004, 1);
+  error.set_flags(PFH_FLAG_FRAME_ERROR);
+  expected.push_back(error);
+  for (unsigned i = 1; i < 12; ++i) expected.push_back(expected_message(1, 9004 + i, i, 2000));
+  expect_records(model, expected, "zero length record, then the frame error record");
+  check_value(model.feed_counters(0)[PFH_CNT_ERRORS], 2, "zero length under a frame error: two error records");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 0, "zero length under a frame error: no gap record");
+  check(model.next_sequence(0) == 9016, "zero length under a frame error: B's copy fills the given-back units");
 }
 
 // A cut-through packet whose records end at a framing fault before its last beat
@@ -3448,6 +3484,59 @@ void test_session_extension() {
   check(model.next_sequence(0) == 0x100000006ull, "P follows the new session's first packet");
 }
 
+// A later session's first 32-bit sequence under FIRST_SEEN clear, with the old P 2^31 or more past FIRST_SEQ
+
+void test_session_first_seq() {
+  std::printf("later session extended against FIRST_SEQ\n");
+  pfh::Model model(pfh::Build::small());
+  Options options;
+  options.session = true;
+  options.narrow_sequence = true;
+  options.first_seen = false;
+  options.first_seq = 100;
+  configure(model, 0, 500, 900, options);
+
+  // Give up two long gaps, so that P reads 2,684,354,670
+  const uint64_t second = 104 + (1ull << 30);
+  const uint64_t third = second + 3 + 3 * (1ull << 29);
+  send(model, 0, 100, 4, 1000, false, 0x51);
+  send(model, 1, 100, 4, 1010, false, 0x51);
+  send(model, 0, second, 3, 1300, false, 0x51);
+  send(model, 1, second, 3, 1310, false, 0x51);
+  send(model, 0, third, 3, 3000, false, 0x51);
+  send(model, 1, third, 3, 3010, false, 0x51);
+  model.advance_to(4500);
+  check(model.next_sequence(0) == 2684354670ull, "P before the new session",
+        "got " + std::to_string(model.next_sequence(0)));
+
+  // Both lines send the new session from unit 100, B 28 cycles behind A
+  send(model, 0, 100, 3, 5000, false, 0x52);
+  send(model, 1, 100, 3, 5028, false, 0x52);
+  for (unsigned k = 0; k < 11; ++k) {
+    send(model, 0, 103 + 3 * k, 3, 5200 + 200 * k, false, 0x52);
+    send(model, 1, 103 + 3 * k, 3, 5210 + 200 * k, false, 0x52);
+  }
+  model.advance_to(9000);
+
+  std::vector<pfh::Record> expected;
+  for (unsigned i = 0; i < 4; ++i) expected.push_back(expected_message(0, 100 + i, i, 1000));
+  expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_ABANDON, 104, second - 104));
+  for (unsigned i = 0; i < 3; ++i) expected.push_back(expected_message(0, second + i, i, 1300));
+  expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_ABANDON, second + 3, third - second - 3));
+  for (unsigned i = 0; i < 3; ++i) expected.push_back(expected_message(0, third + i, i, 3000));
+  pfh::Record session = expected_inserted(PFH_KIND_SESSION, PFH_CAUSE_SESSION, 100, 1);
+  session.set_body_word(0, 0x51);
+  session.set_body_word(1, 0x52);
+  expected.push_back(session);
+  for (unsigned i = 0; i < 3; ++i) expected.push_back(expected_message(0, 100 + i, i, 5000));
+  for (unsigned k = 0; k < 11; ++k)
+    for (unsigned i = 0; i < 3; ++i) expected.push_back(expected_message(0, 103 + 3 * k + i, i, 5200 + 200 * k));
+  expect_records(model, expected, "new session from FIRST_SEQ, led by A's first packet");
+  check_value(model.feed_counters(0)[PFH_CNT_GAPS], 2, "new session from FIRST_SEQ: no gap record after the change");
+  check(model.next_sequence(0) == 136, "new session from FIRST_SEQ: P reads 136",
+        "got " + std::to_string(model.next_sequence(0)));
+}
+
 void test_early_end_in_block() {
   std::printf("early session end in the block\n");
   run_early_end_in_block(false);
@@ -3705,6 +3794,41 @@ void test_fill_quota() {
   expect_records(model, expected, "stored fill drains its run, then the quota gap record");
   check_value(model.source_counters(1)[PFH_CNT_LATE], 1, "line 1's copy of the given-up unit is late");
   check_value(model.warnings().size(), 0, "fill quota: no warning");
+}
+
+// A fill of a gap that a quota declaration publishes while that declaration
+// waits for an in-order packet in flight
+
+void test_waiting_publication_fill() {
+  std::printf("fill of a gap published by a waiting declaration\n");
+  pfh::Model model(pfh::Build::small());
+  Options options;
+  options.quota = 4;
+  options.high_water = 2;
+  configure(model, PFH_FEED_CTRL_PUBLISH, 100000, 200000, options);
+
+  // Line 0 sends 100, then 101 to 110 with its last beat 2,000 cycles late
+  send(model, 0, 100, 1, 1000);
+  std::vector<uint8_t> bytes = frame(payload(101, messages(101, 10)));
+  std::vector<uint64_t> cycles = beats(bytes.size(), 1100);
+  cycles.back() += 2000;
+  model.line_frame(0, bytes, cycles, false, 0x1000 + 1100);
+
+  // Line 1 skips 111 and stores 112 to 114, whose last store crosses HIGH_WATER, then fills 111
+  for (unsigned k = 0; k < 3; ++k) send(model, 1, 112 + k, 1, 1200 + 100 * k);
+  send(model, 1, 111, 1, 1600);
+  model.advance_to(4000);
+
+  std::vector<pfh::Record> expected = {expected_message(0, 100, 0, 1000)};
+  for (unsigned i = 0; i < 10; ++i) expected.push_back(expected_message(0, 101 + i, i, 1100));
+  expected.push_back(expected_inserted(PFH_KIND_GAP, PFH_CAUSE_QUOTA, 111, 1));
+  pfh::Record fill = expected_message(1, 111, 0, 1600, PFH_FLAG_OUT_OF_ORDER);
+  if (!pfh::choice::kWaitingPublicationFillAtDecision) expected.push_back(fill);
+  for (unsigned k = 0; k < 3; ++k) expected.push_back(expected_message(1, 112 + k, 0, 1200 + 100 * k));
+  if (pfh::choice::kWaitingPublicationFillAtDecision) expected.push_back(fill);
+  expect_records(model, expected,
+                 pfh::choice::kWaitingPublicationFillAtDecision ? "fill at its decision, behind the declared run"
+                                                                : "fill right behind the declaration's record");
 }
 
 // A fill that waits for its last byte behind a drain while its hold deadline falls due
@@ -3995,6 +4119,7 @@ int main() {
   test_deadline_after_tail_wait();
   test_framing();
   test_short_length_field();
+  test_zero_length_frame_error();
   test_feed_packets();
   test_per_packet();
   test_wrap();
@@ -4035,6 +4160,8 @@ int main() {
   test_defer_order();
   test_order_freedom();
   test_session_extension();
+  test_session_first_seq();
+  test_waiting_publication_fill();
   test_drain_copies();
   test_disable();
   test_remembered_ranges();

@@ -1033,6 +1033,16 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        so it and Y are given back and Z must supply its own records. X
        breaks at its sixth message in the second round, so its five messages,
        Y and Z stand and B's later copies are duplicates
+   * - ``short_end_zero_error``
+     - The setup of ``short_end_behind``. After A's units 8,992 to 9,003, A
+       sends S, units 9,004 to 9,015, in direct mode with nothing missing.
+       S's second message has a length field of zero, and S carries the
+       frame-error flag on its last beat. S must be emitted in cut-through.
+       Its records must be the record of 9,004, the zero length error record
+       of 9,005 giving back 11 units, and then the frame error record, with
+       the frame-error flag, naming 9,004 as released. B then sends S whole,
+       and its copies of 9,005 to 9,015 must follow. No line may drop a
+       frame
    * - ``quota_drain_declare``
      - The ``quota_drain`` case in the large build, made like ``skew_drain``
        with 900 packets a feed, a hold of 3,000 and an abandon time of
@@ -1067,6 +1077,26 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        alone, and all others live and in order. The model must reach the
        out-of-order record of B's fill. Seed 102 is run in the large build
        only, for the reasons given above
+   * - ``quota_drain_fill_pub``
+     - The ``quota_fill`` case, made like ``quota_drain`` with units from
+       500, under publish-through with a hold of 12,000 and an abandon time
+       of 20,000 cycles on every feed, B 100 cycles behind A and 1% loss per
+       line. Feed 0 loses frames 40 and 100 on both lines. The test sends
+       line A one frame at a time at its pcap time and reads ``HELD``. Once
+       the record of the last unit in front of frame 100 has left and
+       ``HELD`` comes within 6 blocks of the store that crosses
+       ``HIGH_WATER``, A alone loses the next frame to start that is whole
+       on B, with its next frame whole on A. The store that then crosses
+       ``HIGH_WATER`` publishes frame 100's gap and starts the long drain
+       behind it, A's next packets are stored behind the new gap while that
+       drain runs, and one of them crosses ``HIGH_WATER`` again. B's copy
+       of the lost frame must complete its header before the gap record of
+       cause quota that publishes it leaves. No line may drop a frame, every
+       message a line delivered must leave once, and units that only B
+       delivered and that a gap record of cause quota names must leave
+       after that record with the out-of-order flag alone. The model must
+       reach that gap record and the out-of-order record of B's fill. Seed
+       117 is run in the large build only
    * - ``declare_quota``
      - The ``drain_declare`` case (``le32``, one to three messages a
        packet), stall policy, ``QUOTA`` 300 and ``HIGH_WATER`` 150. Both
@@ -1534,6 +1564,24 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        stored far packet would have. The records must be P0 to P0+29 from
        their lines, with no request and no gap record. The first part of
        ``seq64_span`` follows after a reset
+   * - ``session_first_seq``
+     - Feed 0 with the ``le32`` format, ``FIRST_SEQ`` 100 and
+       ``FIRST_SEEN`` clear, ``HOLD`` 500 and ``ABANDON`` 900, the stall
+       policy and no recovery answers. Every packet goes to A and 28
+       cycles later to B. Session 0x51 sends 100 to 103, then three units
+       after a jump of 2^30 and three more after a jump of 1.5 * 2^30, so
+       that their gaps are given up by gap records and ``NEXT_SEQ`` reads
+       2,684,354,670. Session 0x52 then sends 100 to 102 and the rest up to
+       135, a packet every 200 cycles. The test runs 33 trials, each after
+       its own reset, and starts A's first packet of the new session at
+       each cycle from 12 cycles before the abandon deadline of the old
+       session's last gap to 20 cycles after it. In every trial the records
+       must be the old session's units from A with the two gap records, the
+       session record (old 0x51, new 0x52) and then A's 100 to 135 in
+       order. The two gaps must have sent one request each and nothing else
+       may be requested. At the end of each trial the open gaps must read 0
+       and ``NEXT_SEQ`` 136, line B must count 15 duplicates and line A
+       none, and the feed no late copy and two gap records
    * - ``abandon_after_request``
      - The bin64 pair case of 40 packets on feeds 0 and 1 (feed 0 in the
        small build), under the stall policy with a hold of 2,500 and an
@@ -1910,6 +1958,35 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        emitted. Given the dropped frames, the model agrees with all 8,868
        records, and the fill's record carries the out-of-order flag
      - Not run
+   * - ``quota_drain_fill_pub``
+     - Fails, on the known-issue list. A alone lost frame 452 (units 1,844
+       and 1,845) from cycle 12,001, 62 cycles before the gap record of
+       frame 100's gap left. B's copy completed its header at cycle 12,108,
+       and the gap record of cause quota that publishes its gap left at
+       cycle 15,500, when the drain had ended. Meanwhile lines 0 and 1
+       dropped 111 and 112 frames from cycle 12,814, and 318 messages that
+       a line delivered (units 1,941 to 2,258) were never emitted. Given the
+       dropped frames, the model agrees with all 10,327 records, and the
+       fill's records carry the out-of-order flag
+     - Not run
+   * - ``short_end_zero_error``
+     - Fails, on the known-issue list. S's record of 9,004 and its zero
+       length record of 9,005, giving back 11 units, leave, and no frame
+       error record follows them. B's copies of 9,005 to 9,015 follow, and
+       no line drops a frame. The model places the frame error record after
+       the zero length record
+     - Fails in the same way
+   * - ``session_first_seq``
+     - Fails, on the known-issue list. Trials 12 and 13 cycles after the
+       deadline, whose A packet began 22 and 21 cycles before the old
+       session's last gap record left, took A's packet as units 2^32 + 100
+       to 2^32 + 102. B's copy gave 100 to 102, requests for 109 onwards
+       and a gap record from 115 of 4,294,967,281 units followed, and
+       ``NEXT_SEQ`` did not read 136. The other 31 trials pass
+     - Passes. A's packet began from 58 to 26 cycles before the last gap
+       record left. In an earlier run of 73 trials, up to 14 cycles after
+       that record, and in one with a first packet of three 16-byte
+       messages, every trial passed as well
    * - ``declare_pub_hold``
      - Fails, on the known-issue list. ``HELD`` rose from 7 to 9 blocks
        while the output was stalled, where 86 were due, and each line
@@ -1999,7 +2076,8 @@ Requirements and review findings
    * - IPv4 checksum and bad message counts
      - ``malformed``
    * - Bad input never hangs the block, and the decoder resynchronizes
-     - ``malformed``, ``framing``
+     - ``malformed``, ``framing``, and ``short_end_zero_error`` for a zero
+       length ahead of a frame error
    * - Record output backpressure
      - ``backpressure``, ``overload``, and ``output_stall_drop`` for packets
        dropped by a full line FIFO
@@ -2013,7 +2091,8 @@ Requirements and review findings
        for a lagging line whose fills arrive during a long drain at line
        rate, and ``quota_drain_declare`` and ``quota_drain_declare_pub``
        for a quota declaration that falls due during such a drain under
-       each policy
+       each policy, and ``quota_drain_fill_pub`` for a frame that A alone
+       loses as that drain begins
    * - Gap requests, recovery and both policies
      - ``recovery_stall``, ``recovery_publish``, ``loss_random``,
        ``ooo_header_order``, ``recovered_tail_order``
@@ -2035,7 +2114,8 @@ Requirements and review findings
        counter is compared with the model, which admits every packet, so a
        drop fails
    * - Session change while packets are held
-     - ``session_change``
+     - ``session_change``, and ``session_first_seq`` for a new session that
+       starts from ``FIRST_SEQ`` more than 2^31 units behind the old ``P``
    * - A full feed quota forces early gap declaration
      - ``over_quota_stall``, and ``store_envelope`` on every feed at line
        rate. ``quota_drain_declare``, ``quota_drain_declare_pub`` and

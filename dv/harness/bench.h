@@ -321,6 +321,7 @@ class Bench {
   bool check_microcode(const std::string &format_name, const std::string &case_name, double most_words);
   std::vector<LatencySample> message_latency();
   bool ok() const { return failures_ == 0; }
+  unsigned failures() const { return failures_; }
   int finish();
   void write_cover();
   void save_coverage();

@@ -352,6 +352,8 @@ struct ExpectedRecord {
   uint64_t count = 0;  // gap records only
   unsigned flags = 0;
   unsigned cause = PFH_CAUSE_ABANDON;
+  uint64_t old_session = 0;  // session records only
+  uint64_t new_session = 0;
 };
 
 // Compare one reset epoch's records of the feed with a list worked from the specification
@@ -373,6 +375,9 @@ void expect_epoch_records(Bench &bench, unsigned epoch, const std::vector<Expect
       bool same = record.kind() == want.kind && record.sequence() == want.sequence;
       if (want.kind == PFH_KIND_MESSAGE)
         same = same && record.source() == want.source && record.time() == want.time && record.flags() == want.flags;
+      else if (want.kind == PFH_KIND_SESSION)
+        same = same && record.index() == PFH_CAUSE_SESSION && record.source() == PFH_SOURCE_NONE &&
+               record.field64(24) == want.old_session && record.field64(32) == want.new_session;
       else
         same = same && record.index() == want.cause && record.source() == PFH_SOURCE_NONE &&
                record.field64(24) == want.sequence && record.field64(32) == want.count;
@@ -416,13 +421,13 @@ struct ExpectedRequest {
 // Compare one reset epoch's requests of the feed with a list worked from the specification. Unordered
 // lists are compared sorted, for requests whose order the specification leaves free.
 void expect_requests(Bench &bench, unsigned epoch, std::vector<ExpectedRequest> expected, const std::string &what,
-                     bool ordered = true) {
+                     bool ordered = true, uint64_t session = kSession) {
   std::vector<ExpectedRequest> got;
   unsigned wrong = 0;
   for (auto &request : bench.log.requests) {
     if (request.epoch != epoch) continue;
     got.push_back({request.first, request.count});
-    wrong += request.feed != kFeed || request.session != kSession;
+    wrong += request.feed != kFeed || request.session != session;
   }
   auto by_first = [](const ExpectedRequest &a, const ExpectedRequest &b) { return a.first < b.first; };
   if (!ordered) {
@@ -1297,6 +1302,124 @@ void test_seq64_half_inflight(Bench &bench) {
   final_checks(bench);
 }
 
+// Session 0x51 gives up two long gaps, so P lies more than 2^31 units past
+// FIRST_SEQ, and session 0x52 then starts from FIRST_SEQ with FIRST_SEEN
+// clear. Each packet goes to A and 28 cycles later to B. Each trial starts
+// A's first packet of the new session at its own offset from the abandon
+// deadline of the old session's last gap, so that the trials together cover
+// every cycle from 12 cycles before that deadline to 20 cycles after it.
+constexpr uint32_t kFirstHold = 500;
+constexpr uint32_t kFirstAbandon = 900;
+constexpr uint64_t kFirstLag = 28;
+constexpr uint64_t kFirstSpacing = 200;
+constexpr int64_t kFirstOffsets[] = {-12, 20};
+
+// Run one trial after its own reset, and return whether its records, requests, registers and counters are right
+bool run_session_trial(Bench &bench, int64_t offset, bool first_trial) {
+  const std::string name = "trial at " + std::to_string(offset);
+  bench.reset();
+  if (first_trial && !bench.load_case("session_first_seq")) return false;
+  const unsigned epoch = unsigned(bench.log.reset_low_cycles.size());
+  if (!stall_setup(bench, kFirstHold, kFirstAbandon)) return false;
+  const FeedFormat &format = *find_format(bench.case_formats.at(kFeed));
+  const uint64_t first = case_param(bench, "first_seq");
+  const uint64_t old_session = case_param(bench, "old_session");
+  const uint64_t new_session = case_param(bench, "new_session");
+  const std::vector<uint64_t> old_first = case_list(bench, "old_first");
+  const auto &line_a = bench.case_lines.at(0);
+  const auto &line_b = bench.case_lines.at(1);
+  const std::vector<uint64_t> old_units = {4, 3, 3};
+  const size_t new_packets = line_a.size() - old_units.size();
+
+  // Check that every frame carries the units of its step
+  bool frames_right = old_first.size() == old_units.size() && line_b.size() == line_a.size() && new_packets == 12;
+  for (size_t k = 0; frames_right && k < line_a.size(); ++k) {
+    uint64_t unit = k < old_units.size() ? old_first[k] : first + 3 * (k - old_units.size());
+    uint64_t units = k < old_units.size() ? old_units[k] : 3;
+    frames_right = carries_units(format, line_a[k], unit, units) && carries_units(format, line_b[k], unit, units);
+  }
+  if (!frames_right) bench.abort_test("a frame of the case does not carry the units of its step");
+
+  // Send one packet to A at a cycle and to B kLag cycles later, and find A's copy once it has been sent
+  auto send_pair = [&](size_t index, uint64_t at) {
+    bench.macs[0]->append(line_a[index].bytes, at, false);
+    bench.macs[1]->append(line_b[index].bytes, at + kFirstLag, false);
+  };
+  auto sent_a = [&](size_t from, size_t index) {
+    const LineFrame *frame = sent_frame(bench, from, 0, line_a[index].bytes);
+    if (!frame) bench.abort_test(name + ": line A's frame " + std::to_string(index) + " was not sent");
+    return *frame;
+  };
+
+  // Send the old session, each jump opening a gap that its abandon deadline gives up
+  std::vector<ExpectedRecord> expected;
+  std::vector<ExpectedRequest> requests;
+  uint64_t deadline = 0;
+  for (size_t k = 0; k < old_units.size(); ++k) {
+    size_t from = bench.log.frames.size();
+    send_pair(k, bench.cycle() + 16);
+    bench.run_until([&] { return bench.idle_inputs(); }, kTrialLimit, "the lines to finish");
+    LineFrame frame = sent_a(from, k);
+    if (k > 0) {
+      uint64_t gap_first = old_first[k - 1] + old_units[k - 1];
+      expected.push_back({PFH_KIND_GAP, gap_first, PFH_SOURCE_NONE, 0, old_first[k] - gap_first});
+      requests.push_back({gap_first, old_first[k] - gap_first});
+      deadline = header_cycle(frame, format) + kFirstAbandon;
+    }
+    add_messages(expected, old_first[k], old_units[k], frame);
+    if (k + 1 == old_units.size()) break;
+    if (bench.cycle() < deadline + 300) bench.run(deadline + 300 - bench.cycle());
+    bench.drain(kQuietCycles, kTrialLimit);
+    expect_state(bench, name + ", old session step " + std::to_string(k), 0, old_first[k] + old_units[k], true);
+  }
+
+  // Start the new session from FIRST_SEQ on A at the trial's offset from the
+  // last gap's abandon deadline, then send the rest of it every kSpacing cycles
+  size_t from = bench.log.frames.size();
+  uint64_t start = uint64_t(int64_t(deadline) + offset);
+  for (size_t j = 0; j < new_packets; ++j) send_pair(old_units.size() + j, start + j * kFirstSpacing);
+  bench.run_until([&] { return bench.idle_inputs(); }, kTrialLimit * 4, "the lines to finish");
+  bench.drain(2000, 100000);
+  ExpectedRecord session{PFH_KIND_SESSION, first};
+  session.old_session = old_session;
+  session.new_session = new_session;
+  expected.push_back(session);
+  for (size_t j = 0; j < new_packets; ++j) add_messages(expected, first + 3 * j, 3, sent_a(from, old_units.size() + j));
+
+  // Report when A's first packet of the new session arrived against the last gap record and the session record
+  const LineFrame lead = sent_a(from, old_units.size());
+  uint64_t gap_left = 0, session_left = 0;
+  for (auto &record : bench.records) {
+    if (record.epoch != epoch || record.feed() != kFeed) continue;
+    if (record.kind() == PFH_KIND_GAP && record.sequence() == requests.back().first) gap_left = record.accept_cycle;
+    if (record.kind() == PFH_KIND_SESSION) session_left = record.accept_cycle;
+  }
+  printf("  %s: A's first packet of the new session began at cycle %" PRIu64 ", %" PRId64
+         " cycles after the last gap record left, and the session record left %" PRId64 " cycles after it began\n",
+         name.c_str(), lead.beat_cycles.front(), int64_t(lead.beat_cycles.front() - gap_left),
+         int64_t(session_left - lead.beat_cycles.front()));
+
+  // Expect A's packet to lead the new session with no gap, and every copy of B to be a duplicate
+  unsigned failures_before = bench.failures();
+  expect_epoch_records(bench, epoch, expected, "session_first_seq " + name);
+  expect_requests(bench, epoch, requests, "session_first_seq " + name, true, old_session);
+  expect_state(bench, name + ", after the new session", 0, first + 3 * new_packets, true);
+  expect_counters(bench, "session_first_seq " + name,
+                  {{"line 0 duplicates", PFH_REG_SRC_CNT_LO(0, PFH_CNT_DUPLICATES), 0},
+                   {"line 1 duplicates", PFH_REG_SRC_CNT_LO(1, PFH_CNT_DUPLICATES), line_b.size()},
+                   {"feed late", PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_LATE), 0},
+                   {"feed gaps", PFH_REG_FEED_CNT_LO(kFeed, PFH_CNT_GAPS), old_units.size() - 1}});
+  return bench.failures() == failures_before;
+}
+
+void test_session_first_seq(Bench &bench) {
+  unsigned wrong = 0, trials = 0;
+  for (int64_t offset = kFirstOffsets[0]; offset <= kFirstOffsets[1]; ++offset, ++trials)
+    wrong += !run_session_trial(bench, offset, trials == 0);
+  printf("  %u of %u trials differ from the specification\n", wrong, trials);
+  final_checks(bench);
+}
+
 const std::vector<TestEntry> &header_tests() {
   static const std::vector<TestEntry> tests = {
       {"pause_first", test_pause_first},
@@ -1315,6 +1438,7 @@ const std::vector<TestEntry> &header_tests() {
       {"seq64_half_moved", test_seq64_half_moved},
       {"seq64_half_publish", test_seq64_half_publish},
       {"seq64_half_inflight", test_seq64_half_inflight},
+      {"session_first_seq", test_session_first_seq},
   };
   return tests;
 }

@@ -365,7 +365,7 @@ void run_cut(Bench &bench, const CutCase &cut_case) {
   wait_idle(bench, 600);
 
   // Check that S was emitted in cut-through
-  const LineFrame &s = sent(bench, s_name);
+  const LineFrame s = sent(bench, s_name);
   auto span = record_span(bench, kFeed, v, v + cut);
   printf("  S: first beat at cycle %" PRIu64 ", last beat at %" PRIu64 ", first record valid at %" PRIu64 "\n",
          s.beat_cycles.front(), s.beat_cycles.back(), span.first);
@@ -402,6 +402,72 @@ void test_short_end_cut_same(Bench &bench) { run_cut(bench, {false, false, false
 void test_short_end_cut_other(Bench &bench) { run_cut(bench, {true, false, false}); }
 void test_short_end_cut_zero(Bench &bench) { run_cut(bench, {true, true, false}); }
 void test_short_end_cut_error(Bench &bench) { run_cut(bench, {true, false, true}); }
+
+// A's packet S, emitted in cut-through in direct mode, has a zero length in its second message and the
+// frame-error flag on its last beat, and B sends S again once S has ended
+void test_short_end_zero_error(Bench &bench) {
+  const FeedFormat &format = hdr20_format();
+  if (!setup(bench, "short_end_zero", format)) return;
+  std::map<Key, Winner> winners;
+  send_prefix(bench, format, winners);
+  const uint64_t v = case_param(bench, "v");
+  const unsigned cut = unsigned(case_param(bench, "cut"));
+  const uint64_t s_units = case_param(bench, "s_units");
+
+  bench.note("A sends S, units " + std::to_string(v) + " to " + std::to_string(v + s_units - 1) + ", message " +
+             std::to_string(cut) + " of zero length, with the frame-error flag");
+  const size_t from = bench.records.size();
+  send(bench, "s", bench.cycle() + 16, true);
+  await_error(bench, from, "S's zero length record", PFH_CAUSE_ZERO_LEN);
+  wait_idle(bench, 600);
+
+  // Check that S was emitted in cut-through
+  const LineFrame s = sent(bench, "s");
+  auto span = record_span(bench, kFeed, v, v + cut);
+  printf("  S: first beat at cycle %" PRIu64 ", last beat at %" PRIu64 ", first record valid at %" PRIu64 "\n",
+         s.beat_cycles.front(), s.beat_cycles.back(), span.first);
+  if (span.first >= s.beat_cycles.back())
+    bench.fail("S was not emitted in cut-through, so the case misses its scenario");
+
+  bench.note("B sends units " + std::to_string(v) + " to " + std::to_string(v + s_units - 1) + " again");
+  send(bench, "again", bench.cycle() + 16);
+  wait_idle(bench, 0);
+  bench.drain(2000, 400000);
+  expect_no_line_drop(bench, kFeed, line_a_of(kFeed));
+  expect_no_line_drop(bench, kFeed, line_b_of(kFeed));
+
+  // Expect S's released messages, the zero length record giving the rest back, then the frame error record
+  // naming what S released, and B's copy of the rest
+  expect_messages(winners, format, s, 0, cut);
+  expect_messages(winners, format, sent(bench, "again"), cut, unsigned(s_units));
+  const std::vector<ErrorRecord> errors = {{PFH_CAUSE_ZERO_LEN, v + cut, v + cut, s_units - cut},
+                                           {PFH_CAUSE_FRAME_ERROR, v + cut, v, cut}};
+  check_output(bench, format, winners, errors, {line_a_of(kFeed), line_a_of(kFeed)});
+
+  // Check the place of S's error records and the frame-error flag
+  const unsigned epoch = unsigned(bench.log.reset_low_cycles.size());
+  std::vector<const Record *> feed_records;
+  for (auto &record : bench.records)
+    if (record.feed() == kFeed && record.epoch == epoch && record.sequence() >= v) feed_records.push_back(&record);
+  const size_t zero_at = cut, frame_error_at = cut + 1;
+  auto is_error = [&](size_t at, unsigned cause) {
+    return at < feed_records.size() && feed_records[at]->kind() == PFH_KIND_ERROR &&
+           feed_records[at]->index() == cause;
+  };
+  if (feed_records.size() <= frame_error_at) {
+    bench.fail("feed 0 issued " + std::to_string(feed_records.size()) + " records from unit " + std::to_string(v) +
+               ", fewer than S's message records and its two error records");
+  } else if (!is_error(zero_at, PFH_CAUSE_ZERO_LEN) || !is_error(frame_error_at, PFH_CAUSE_FRAME_ERROR)) {
+    size_t at = is_error(zero_at, PFH_CAUSE_ZERO_LEN) ? frame_error_at : zero_at;
+    bench.fail("feed 0 record " + std::to_string(feed_records[at] - &bench.records[0]) + ": expected S's " +
+               std::to_string(cut) + " message records, its zero length record and its frame error record in turn, "
+               "got " + feed_records[at]->describe());
+  } else if (!(feed_records[frame_error_at]->flags() & PFH_FLAG_FRAME_ERROR)) {
+    bench.fail("feed 0 record " + std::to_string(feed_records[frame_error_at] - &bench.records[0]) +
+               ": the frame error record lacks the frame-error flag: " + feed_records[frame_error_at]->describe());
+  }
+  final_checks(bench);
+}
 
 // Per-packet numbering: X is given back when it breaks at its first message and stands when it breaks later
 void test_short_end_packet(Bench &bench) {
@@ -477,6 +543,7 @@ const std::vector<TestEntry> &short_end_tests() {
       {"short_end_cut_zero", test_short_end_cut_zero},
       {"short_end_cut_error", test_short_end_cut_error},
       {"short_end_packet", test_short_end_packet},
+      {"short_end_zero_error", test_short_end_zero_error},
   };
   return tests;
 }

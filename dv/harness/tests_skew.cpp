@@ -634,6 +634,182 @@ void run_quota_drain_declare(Bench &bench, bool publish) {
         "out-of-order record of B's fill of the published gap");
 }
 
+// Feed 0 crosses HIGH_WATER behind frames 40 and 100, lost on both lines,
+// under publish-through with a hold longer than the time to fill the quota.
+// Line A alone loses a frame just before the store that crosses HIGH_WATER
+// again and publishes frame 100's gap, which starts the long drain behind it.
+// A's next packets are stored behind the new gap while that drain runs, one
+// of them crosses HIGH_WATER, and B's copy of the lost frame is then a fill
+// of a gap that a waiting quota declaration publishes.
+void test_quota_drain_fill_pub(Bench &bench) {
+  constexpr uint64_t kLookahead = 16;
+  bench.reset();
+  if (!bench.load_case("quota_fill")) return;
+  const uint32_t hold = uint32_t(case_param(bench, "hold"));
+  const uint32_t abandon = uint32_t(case_param(bench, "abandon"));
+  const uint64_t skew = case_param(bench, "b_skew_cycles");
+  const std::vector<uint64_t> both = case_list(bench, "lost_both");
+  const uint32_t margin = uint32_t(case_param(bench, "held_margin"));
+  bench.note("configuring");
+  if (!bench.standard_setup(PFH_FEED_CTRL_FIRST_SEEN | PFH_FEED_CTRL_PUBLISH, hold, abandon)) return;
+  bench.server.settings.enabled = false;
+  bench.server.settings.ready = 1.0;
+  bench.sink_ready = 1.0;
+  const uint32_t quota = bench.read(PFH_REG_QUOTA(0)) & 0x1FFF;
+  const uint32_t high_water = bench.read(PFH_REG_HIGH_WATER(0)) & 0x1FFF;
+  printf("  publish-through policy on every feed, hold %u, abandon %u, QUOTA %u and HIGH_WATER %u at reset, no "
+         "recovered packets, B lags by %" PRIu64 " cycles\n",
+         hold, abandon, quota, high_water, skew);
+
+  // Lose 1% of every line's frames at random, independently per line, away
+  // from the frames lost on both lines
+  const auto &frames = bench.case_lines.at(0);
+  const FeedFormat &format = *find_format(bench.case_formats.at(0));
+  const unsigned first_gap = unsigned(both.at(0)), second_gap = unsigned(both.at(1));
+  const unsigned end = unsigned(frames.size());
+  std::map<unsigned, std::set<unsigned>> lost =
+      draw_line_losses(bench, end, {first_gap, first_gap + 1, second_gap, second_gap + 1});
+  lost[0].insert({first_gap, second_gap});
+  lost[1].insert({first_gap, second_gap});
+  const uint64_t run_last = frame_units(format, frames.at(second_gap - 1)).back();
+  printf("  feed 0 loses frames %u (%s) and %u (%s) on both lines\n", first_gap,
+         unit_span(frame_units(format, frames[first_gap])).c_str(), second_gap,
+         unit_span(frame_units(format, frames[second_gap])).c_str());
+
+  // Send lines 1 to 7 at line rate, B behind A
+  const uint64_t start = bench.cycle() + 16;
+  for (auto &line : bench.case_lines) {
+    if (line.first == 0) continue;
+    MacSettings mac;
+    mac.gbps = line_gbps(bench);
+    mac.lose = lost[line.first];
+    if (line.first % 2) mac.skew_cycles = skew;
+    bench.macs[line.first]->load(line.second, mac, start, 0, end);
+  }
+  printf("  lines start at cycle %" PRIu64 "\n", start);
+
+  // Send line 0 a frame at a time, at the same times. Once the record of
+  // unit run_last has left, the first drain has ended, and A alone loses the
+  // next frame to start after HELD comes within the case's margin of the
+  // crossing. The frame must be whole on B and its neighbour whole on A.
+  // Read feed 0's line counters meanwhile, to place the frames that find no
+  // FIFO room.
+  bench.note("sending frames, reading feed 0's line counters and HELD, and picking A's lost frame");
+  MacSettings line_a;
+  line_a.gbps = line_gbps(bench);
+  unsigned next = 0, a_only = 0;
+  size_t checked = 0;
+  uint64_t run_left = 0, armed = 0;
+  uint32_t armed_held = 0;
+  std::map<unsigned, std::vector<CountRead>> reads;
+  bench.axil.settings = AxilSettings{0, 0, 0};
+  uint64_t next_report = bench.cycle() + 5000;
+  for (size_t turn = 0;; ++turn) {
+    for (; !run_left && checked < bench.records.size(); ++checked) {
+      const Record &record = bench.records[checked];
+      if (record.feed() == 0 && record.kind() == PFH_KIND_MESSAGE && record.sequence() == run_last)
+        run_left = record.accept_cycle;
+    }
+    while (next < end && start + frame_start(frames, next) <= bench.cycle() + kLookahead) {
+      if (armed && !a_only && next > second_gap && !lost[0].count(next) && !lost[0].count(next + 1) &&
+          !lost[1].count(next)) {
+        a_only = next;
+        lost[0].insert(a_only);
+      }
+      line_a.lose = lost[0];
+      bench.macs[0]->load(frames, line_a, start + frame_start(frames, next), next, next + 1);
+      ++next;
+    }
+    bool busy = next < end;
+    for (auto &mac : bench.macs) busy |= !mac->idle();
+    if (!busy) break;
+    if (bench.cycle() > start + 400000) bench.abort_test("the lines did not finish");
+    if (run_left && !armed && turn % 2) {
+      uint32_t held = bench.read(PFH_REG_HELD(0)) & 0x1FFF;
+      if (held + high_water + margin > quota) {
+        armed = bench.log.accesses.back().address_cycle;
+        armed_held = held;
+      }
+      continue;
+    }
+    unsigned line = (turn / 2) % 2;
+    bool drops = turn % 2;
+    uint32_t value = bench.read(PFH_REG_SRC_CNT_LO(line, drops ? PFH_CNT_DROPPED : PFH_CNT_PACKETS));
+    reads[line].push_back({bench.log.accesses.back().address_cycle, drops, value});
+    if (bench.cycle() >= next_report) {
+      printf("  cycle %" PRIu64 ": %zu frames sent, %zu records\n", bench.cycle(), bench.log.frames.size(),
+             bench.records.size());
+      next_report += 5000;
+    }
+  }
+  bench.axil.settings = AxilSettings();
+  printf("  lines finished at cycle %" PRIu64 ", %zu records so far\n", bench.cycle(), bench.records.size());
+  if (!a_only)
+    bench.abort_test("no frame was lost on A alone, because the record of unit " + std::to_string(run_last) +
+                     " never left or HELD never came within the margin");
+  const std::vector<uint64_t> a_only_units = frame_units(format, frames[a_only]);
+  printf("  the record of unit %" PRIu64 " left at cycle %" PRIu64 ", HELD read %u at cycle %" PRIu64
+         ", and A alone loses frame %u (%s, from cycle %" PRIu64 ")\n",
+         run_last, run_left, armed_held, armed, a_only, unit_span(a_only_units).c_str(),
+         start + frame_start(frames, a_only));
+
+  for (auto &line : lost)
+    printf("  line %u loses %zu of frames 0 to %u\n", line.first, line.second.size(), end - 1);
+  bench.drain(abandon + 2000, 4 * uint64_t(abandon) + 100000);
+  check_line_drops(bench, reads, lost);
+
+  // Report the gap records and B's copy of A's lost frame
+  uint64_t declared_left = 0, fill_header = 0;
+  for (auto &record : bench.records)
+    if (record.feed() == 0 && (record.kind() == PFH_KIND_GAP || record.kind() == PFH_KIND_ABANDON)) {
+      printf("  feed 0 %s record of cause %u for units %" PRIu64 " to %" PRIu64 " left at cycle %" PRIu64 "\n",
+             record.kind() == PFH_KIND_GAP ? "gap" : "abandoned-gap", record.index(), record.field64(PFH_REC_BODY),
+             record.field64(PFH_REC_BODY) + record.field64(PFH_REC_BODY + 8) - 1, record.accept_cycle);
+      if (record.kind() == PFH_KIND_GAP && record.index() == PFH_CAUSE_QUOTA &&
+          record.field64(PFH_REC_BODY) == a_only_units.front())
+        declared_left = record.accept_cycle;
+    }
+  for (auto &frame : bench.log.frames)
+    if (frame.line == 1 && frame.number == a_only) {
+      fill_header = frame.beat_cycles.at((parse_frame(frame.bytes).payload_offset + format.hdr_len - 1) / 8);
+      printf("  B's copy of frame %u began at cycle %" PRIu64 ", completed its header at %" PRIu64 " and %s\n",
+             a_only, frame.beat_cycles.front(), fill_header, frame.no_fifo_room ? "found no FIFO room" : "was admitted");
+    }
+  if (!fill_header || (declared_left && fill_header >= declared_left))
+    bench.fail("B's copy of frame " + std::to_string(a_only) +
+               " did not complete its header before the gap record that publishes it, so the case misses its scenario");
+
+  // Check delivery on every feed from the stimulus. On feed 0 a gap record
+  // of cause quota may publish units that only B delivered.
+  bench.note("checking delivery");
+  for (auto &entry : bench.case_formats) {
+    unsigned feed = entry.first;
+    unsigned a = 2 * feed;
+    const FeedFormat &feed_format = *find_format(entry.second);
+    std::set<uint64_t> b_only;
+    for (unsigned n : lost[a])
+      if (!lost[a + 1].count(n))
+        for (uint64_t unit : frame_units(feed_format, bench.case_lines.at(a).at(n))) b_only.insert(unit);
+    check_delivery(bench, feed, feed_units(bench, feed, a, lost[a], lost[a + 1], end),
+                   feed == 0 ? b_only : std::set<uint64_t>(), true);
+  }
+  final_checks(bench);
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.feed() == 0 && r.kind() == PFH_KIND_GAP && r.index() == PFH_CAUSE_QUOTA &&
+               r.field64(PFH_REC_BODY) == a_only_units.front();
+      },
+      "gap record of cause quota for the frame that A alone lost");
+  expect_model_reaches(
+      bench,
+      [&](const Record &r) {
+        return r.feed() == 0 && r.kind() == PFH_KIND_MESSAGE && r.sequence() == a_only_units.front() &&
+               r.source() == 1 && (r.flags() & PFH_FLAG_OUT_OF_ORDER);
+      },
+      "out-of-order record of B's fill of the published gap");
+}
+
 void test_quota_drain_declare(Bench &bench) { run_quota_drain_declare(bench, false); }
 void test_quota_drain_declare_pub(Bench &bench) { run_quota_drain_declare(bench, true); }
 
@@ -648,6 +824,7 @@ const std::vector<TestEntry> &skew_tests() {
       {"skew_drain_publish", test_skew_drain_publish},
       {"quota_drain_declare", test_quota_drain_declare},
       {"quota_drain_declare_pub", test_quota_drain_declare_pub},
+      {"quota_drain_fill_pub", test_quota_drain_fill_pub},
   };
   return tests;
 }

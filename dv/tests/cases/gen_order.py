@@ -5,7 +5,7 @@ import struct
 
 from scapy.all import IP, UDP, Dot1AD, Dot1Q, Ether, IPOption_NOP, Raw
 
-from gen_cases import FORMATS, Case, bin64_message, frame, group, port, stopbit_message, stopbit_packet
+from gen_cases import FORMATS, Case, bin64_message, frame, group, lines_of, port, stopbit_message, stopbit_packet
 
 SESSION = 7
 PAUSE_FIRST_UNIT = 7000
@@ -168,6 +168,31 @@ def span_case(out, build, seed, firsts):
     case.write()
 
 
+def session_first_case(out, build, seed):
+    """Session 0x51 from FIRST_SEQ with two long gaps, then session 0x52 from FIRST_SEQ, on both lines."""
+    rng = random.Random(seed)
+    case = Case(out, build, "session_first_seq")
+    case.feed(0, "le32")
+    first = 100
+    case.params["first_seq"] = first
+    message, packet, kinds, _ = FORMATS["le32"]
+
+    # Jumps of 2^30 and 1.5 * 2^30 units leave P more than 2^31 past FIRST_SEQ
+    second = first + 4 + (1 << 30)
+    third = second + 3 + 3 * (1 << 29)
+    runs = [(0x51, first, 4), (0x51, second, 3), (0x51, third, 3)]
+    runs += [(0x52, unit, 3) for unit in range(first, first + 36, 3)]
+    payloads = [packet(session, unit, [message(rng.choice(kinds), rng) for _ in range(count)])
+                for session, unit, count in runs]
+    line_a, line_b = lines_of(build, 0)
+    case.line(line_a, [frame(0, "A", p) for p in payloads])
+    case.line(line_b, [frame(0, "B", p) for p in payloads])
+    case.params["old_session"] = 0x51
+    case.params["new_session"] = 0x52
+    case.params["old_first"] = ",".join(str(unit) for _, unit, _ in runs[:3])
+    case.write()
+
+
 def write_cases(out, seed):
     for build in ("large", "small"):
         offset = 0 if build == "large" else 1000
@@ -183,3 +208,4 @@ def write_cases(out, seed):
         # Start a packet below a boundary, a long gap above one, and a gap ending 2^63 units after a packet
         half = 0x300000100 if build == "large" else 0xF000000000000100
         span_case(out, build, seed + offset + 6, ((high << 32) - 16, (high << 32) + 0x1000, half))
+        session_first_case(out, build, seed + offset + 7)

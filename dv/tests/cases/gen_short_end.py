@@ -114,6 +114,23 @@ def cut_case(out, build, seed):
     plan.write()
 
 
+def zero_error_case(out, build, seed):
+    """A's packet S of 12 units has a zero length in its second message, and B sends S whole."""
+    rng = random.Random(seed)
+    case = Case(out, build, "short_end_zero")
+    case.feed(0, "bin64")
+    plan = Plan(case, build)
+    v = prefix(plan, rng, lambda unit, m: hdr20_packet(SESSION, unit, m), 8992)
+    cut, count = 1, 12
+    s_good = messages(rng, count)
+    plan.add("A", "s", hdr20_packet(SESSION, v, broken(s_good, cut, 0)))
+    plan.add("B", "again", hdr20_packet(SESSION, v, s_good))
+    case.params["v"] = v
+    case.params["cut"] = cut
+    case.params["s_units"] = count
+    plan.write()
+
+
 def packet_case(out, build, seed):
     """Per-packet numbering: X breaks at its first message in round 0 and at its sixth in round 1."""
     rng = random.Random(seed)
@@ -143,3 +160,4 @@ def write_cases(out, seed):
         behind_case(out, build, base + 2, "short_end_long", 18, [113] * 12 + [112] * 6)
         cut_case(out, build, base + 3)
         packet_case(out, build, base + 4)
+        zero_error_case(out, build, base + 5)

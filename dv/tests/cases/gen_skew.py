@@ -56,21 +56,26 @@ def skew_drain_case(out, build, seed, packets):
     case.write()
 
 
-def quota_drain_case(out, build, seed, packets):
-    rng = random.Random(seed)
-    case = Case(out, build, "quota_drain")
+def quota_feeds(case, build, rng, packets, first):
+    """Four feeds of one to five messages a packet, numbered from first, at 25 Gb/s on both lines."""
     case.nano = True
-    case.params["first_seq"] = 1
+    case.params["first_seq"] = first
     for feed in range(4):
         case.feed(feed, "stopbit")
         payloads = []
-        unit = 1
+        unit = first
         for _ in range(packets):
             messages = [padded_message(rng) for _ in range(rng.randint(1, 5))]
             payloads.append(stopbit_packet(7, unit, messages))
             unit += len(messages)
         line_pair(case, build, feed, payloads, 25.0)
         case.copies[feed] = [frame(feed, "A", p) for p in payloads]
+
+
+def quota_drain_case(out, build, seed, packets):
+    rng = random.Random(seed)
+    case = Case(out, build, "quota_drain")
+    quota_feeds(case, build, rng, packets, 1)
 
     # Feed 0 loses two frames on both lines, so that two quota declarations
     # follow each other. A alone then loses two frames this far apart, placed
@@ -87,6 +92,22 @@ def quota_drain_case(out, build, seed, packets):
     case.write()
 
 
+def quota_fill_case(out, build, seed, packets):
+    rng = random.Random(seed)
+    case = Case(out, build, "quota_fill")
+    quota_feeds(case, build, rng, packets, 500)
+
+    # Feed 0 loses two frames on both lines. A alone loses the frame that
+    # starts once HELD comes within held_margin blocks of HIGH_WATER behind
+    # the second gap, as the test reads it.
+    case.params["hold"] = 12000
+    case.params["abandon"] = 20000
+    case.params["b_skew_cycles"] = 100
+    case.params["lost_both"] = "40,100"
+    case.params["held_margin"] = 6
+    case.write()
+
+
 def write_cases(out, seed):
     for build in ("large", "small"):
         skew_drain_case(out, build, seed + (0 if build == "large" else 1000), 800 if build == "large" else 340)
@@ -94,3 +115,4 @@ def write_cases(out, seed):
     # Write the quota drain case for the large build only, because at 10 Gb/s
     # B's copy cannot end within a few cycles of a later store of A
     quota_drain_case(out, "large", seed + 2000, 900)
+    quota_fill_case(out, "large", seed + 3000, 900)

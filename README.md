@@ -177,14 +177,33 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-`declare_pub_hold`, `declare_published_fill` and
-`declare_table_after_hold` in both builds, and `loss_random` seeds 4, 42
-and 53, `quota_drain_declare_pub`, `declare_head_other_emit` and
-`fill_emit_stalled` in the large build are the only tests on the
+`declare_pub_hold`, `declare_published_fill`,
+`declare_table_after_hold` and `short_end_zero_error` in both builds, and
+`loss_random` seeds 4, 42 and 53, `quota_drain_declare_pub`,
+`quota_drain_fill_pub`, `session_first_seq`, `declare_head_other_emit`
+and `fill_emit_stalled` in the large build are the only tests on the
 known-issue list of the top-level suite. Each row
 names the kinds of failure it excuses (records or requests of a named feed, register reads,
 an assertion, an abort), and a listed test that fails in any other way
 fails the run. The known-issue lists of both unit testbenches are empty.
+
+Faults that other listed tests show:
+
+- The first packet of a new session can be extended against the old
+  session's `P` instead of `FIRST_SEQ` when `FIRST_SEEN` is clear. In the
+  large build `session_first_seq` shows it when A's packet starts 21 or 22
+  cycles before the gap record of the old session's last gap leaves. A's
+  units are then taken as 2^32 + 100 to 2^32 + 102, B's copy gives 100 to
+  102, and the session goes on 2^32 units off behind a gap record of
+  nearly 2^32 units. No trial of the small build has shown it, with A's
+  packet started from 58 cycles before that gap record to 14 cycles after
+  it.
+- A zero length found before the last beat of a packet with the
+  frame-error flag ends the packet with its zero length record and no
+  frame error record, so the units released from the errored frame are
+  not marked (`short_end_zero_error`). The reference model follows the
+  zero length record with the frame error record, as for every other
+  framing fault found before the last beat.
 
 Order that the `loss_random` seeds leave to the block:
 
@@ -237,10 +256,13 @@ Faults that the drain tests under publish-through show:
   so units that a line delivered are lost, which misses the skew and loss
   target. In `quota_drain_declare_pub` B's copy of a gap that a quota
   declaration publishes waits for the second drain, and each line drops
-  more than 110 frames. `declare_pub_hold` and `declare_published_fill`
-  show the same for a fill of a gap that a hold deadline publishes and of
-  a gap published before it, with the drain held still by the record
-  output. `declare_head_other`, a fill of the oldest unpublished gap while
+  more than 110 frames. `quota_drain_fill_pub` shows the same for a frame
+  that A alone loses just before the long drain behind the second gap
+  begins, where each line drops more than 110 frames and 318 units that
+  line A sent are never emitted. `declare_pub_hold` and
+  `declare_published_fill` show the same for a fill of a gap that a hold
+  deadline publishes and of a gap published before it, with the drain held
+  still by the record output. `declare_head_other`, a fill of the oldest unpublished gap while
   the abandoned-gap record of a published gap is due, passes, and `HELD`
   shows that fill stored. The reference model decides such a fill in
   header order too. `quota_drain_declare_pub` places the

@@ -1572,10 +1572,10 @@ the skew between the lines stays fixed. These pcaps use nanosecond times.
        after a jump of 2^30 and three more after a jump of 1.5 * 2^30, so
        that their gaps are given up by gap records and ``NEXT_SEQ`` reads
        2,684,354,670. Session 0x52 then sends 100 to 102 and the rest up to
-       135, a packet every 200 cycles. The test runs 33 trials, each after
+       135, a packet every 200 cycles. The test runs 49 trials, each after
        its own reset, and starts A's first packet of the new session at
        each cycle from 12 cycles before the abandon deadline of the old
-       session's last gap to 20 cycles after it. In every trial the records
+       session's last gap to 36 cycles after it. In every trial the records
        must be the old session's units from A with the two gap records, the
        session record (old 0x51, new 0x52) and then A's 100 to 135 in
        order. The two gaps must have sent one request each and nothing else
@@ -1977,13 +1977,13 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        the zero length record
      - Fails in the same way
    * - ``session_first_seq``
-     - Fails, on the known-issue list. Trials 12 and 13 cycles after the
-       deadline, whose A packet began 22 and 21 cycles before the old
-       session's last gap record left, took A's packet as units 2^32 + 100
-       to 2^32 + 102. B's copy gave 100 to 102, requests for 109 onwards
-       and a gap record from 115 of 4,294,967,281 units followed, and
-       ``NEXT_SEQ`` did not read 136. The other 31 trials pass
-     - Passes. A's packet began from 58 to 26 cycles before the last gap
+     - Fails, on the known-issue list. Trials 12, 13 and 32 cycles after
+       the deadline, whose A packet began 22, 21 and 2 cycles before the
+       old session's last gap record left, took A's packet as units
+       2^32 + 100 to 2^32 + 102. B's copy gave 100 to 102, requests for 109
+       onwards and a gap record from 115 of 4,294,967,281 units followed,
+       and ``NEXT_SEQ`` did not read 136. The other 46 trials pass
+     - Passes. A's packet began from 58 to 10 cycles before the last gap
        record left. In an earlier run of 73 trials, up to 14 cycles after
        that record, and in one with a first packet of three 16-byte
        messages, every trial passed as well

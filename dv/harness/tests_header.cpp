@@ -1307,12 +1307,12 @@ void test_seq64_half_inflight(Bench &bench) {
 // clear. Each packet goes to A and 28 cycles later to B. Each trial starts
 // A's first packet of the new session at its own offset from the abandon
 // deadline of the old session's last gap, so that the trials together cover
-// every cycle from 12 cycles before that deadline to 20 cycles after it.
+// every cycle from 12 cycles before that deadline to 36 cycles after it.
 constexpr uint32_t kFirstHold = 500;
 constexpr uint32_t kFirstAbandon = 900;
 constexpr uint64_t kFirstLag = 28;
 constexpr uint64_t kFirstSpacing = 200;
-constexpr int64_t kFirstOffsets[] = {-12, 20};
+constexpr int64_t kFirstOffsets[] = {-12, 36};
 
 // Run one trial after its own reset, and return whether its records, requests, registers and counters are right
 bool run_session_trial(Bench &bench, int64_t offset, bool first_trial) {

@@ -191,8 +191,8 @@ Faults that other listed tests show:
 
 - The first packet of a new session can be extended against the old
   session's `P` instead of `FIRST_SEQ` when `FIRST_SEEN` is clear. In the
-  large build `session_first_seq` shows it when A's packet starts 21 or 22
-  cycles before the gap record of the old session's last gap leaves. A's
+  large build `session_first_seq` shows it when A's packet starts 22, 21
+  or 2 cycles before the gap record of the old session's last gap leaves. A's
   units are then taken as 2^32 + 100 to 2^32 + 102, B's copy gives 100 to
   102, and the session goes on 2^32 units off behind a gap record of
   nearly 2^32 units. No trial of the small build has shown it, with A's

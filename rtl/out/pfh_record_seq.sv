@@ -197,6 +197,14 @@ module pfh_record_seq
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Take nothing in the cycle after reset
+  // The readies follow a register of the reset, so that rst_n reaches no output port.
+  logic running;
+
+  always_ff @(posedge clk) begin
+    running <= rst_n;
+  end
+
   // Engine output queues
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_res
     pfh_fifo #(
@@ -205,7 +213,7 @@ module pfh_record_seq
     ) u_queue (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (res[engine].valid),
+        .in_valid (res_push[engine]),
         .in_ready (res_room[engine]),
         .in_data  (stamp_result(res[engine].result)),
         .out_valid(res_head_valid[engine]),
@@ -217,7 +225,7 @@ module pfh_record_seq
     assign cand_feed[engine]   = res_head[engine].feed;
     assign cand_ticket[engine] = res_head[engine].ticket;
     assign cand_record[engine] = result_record(res_head[engine]);
-    assign res[engine].ready   = rst_n && res_room[engine];
+    assign res[engine].ready   = running && res_room[engine];
     assign res_pop[engine]     = take && grant[engine];
     assign res_push[engine]    = res[engine].valid && res[engine].ready;
   end
@@ -230,7 +238,7 @@ module pfh_record_seq
     ) u_queue (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (ins[feed].valid),
+        .in_valid (ins_push[feed]),
         .in_ready (ins_room[feed]),
         .in_data  (stamp_inserted(ins[feed].meta)),
         .out_valid(ins_head_valid[feed]),
@@ -242,7 +250,7 @@ module pfh_record_seq
     assign cand_feed[NUM_ENGINES+feed]   = feed_t'(feed);
     assign cand_ticket[NUM_ENGINES+feed] = ins_head[feed].ticket;
     assign cand_record[NUM_ENGINES+feed] = inserted_record(ins_head[feed], feed_t'(feed));
-    assign ins[feed].ready               = rst_n && ins_room[feed];
+    assign ins[feed].ready               = running && ins_room[feed];
     assign ins_pop[feed]                 = take && grant[NUM_ENGINES+feed];
     assign ins_push[feed]                = ins[feed].valid && ins[feed].ready;
     assign ins_feed[feed]                = ins[feed].meta.feed;
@@ -317,13 +325,14 @@ module pfh_record_seq
   assign out_record = m_tdata;
   assign out_fire   = m_tvalid && m_tready;
 
-  always_comb begin
+  // Register the count events, so that m_tready reaches no output port
+  always_ff @(posedge clk) begin
     for (int feed = 0; feed < NUM_FEEDS; feed++) begin
-      cnt.feed_output[feed] = '0;
-      if (out_fire && (out_record.feed == 4'(feed))) begin
-        cnt.feed_output[feed][CNT_GAPS] = (out_record.kind == REC_GAP)
+      cnt.feed_output[feed] <= '0;
+      if (rst_n && out_fire && (out_record.feed == 4'(feed))) begin
+        cnt.feed_output[feed][CNT_GAPS] <= (out_record.kind == REC_GAP)
             || (out_record.kind == REC_ABANDON);
-        cnt.feed_output[feed][CNT_ERRORS] = (out_record.kind == REC_ERROR);
+        cnt.feed_output[feed][CNT_ERRORS] <= (out_record.kind == REC_ERROR);
       end
     end
   end

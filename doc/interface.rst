@@ -689,9 +689,10 @@ End of an emitted packet
 Every emitted or drained packet reports its end to the tracker once, and
 the packet ends when the tracker takes that report. A packet whose walk
 stops at a framing fault reports its end in the cycle its error record is
-placed. The rest of its bytes are then read and dropped without a record.
-Every other packet reports its end when its last byte is read, together
-with its frame error or count mismatch record if it has one.
+placed, unless a frame error record follows that record (see `Message
+framing`_). The rest of its bytes are then read and dropped without a
+record. Every other packet reports its end when its last byte is read,
+together with its frame error or count mismatch record if it has one.
 
 A packet that ends short has ended by the cycle in which its last record is
 accepted at ``m_rec_tdata``, and so has a packet whose accepted range
@@ -957,14 +958,17 @@ unit after the range when everything was released. Under per-packet
 numbering the counts in these bodies are 0 or 1, because the packet is one
 unit.
 
-A zero length is found as soon as its length field is read. It ends the
-packet with its own error record, so a frame-error flag on the last beat
-then adds no record. A length past end and a count mismatch count as found
-at the end of the payload, so under the frame-error flag they give no record
-of their own. This includes a message shorter than its own length field,
-which the walk meets earlier. A packet emitted without the out-of-order
-flag places that error record at its last beat, and a drained packet or an
-out-of-order emit, which cannot carry the frame-error flag, places it at
+A zero length is found where its length field lies. When the field lies
+before the last beat of the payload, the zero length keeps its own error
+record, and under the frame-error flag the frame error record follows it.
+A zero length whose field reaches into the last beat gives, under the flag,
+only the frame error record. A length past end and a count mismatch count as
+found at the end of the payload, so under the frame-error flag they give no
+record of their own. This includes a message shorter than its own length
+field, which the walk meets earlier. A packet emitted without the
+out-of-order flag places the error record of any of these faults at its
+last beat, because only that beat tells whether the flag is set. A drained
+packet or an out-of-order emit, which cannot carry the flag, places it at
 once. A frame cut short at the filter is still framed against its
 UDP length, so a message that runs past the cut shows only in the frame
 error record.

@@ -38,6 +38,8 @@ module pfh_msg_framer_chk
     input logic                        emit_ins,
     input logic                        act_end,
     input logic                        act_fault,
+    input logic                        last_error,
+    input logic                        fault_defer,
     input logic                        end_load,
     input logic                        frame_record,
     input ticket_t                     output_ticket,
@@ -204,7 +206,7 @@ module pfh_msg_framer_chk
   assert property (@(posedge clk) disable iff (!rst_n) packet_ended |-> !emit_msg && !emit_ins);
 
   // A framing fault reports the end with its error record, or in the first cycle the end register
-  // is free
+  // is free, unless a frame error record follows it
   assign end_room = !end_valid || end_ready;
 
   always_ff @(posedge clk) begin
@@ -212,13 +214,17 @@ module pfh_msg_framer_chk
       fault_owed <= 1'b0;
     end else if (end_load) begin
       fault_owed <= 1'b0;
-    end else if (act_fault) begin
+    end else if (act_fault && !last_error) begin
       fault_owed <= 1'b1;
     end
   end
 
   a_fault_end :
-  assert property (@(posedge clk) disable iff (!rst_n) (act_fault || fault_owed) && end_room |-> end_load);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((act_fault && !last_error) || fault_owed) && end_room |-> end_load);
+
+  a_fault_then_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_defer && end_load |-> act_end && frame_record);
 
   // A packet that ends on a fault or a frame error is taken by the tracker no later than the
   // cycle its last record can be accepted at the output, which is the cycle after the record
@@ -228,7 +234,7 @@ module pfh_msg_framer_chk
       short_waiting <= 1'b0;
       short_loaded  <= 1'b0;
       short_ticket  <= '0;
-    end else if (act_fault || (act_end && frame_record)) begin
+    end else if ((act_fault && !last_error) || (act_end && frame_record)) begin
       short_waiting <= 1'b1;
       short_loaded  <= end_load;
       short_ticket  <= ticket;
@@ -284,6 +290,8 @@ bind pfh_msg_framer pfh_msg_framer_chk #(
     .emit_ins        (emit_ins),
     .act_end         (act_end),
     .act_fault       (act_fault),
+    .last_error      (last_error),
+    .fault_defer     (fault_defer),
     .end_load        (end_load),
     .frame_record    (frame_record),
     .output_ticket   (flush.output_ticket),

@@ -80,6 +80,7 @@ module pfh_msg_framer
   logic        [   MSG_DW-1:0] place_next;
   logic        [   MSG_DW-1:0] msg_bytes;
   logic                        fault_seen;
+  logic                        fault_defer;
   logic                        end_sent;
   idx_t                        done_next_idx;
   logic                        tail_check;
@@ -97,6 +98,8 @@ module pfh_msg_framer
   logic        [   BEAT_W-1:0] head_trigger;
   logic                        late_fault;
   logic                        may_frame_error;
+  logic                        last_error;
+  logic                        zero_first;
   logic                        fault_replaced;
   logic                        fault_waits;
   logic        [    POS_W-1:0] head_end;
@@ -330,15 +333,18 @@ module pfh_msg_framer
     release_old = 1'b0;
     head_ends_here = head_valid && !head_fault && (head_end <= old_end);
     // A length past end or a count mismatch counts as found at the end of the payload, so a frame
-    // error replaces it. A packet that can still carry one waits for its last beat.
+    // error replaces it. A zero length found before the last beat keeps its record, and the frame
+    // error record follows it. A packet that can still carry the flag waits for its last beat.
     late_fault = (head_cause != CAUSE_ZERO_LEN);
     may_frame_error = !ctx.from_store && !ctx.flags[FLAG_OUT_OF_ORDER];
+    last_error = (new_valid && new_last && new_error) || (old_last && old_error);
+    zero_first = head_valid && head_fault && !late_fault && (head_trigger != old_no);
     fault_replaced = new_valid && new_last && new_error && (late_fault || (head_trigger == new_no));
-    fault_waits = late_fault && may_frame_error && !(new_valid && new_last) && !old_last;
+    fault_waits = may_frame_error && !(new_valid && new_last) && !old_last;
     second_ends_here = second_valid && !second_fault && (second_end <= old_end);
 
     // Report a fault's end as soon as the end register is free, whether or not a beat is waiting
-    if (fault_seen && !end_sent && (asm_state == ASM_DONE)) begin
+    if (fault_seen && !fault_defer && !end_sent && (asm_state == ASM_DONE)) begin
       act_fault_end = end_free;
     end
 
@@ -353,7 +359,7 @@ module pfh_msg_framer
         act_end     = old_last && end_free;
         release_old = !old_last || act_end;
       end else if (asm_state == ASM_RUN) begin
-        if (old_last && old_error) begin
+        if (old_last && old_error && !zero_first) begin
           frame_record = 1'b1;
           act_end      = end_free && ins_free;
           release_old  = act_end;
@@ -366,7 +372,8 @@ module pfh_msg_framer
           end else if (head_valid && old_last) begin
             act_fault = ins_free;
           end
-          act_fault_end = act_fault && end_free;
+          // Leave the end of a fault followed by a frame error to that record
+          act_fault_end = act_fault && end_free && !last_error;
           // Keep the beat until a pending fault is reported, so that a fault found before the
           // last beat is never overtaken by a frame error on that beat.
           release_old = !old_last && !walk_hold
@@ -374,7 +381,7 @@ module pfh_msg_framer
               && !(act_complete && second_valid && second_fault)
               && !(head_valid && head_fault && !act_fault && !fault_replaced && !fault_waits);
         end
-      end else if (fault_seen) begin
+      end else if (fault_seen && !fault_defer) begin
         // Keep the last beat until the fault's end is reported, so that the context still names
         // this packet
         release_old = !old_last || act_fault_end;
@@ -511,6 +518,7 @@ module pfh_msg_framer
       asm_in_range  <= 1'b0;
       asm_start     <= '0;
       fault_seen    <= 1'b0;
+      fault_defer   <= 1'b0;
       end_sent      <= 1'b0;
       tail_armed    <= 1'b0;
       done_next_idx <= '0;
@@ -548,6 +556,7 @@ module pfh_msg_framer
       if (act_fault) begin
         asm_state     <= ASM_DONE;
         fault_seen    <= 1'b1;
+        fault_defer   <= last_error;
         done_next_idx <= give_back_idx;
       end
       if (act_fault_end) begin
@@ -560,6 +569,7 @@ module pfh_msg_framer
         asm_in_range <= (in.meta.first_idx == '0);
         asm_start    <= POS_W'(feed_cfg.hdr_len);
         fault_seen   <= 1'b0;
+        fault_defer  <= 1'b0;
         end_sent     <= 1'b0;
         tail_armed   <= 1'b0;
         bank_valid   <= 1'b0;

@@ -293,14 +293,15 @@ Faults found by reasoning or by a test that still passes:
   copy, the drain behind a fill or a declaration can wait past the
   departure of its last record, for as long as the rest of the packet takes
   to arrive. No test measures this wait.
-- A packet emitted without the out-of-order flag that holds a message
-  shorter than its own length field places its error record, and ends, only
-  at its last beat, because a frame error there would replace that record.
-  A packet of the feed decided before then is queued behind it and
-  discarded, so the other line's first copy of its units loses to a later
-  copy, as the specification allows. `short_end_cut_other` starts the next
-  header after that record has left, which is then after the last beat, so
-  no test decides a packet inside this window.
+- A packet emitted without the out-of-order flag that holds a zero length
+  or a message shorter than its own length field places its error record,
+  and ends, only at its last beat, because a frame error there follows the
+  zero-length record and replaces the other. A packet of the feed decided
+  before then is queued behind it and discarded, so the other line's first
+  copy of its units loses to a later copy, as the specification allows.
+  `short_end_cut_other` and `short_end_cut_zero` start the next header after
+  that record has left, which is then after the last beat, so no test
+  decides a packet inside this window.
 - From a short end until the tracker takes the give-back, no packet of the
   feed is decided. When an emitted packet stops at a framing fault in its
   first message, this wait lasts until its last byte arrives, about 280

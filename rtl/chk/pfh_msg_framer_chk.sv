@@ -21,6 +21,11 @@ module pfh_msg_framer_chk
     input logic                 in_insert,
     input logic                 in_fence,
 
+    // Skid entry and window loads
+    input logic skid_valid,
+    input logic load_first,
+    input logic load_insert,
+
     // Outputs
     input logic                     msg_valid,
     input logic                     msg_ready,
@@ -77,6 +82,9 @@ module pfh_msg_framer_chk
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> in_valid && $stable(
       {in_data, in_nbytes, in_first, in_last, in_error}
   ));
+
+  a_skid_full :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> !in_ready);
 
   a_in_full_beats :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_last |-> in_nbytes == PATH_NB_W'(
@@ -163,7 +171,7 @@ module pfh_msg_framer_chk
   ) < BEAT_W'(1 << (BEAT_W - 1)));
 
   // Every packet and fence gets one end report
-  assign packet_start = in_valid && in_ready && in_first && !in_insert;
+  assign packet_start = load_first && !load_insert;
   assign end_fire = end_valid && end_ready;
 
   always_ff @(posedge clk) begin
@@ -178,7 +186,7 @@ module pfh_msg_framer_chk
   assert property (@(posedge clk) disable iff (!rst_n) open_packets <= OPEN_W'(3));
 
   // Exactly one end report for each packet and fence, made before the next one starts
-  assign any_start = in_valid && in_ready && in_first;
+  assign any_start = load_first;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -276,6 +284,9 @@ bind pfh_msg_framer pfh_msg_framer_chk #(
     .in_error        (in.error),
     .in_insert       (in.meta.insert),
     .in_fence        (in.meta.fence),
+    .skid_valid      (skid_valid),
+    .load_first      (load && src_first),
+    .load_insert     (src_meta.insert),
     .msg_valid       (msg.valid),
     .msg_ready       (msg.ready),
     .msg_meta        (msg.meta),

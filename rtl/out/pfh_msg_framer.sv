@@ -29,6 +29,24 @@ module pfh_msg_framer
     ASM_DONE
   } asm_state_e;
 
+  // Input skid entry
+  logic                        in_ready_q;
+  logic                        take;
+  logic                        skid_valid;
+  logic        [  PATH_DW-1:0] skid_data;
+  logic        [PATH_NB_W-1:0] skid_nbytes;
+  logic                        skid_first;
+  logic                        skid_last;
+  logic                        skid_error;
+  path_meta_t                  skid_meta;
+  logic                        src_valid;
+  logic        [  PATH_DW-1:0] src_data;
+  logic        [PATH_NB_W-1:0] src_nbytes;
+  logic                        src_first;
+  logic                        src_last;
+  logic                        src_error;
+  path_meta_t                  src_meta;
+
   // Two-beat window, older beat first
   logic                        old_valid;
   logic        [  PATH_DW-1:0] old_data;
@@ -155,6 +173,7 @@ module pfh_msg_framer
   ins_meta_t                   ins_meta_q;
   logic                        end_valid_q;
   end_report_t                 end_report_q;
+  logic                        issue_fresh;
 
   // Place the older beat into a message image starting at a payload position
   function automatic logic [MSG_DW-1:0] place_beat(
@@ -190,13 +209,49 @@ module pfh_msg_framer
     return trimmed;
   endfunction
 
+  // Take a beat whenever the skid entry is empty
+  assign in.ready = in_ready_q;
+  assign take = in.valid && in_ready_q;
+
+  // Keep the ready in a register, so that no path runs from an output handshake or from in.first
+  // to in.ready. A beat that the window cannot load waits in the skid entry.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_ready_q <= 1'b0;
+      skid_valid <= 1'b0;
+    end else begin
+      in_ready_q <= !(src_valid && !load);
+      skid_valid <= src_valid && !load;
+    end
+  end
+
+  // Capture the port beat while the entry is empty
+  always_ff @(posedge clk) begin
+    if (!skid_valid) begin
+      skid_data   <= in.data;
+      skid_nbytes <= in.nbytes;
+      skid_first  <= in.first;
+      skid_last   <= in.last;
+      skid_error  <= in.error;
+      skid_meta   <= in.meta;
+    end
+  end
+
+  // Load from the skid entry ahead of the port
+  assign src_valid  = skid_valid || take;
+  assign src_data   = skid_valid ? skid_data : in.data;
+  assign src_nbytes = skid_valid ? skid_nbytes : in.nbytes;
+  assign src_first  = skid_valid ? skid_first : in.first;
+  assign src_last   = skid_valid ? skid_last : in.last;
+  assign src_error  = skid_valid ? skid_error : in.error;
+  assign src_meta   = skid_valid ? skid_meta : in.meta;
+
   // Accept a beat into the window
   assign shift = !old_valid || release_old;
   assign new_free = !new_valid || shift;
   assign empty_after = shift && !new_valid;
-  assign in.ready = rst_n && new_free && (!in.first || empty_after);
-  assign load = in.valid && in.ready;
-  assign in_no = in.first ? '0 : load_no;
+  assign load = src_valid && new_free && (!src_first || empty_after);
+  assign in_no = src_first ? '0 : load_no;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -226,19 +281,19 @@ module pfh_msg_framer
       old_end    <= new_end;
     end
     if (load) begin
-      new_data   <= in.data;
+      new_data   <= src_data;
       new_no     <= in_no;
-      new_nbytes <= in.nbytes;
-      new_last   <= in.last;
-      new_error  <= in.error;
-      new_end    <= {in_no, 4'd0} + POS_W'(in.nbytes);
+      new_nbytes <= src_nbytes;
+      new_last   <= src_last;
+      new_error  <= src_error;
+      new_end    <= {in_no, 4'd0} + POS_W'(src_nbytes);
     end
   end
 
   // Latch the packet context with its first beat
   always_ff @(posedge clk) begin
-    if (load && in.first) begin
-      ctx           <= in.meta;
+    if (load && src_first) begin
+      ctx           <= src_meta;
       ctx_numbering <= feed_cfg.numbering;
       ctx_slot      <= feed_cfg.slot;
     end
@@ -252,8 +307,8 @@ module pfh_msg_framer
   assign source            = ctx.flags[FLAG_RECOVERED] ? REC_SRC_RECOVERY : ctx.src;
 
   // Walk message boundaries ahead of assembly
-  assign walk_start        = load && in.first;
-  assign walk_start_active = !in.meta.insert && !in.meta.fence && !discard_next && !start_empty;
+  assign walk_start        = load && src_first;
+  assign walk_start_active = !src_meta.insert && !src_meta.fence && !discard_next && !start_empty;
   assign walk_flush        = act_end || (asm_state == ASM_DONE);
   assign walk_pop          = act_complete || (act_fault && head_fault);
 
@@ -269,7 +324,7 @@ module pfh_msg_framer
       .len_width     (feed_cfg.len_width),
       .len_big_endian(feed_cfg.len_big_endian),
       .len_adjust    (feed_cfg.len_adjust),
-      .last_idx      (in.meta.last_idx),
+      .last_idx      (src_meta.last_idx),
       .old_valid     (old_valid),
       .old_data      (old_data),
       .old_no        (old_no),
@@ -299,8 +354,8 @@ module pfh_msg_framer
   );
 
   // Find per-packet units without messages
-  assign start_empty = (feed_cfg.numbering == NUMBER_PER_PACKET) && !in.meta.insert
-      && !in.meta.fence && (in.meta.count == '0);
+  assign start_empty = (feed_cfg.numbering == NUMBER_PER_PACKET) && !src_meta.insert
+      && !src_meta.fence && (src_meta.count == '0);
   assign empty_unit = per_packet && ctx_data && (ctx.count == '0);
 
   // Output room
@@ -530,8 +585,8 @@ module pfh_msg_framer
     end else begin
       // A disabled feed's fence is discarded, so stop waiting for it once the last packet is out
       discard <= (act_fault_end ? end_next.short_end : discard_next)
-          && (feed_cfg.enable || packet_open || old_valid || new_valid);
-      seq_fresh <= load && in.first;
+          && (feed_cfg.enable || packet_open || skid_valid || old_valid || new_valid);
+      seq_fresh <= load && src_first;
       if (emit_msg || emit_ins) begin
         ticket <= ticket + 1'b1;
       end
@@ -563,10 +618,10 @@ module pfh_msg_framer
         end_sent <= 1'b1;
       end
 
-      if (load && in.first) begin
+      if (load && src_first) begin
         asm_state    <= start_empty ? ASM_DONE : ASM_RUN;
         asm_idx      <= '0;
-        asm_in_range <= (in.meta.first_idx == '0);
+        asm_in_range <= (src_meta.first_idx == '0);
         asm_start    <= POS_W'(feed_cfg.hdr_len);
         fault_seen   <= 1'b0;
         fault_defer  <= 1'b0;
@@ -599,7 +654,9 @@ module pfh_msg_framer
       msg_valid_q <= 1'b0;
       ins_valid_q <= 1'b0;
       end_valid_q <= 1'b0;
+      issue_fresh <= 1'b0;
     end else begin
+      issue_fresh <= emit_msg;
       if (emit_msg) begin
         msg_valid_q <= 1'b1;
       end else if (msg.ready) begin
@@ -638,10 +695,10 @@ module pfh_msg_framer
 
   always_ff @(posedge clk) begin
     if (!rst_n) packet_open <= 1'b0;
-    else if (load) packet_open <= !in.last;
+    else if (take) packet_open <= !in.last;
   end
 
-  assign window_busy          = packet_open || old_valid || new_valid || discard;
+  assign window_busy          = packet_open || skid_valid || old_valid || new_valid || discard;
   assign output_busy          = msg_valid_q || ins_valid_q || end_valid_q;
 
   assign msg.valid            = msg_valid_q;
@@ -653,10 +710,12 @@ module pfh_msg_framer
   assign end_rep.report       = end_report_q;
 
   // Bank use
+  // A message counts as issued in its first cycle in the output register, not at its handshake,
+  // so that no path runs from msg.ready to issue_valid. The output register keeps it busy as well.
   assign bank_use.pkt_busy    = bank_valid || msg_valid_q;
   assign bank_use.pkt_slot    = bank_valid ? ctx_slot : msg_meta_q.slot;
   assign bank_use.pkt_bank    = bank_valid ? bank_latched : msg_meta_q.bank;
-  assign bank_use.issue_valid = msg_valid_q && msg.ready;
+  assign bank_use.issue_valid = issue_fresh;
   assign bank_use.issue_slot  = msg_meta_q.slot;
   assign bank_use.issue_bank  = msg_meta_q.bank;
 

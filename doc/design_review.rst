@@ -955,11 +955,14 @@ scheduler, the flush and per-packet numbering, with these findings.
      - ``short_end_long`` in both builds with the store checker bound.
    * - A zero-length message found before the last beat of a cut-through
        packet ends the packet at once, so a frame error on the last beat
-       adds no record of its own.
+       adds no record of its own, and the units released from the errored
+       frame are not marked.
      - Minor
-     - The specification states it.
-     - Not covered. No test sets the frame-error flag behind a zero-length
-       message.
+     - A packet emitted in direct mode holds a zero length until its last
+       beat. Under the frame-error flag the zero-length record is placed,
+       and the frame error record follows it with the end report.
+     - ``short_end_zero_error`` in both builds, and ``a_fault_end`` and
+       ``a_fault_then_frame`` in the framer checker.
 
 Units half the sequence range past P
 ------------------------------------

@@ -2843,15 +2843,15 @@ minutes for the mutants is not shown.
      - proved equivalent by eqy, then left the table with its line
    * - 12
      - out
-     - ``pfh_msg_framer.sv:541``
+     - ``pfh_msg_framer.sv:604``
      - killed by ``small/two_ranges``
    * - 13
      - out
-     - ``pfh_msg_framer.sv:168``
+     - ``pfh_msg_framer.sv:190``
      - killed by ``small/framing``
    * - 14
      - out
-     - ``pfh_msg_framer.sv:166``
+     - ``pfh_msg_framer.sv:188``
      - killed by ``small/framing``
    * - 15
      - csr
@@ -2915,7 +2915,7 @@ minutes for the mutants is not shown.
      - killed by ``small/empty 1``
    * - 31
      - out
-     - ``pfh_msg_framer.sv:305``
+     - ``pfh_msg_framer.sv:363``
      - waived, after it survived ``small/framing``, ``small/malformed`` and ``small/two_ranges``
    * - 32
      - seq

@@ -150,7 +150,7 @@ printed by the tests themselves in `make test`.
 | Small top after the floorplan step, WC setup slack (all paths / register to register) | | −575 ps / +116 ps | ≥ 0 | `make synth SYN_BUILD=small` |
 | Ingress filter after routing, WC setup / BC hold slack, before its split | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
 | Request output after routing, WC setup / BC hold slack | +235 ps / +22 ps | | ≥ 0 | `make pnr-pfh_req_out` |
-| Message framer after routing, WC setup / BC hold slack (two port paths fail, register to register +659 ps) | −370 ps / +41 ps | | ≥ 0 | `make pnr-pfh_msg_framer` |
+| Message framer after routing, WC setup / BC hold slack, on the revision before its registered input ready (two port paths fail, register to register +659 ps) | −370 ps / +41 ps | | ≥ 0 | `make pnr-pfh_msg_framer` |
 | Feed flush after routing, WC setup / BC hold slack | +631 ps / +31 ps | | ≥ 0 | `make pnr-pfh_feed_flush` |
 | Protocol model states (messages, pipeline) | 20,643, 921,400 | | no error | `make model` |
 | Formal proofs, thirteen tasks, eleven unbounded or by k-induction, the line FIFO order at depth 9 and the store links at depth 13 | 13 passed | | no failure or undecided result | `make formal` |
@@ -593,7 +593,8 @@ Open design work:
 
 Not built or not run yet: the gate-level test of a synthesized netlist,
 the reset check from X, layout of any unit but the ingress filter, the
-request output, the message framer and the feed flush, a layout target for the combinational submodules and own
+request output, the message framer (on the revision before its registered
+input ready) and the feed flush, a layout target for the combinational submodules and own
 logic of the split units (about 39,000 cells of the engine, 65,605 of the
 tracker and 26,417 of the store in the large build), and a proof of the
 second invariant on the tracker and gap controller.

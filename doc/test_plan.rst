@@ -1970,12 +1970,13 @@ lines of ``tests.list``, together with ``reset_session``, ``reset_held`` and
        fill's records carry the out-of-order flag
      - Not run
    * - ``short_end_zero_error``
-     - Fails, on the known-issue list. S's record of 9,004 and its zero
-       length record of 9,005, giving back 11 units, leave, and no frame
-       error record follows them. B's copies of 9,005 to 9,015 follow, and
-       no line drops a frame. The model places the frame error record after
-       the zero length record
-     - Fails in the same way
+     - Passes. S was emitted in cut-through (first record at cycle 867,
+       last beat at 1,007). Its record of 9,004, its zero length record of
+       9,005 giving back 11 units and the frame error record naming 9,004
+       as released leave in turn, B's copies of 9,005 to 9,015 follow, no
+       line drops a frame, and the model agrees with all 26 records
+     - Passes, with S's first record at cycle 1,223 and its last beat at
+       1,601
    * - ``session_first_seq``
      - Fails, on the known-issue list. Trials 12, 13 and 32 cycles after
        the deadline, whose A packet began 22, 21 and 2 cycles before the

@@ -178,8 +178,8 @@ the next largest holes are in `pfh_rcv_ingress.sv`, `pfh_csr_feeds.sv` and
 
 ## Known issues
 
-`declare_pub_hold`, `declare_published_fill`,
-`declare_table_after_hold` and `short_end_zero_error` in both builds, and
+`declare_pub_hold`, `declare_published_fill` and
+`declare_table_after_hold` in both builds, and
 `loss_random` seeds 4, 42 and 53, `quota_drain_declare_pub`,
 `quota_drain_fill_pub`, `session_first_seq`, `declare_head_other_emit`
 and `fill_emit_stalled` in the large build are the only tests on the
@@ -199,12 +199,6 @@ Faults that other listed tests show:
   nearly 2^32 units. No trial of the small build has shown it, with A's
   packet started from 58 cycles before that gap record to 14 cycles after
   it.
-- A zero length found before the last beat of a packet with the
-  frame-error flag ends the packet with its zero length record and no
-  frame error record, so the units released from the errored frame are
-  not marked (`short_end_zero_error`). The reference model follows the
-  zero length record with the frame error record, as for every other
-  framing fault found before the last beat.
 
 Order that the `loss_random` seeds leave to the block:
 

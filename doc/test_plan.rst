@@ -2445,8 +2445,9 @@ macros give it. A packet starts only while no packet is
 being written, and only with room for its length and a free packet slot, as
 the filter admits it. A packet of length zero takes words as they come, as
 the recovery input does, up to the bytes that were free at its start, and
-holds a beat that is not taken. Beats are full but for the last, and an
-empty last beat after payload comes only from the recovery input. Verdicts
+holds a beat that is not taken. Beats are full but for the last, and the
+last beat may carry no byte, also once its packet has sent every byte it
+may. Verdicts
 arrive one a cycle, only with room and only for started packets, with any
 action and feed and any number of them for a packet. Three free inputs pick
 a packet, one of its words and one of its store or feed reads, and the
@@ -2467,8 +2468,9 @@ run at depth 11 outside ``make formal`` also passed, in 168 s. The
 space task keeps only the handshake and space properties and adds
 invariants over internal state: the packet count agrees with the slot
 pointers and stays below the slot count, only the packet being written is
-unfinished and its byte count is the bytes sent, free, reserved and held
-words add up to the FIFO, the reservation of the packet being written
+unfinished and its byte count and byte limit are those of the wrapper, free,
+reserved and held words add up to the FIFO, the reservation of the packet
+being written
 covers the rest of its length, a read beat belongs to a queued store or
 feed verdict of a held packet, and the verdict queue's pointers agree with
 its count. With them induction closes at depth 2. The bound checker
@@ -2575,6 +2577,11 @@ once outside the product.
    * - The line FIFO is ready only while unreserved words are free
      - ``line_fifo/order`` and ``line_fifo/space``
      - ``a_beat_ready`` at cycle 3, and the induction step of the space task
+       fails at ``a_beat_ready``
+   * - The line FIFO is not ready with no free word for a packet that has
+       sent every byte it may
+     - ``line_fifo/order`` and ``line_fifo/space``
+     - ``a_beat_ready`` at cycle 6, and the induction step of the space task
        fails at ``a_beat_ready``
    * - The line FIFO drives the payload banks' output for as long as a beat
        waits, with no held copy

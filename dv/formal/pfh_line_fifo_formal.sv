@@ -159,14 +159,8 @@ module pfh_line_fifo_formal
     end
   end
 
-  // Send beats only inside a packet and within its length, full but for the last. An empty
-  // last beat after payload comes only from the recovery input, which waits for ready.
-  logic beat_reserved;
-  logic beat_owed;
-
-  assign beat_reserved = start_valid ? (pay_len != '0) : reserved;
-  assign beat_owed = beat_valid && (beat_bytes != '0 || beat_sent == '0);
-
+  // Send beats only inside a packet and within its length, full but for the last. A last beat
+  // may carry no byte, also once the packet has sent all it may.
   always_comb begin
     if (rst_n && beat_valid) begin
       assume (in_packet || start_valid);
@@ -174,7 +168,6 @@ module pfh_line_fifo_formal
       assume (beat_last || beat_bytes == 4'd8);
       assume (beat_sent + BYTES_W'(beat_bytes) <= beat_limit);
       assume (beat_last || !beat_error);
-      assume (beat_owed || !beat_reserved);
     end
   end
 
@@ -421,7 +414,7 @@ module pfh_line_fifo_formal
 
   // Take every payload beat of an admitted packet at once, so a line is never held back
   a_beat_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) !beat_owed || in_bus.beat_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !beat_valid || in_bus.beat_ready);
 
   // Return all space once no packet is held
   a_space_back :
@@ -459,8 +452,9 @@ module pfh_line_fifo_formal
     a_inv_filling :
     assert property (@(posedge clk) disable iff (!rst_n)
         in_packet == (u_dut.pkt_count != '0 && !u_dut.pkt_done[u_dut.fill_idx]) &&
+        in_packet == u_dut.filling &&
         (!in_packet || (u_dut.fill_idx == PKT_W'(u_dut.pkt_wr_idx - 1'b1) &&
-        fill_bytes_ok && sent[2:0] == '0)));
+        fill_bytes_ok && u_dut.fill_limit == limit && sent[2:0] == '0)));
 
     a_inv_done :
     assert property (@(posedge clk) disable iff (!rst_n) others_done);

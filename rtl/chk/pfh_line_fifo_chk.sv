@@ -140,7 +140,8 @@ module pfh_line_fifo_chk
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_error |-> out_last);
 
   // Take every payload beat within the admitted length at once, so a line is never held back.
-  // A packet admitted with no length (recovery) may take as many bytes as were free.
+  // A packet admitted with no length (recovery) may take as many bytes as were free. No source
+  // sends more, because ready stays up for a packet that has reached its limit.
   localparam int unsigned BYTES_W = LEN_W + 1;
   localparam int unsigned COUNT_W = 8;
 
@@ -156,8 +157,7 @@ module pfh_line_fifo_chk
   assign beat_sent = start ? '0 : sent;
   assign beat_word = start ? '0 : words_in;
   assign beat_limit = !start ? limit : (pay_len != '0) ? BYTES_W'(pay_len) : BYTES_W'(free_bytes);
-  assign beat_owed = beat_valid && (beat_bytes != '0 || beat_sent == '0) &&
-      (beat_sent + BYTES_W'(beat_bytes) <= beat_limit);
+  assign beat_owed = beat_valid && (beat_sent + BYTES_W'(beat_bytes) <= beat_limit);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -181,6 +181,9 @@ module pfh_line_fifo_chk
 
   a_beat_ready :
   assert property (@(posedge clk) disable iff (!rst_n) beat_owed |-> beat_ready);
+
+  a_beat_in_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beat_owed);
 
   // Return all space once no packet is held
   a_space_back :
@@ -382,9 +385,9 @@ bind pfh_line_fifo pfh_line_fifo_chk #(
     .out_first   (out_first),
     .out_last    (out_last),
     .out_error   (out_error),
-    .to_store    (to_store),
+    .to_store    (out_store),
     .store_valid (store_wr.valid),
     .feed_valid  (read_port.valid),
-    .dest        (head.feed),
+    .dest        (read_port.dest),
     .meta        (store_wr.meta)
 );

@@ -57,10 +57,15 @@ module pfh_line_fifo
   logic [AVAIL_W-1:0] res_base;
   logic [AVAIL_W-1:0] res_after;
   logic unreserved;
+  logic tail_fire;
+  logic [AVAIL_W-1:0] avail_adjust;
   logic release_pkt;
   logic [AVAIL_W-1:0] release_words;
   logic [BYTES_W-1:0] fill_bytes;
   logic [BYTES_W-1:0] fill_bytes_next;
+  logic [BYTES_W-1:0] fill_limit;
+  logic               filling;
+  logic               at_limit;
 
   assign start = in.start_valid;
   assign beat_fire = in.beat_valid && in.beat_ready;
@@ -70,10 +75,26 @@ module pfh_line_fifo
   assign res_base = start ? start_words : reserve;
   assign unreserved = word_write && (res_base == '0);
   assign res_after = (word_write && (res_base != '0)) ? res_base - AVAIL_W'(1) : res_base;
+  assign tail_fire = beat_fire && in.beat_last;
 
-  // Offer space to the filter. A beat without bytes takes no word, so the empty tail beat of a
-  // recovered packet that used the last free word is taken at once.
-  assign in.beat_ready = (reserve != '0) || (avail != '0) || (in.beat_bytes == '0);
+  // Take a starting packet's words from the free count and give back what an ending packet
+  // reserved but did not write. The words are negated as the inverted whole words, plus one
+  // unless a partial word rounds them up, to keep one carry chain on the length port.
+  always_comb begin
+    if (start && !tail_fire) begin
+      avail_adjust = ~AVAIL_W'(in.start.pay_len >> 3) + AVAIL_W'(in.start.pay_len[2:0] == '0);
+    end else if (!start && tail_fire) begin
+      avail_adjust = reserve;
+    end else begin
+      avail_adjust = '0;
+    end
+  end
+
+  // Offer space to the filter from registers only. A packet that has sent all the bytes it was
+  // admitted with can only end with a beat without bytes, which takes no word, so such a beat is
+  // taken even when no word is free (the empty tail of a recovered packet that used the last one).
+  assign at_limit = filling && (fill_bytes >= fill_limit);
+  assign in.beat_ready = (reserve != '0) || (avail != '0) || at_limit;
   assign in.free_bytes = (pkt_count >= (PKT_W + 1)'(PKT_DEPTH - 1)) ? '0 : {avail, 3'b000};
 
   // Write payload words and boundaries
@@ -87,10 +108,9 @@ module pfh_line_fifo
       fill_idx   <= '0;
       pkt_count  <= '0;
     end else begin
-      avail <= avail - (start ? start_words : '0) - AVAIL_W'(unreserved)
-          + ((beat_fire && in.beat_last) ? res_after : '0)
+      avail <= avail + avail_adjust - AVAIL_W'(unreserved || (word_write && in.beat_last))
           + (release_pkt ? release_words : '0);
-      reserve <= (beat_fire && in.beat_last) ? '0 : res_after;
+      reserve <= tail_fire ? '0 : res_after;
       if (word_write) wr_word <= wr_word + WADDR_W'(1);
       if (start) begin
         pkt_wr_idx <= pkt_wr_idx + PKT_W'(1);
@@ -106,7 +126,7 @@ module pfh_line_fifo
       pkt_done <= '0;
     end else begin
       if (start) pkt_done[pkt_wr_idx] <= 1'b0;
-      if (beat_fire && in.beat_last) pkt_done[beat_entry] <= 1'b1;
+      if (tail_fire) pkt_done[beat_entry] <= 1'b1;
     end
   end
 
@@ -120,6 +140,18 @@ module pfh_line_fifo
       fill_bytes <= fill_bytes_next;
     end else if (start) begin
       fill_bytes <= '0;
+    end
+  end
+
+  // Keep the byte limit of the filling packet, its length or else the bytes free at its start
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      filling    <= 1'b0;
+      fill_limit <= '0;
+    end else begin
+      if (start) fill_limit <= (in.start.pay_len != '0) ? BYTES_W'(in.start.pay_len) : in.free_bytes;
+      if (tail_fire) filling <= 1'b0;
+      else if (start) filling <= 1'b1;
     end
   end
 
@@ -160,7 +192,8 @@ module pfh_line_fifo
   logic vq_pop;
   logic vq_bypass;
   queued_t vq_head;
-  queued_t head;
+  action_e head_action;
+  logic head_last;
   logic [$clog2(VQ_DEPTH + 1)-1:0] vq_count;
 
   logic [NUM_FEEDS-1:0] verdict_hits;
@@ -195,7 +228,8 @@ module pfh_line_fifo
   // is not finished in that cycle
   assign vq_bypass = vq_push && !vq_stored;
   assign vq_valid = vq_stored || vq_push;
-  assign head = vq_stored ? vq_head : vq_entry;
+  assign head_action = vq_stored ? vq_head.action : vq_entry.action;
+  assign head_last = vq_stored ? vq_head.last : vq_entry.last;
 
   pfh_fifo #(
       .WIDTH($bits(queued_t)),
@@ -241,6 +275,8 @@ module pfh_line_fifo
   logic out_fire;
   logic to_store;
   logic to_feed;
+  logic out_store;
+  logic out_feed;
   logic feed_ok;
   logic stream_act;
   logic [BYTES_W-1:0] beat_base;
@@ -254,8 +290,13 @@ module pfh_line_fifo
   logic [LINE_DW-1:0] odd_q;
   logic [PATH_DW-1:0] out_data;
 
-  assign to_store = (head.action == ACT_STORE);
-  assign to_feed = (head.action == ACT_FEED);
+  // Start and drop on the arriving verdict, but drive the read port from the queued one only. A
+  // beat is issued a cycle before it is shown, by which time its verdict is queued, so no verdict
+  // input reaches an output within the cycle.
+  assign to_store = (head_action == ACT_STORE);
+  assign to_feed = (head_action == ACT_FEED);
+  assign out_store = (vq_head.action == ACT_STORE);
+  assign out_feed = (vq_head.action == ACT_FEED);
   assign stream_act = vq_valid && hp_valid && (to_store || to_feed);
   assign beat_base = {beat_k, 4'b0000};
   assign beat_end = beat_base + BYTES_W'(PATH_BYTES);
@@ -265,13 +306,13 @@ module pfh_line_fifo
   always_comb begin
     feed_ok = 1'b0;
     for (int f = 0; f < NUM_FEEDS; f++) begin
-      if (head.feed == FEED_W'(f)) begin
+      if (vq_head.feed == FEED_W'(f)) begin
         feed_ok = feedpath.sel_valid[f] && (feedpath.sel_src[f] == src_index) && feedpath.ready[f];
       end
     end
   end
 
-  assign out_ready = to_store ? store_wr.ready : feed_ok;
+  assign out_ready = out_store ? store_wr.ready : feed_ok;
   assign out_fire = out_valid && out_ready;
 
   // A stored packet is copied only once its tail is in; a feed read may run behind the writer
@@ -279,10 +320,10 @@ module pfh_line_fifo
       && (!out_valid || out_fire);
 
   // Drops free nothing until the tail is written, as the writer still owns the space
-  assign drop_done = vq_valid && !(to_store || to_feed) && (!head.last || (hp_valid && hp_done));
+  assign drop_done = vq_valid && !(to_store || to_feed) && (!head_last || (hp_valid && hp_done));
 
   assign vq_pop = drop_done || (out_fire && out_last);
-  assign release_pkt = vq_pop && head.last;
+  assign release_pkt = vq_pop && head_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -362,7 +403,7 @@ module pfh_line_fifo
 
   // Store writer port
   always_comb begin
-    store_wr.valid = out_valid && to_store;
+    store_wr.valid = out_valid && out_store;
     store_wr.data = out_data;
     store_wr.nbytes = out_nbytes;
     store_wr.first = out_first;
@@ -371,20 +412,20 @@ module pfh_line_fifo
     store_wr.meta = '0;
     store_wr.meta.from_store = 1'b0;
     store_wr.meta.src = src_index;
-    store_wr.meta.first_idx = head.first_idx;
-    store_wr.meta.last_idx = head.last_idx;
-    store_wr.meta.seq = head.seq;
-    store_wr.meta.ingress_time = head.ingress_time;
-    store_wr.meta.flags = head.flags;
-    store_wr.meta.handle = head.handle;
-    store_wr.meta.pay_len = head.pay_len;
-    store_wr.meta.count = head.count;
+    store_wr.meta.first_idx = vq_head.first_idx;
+    store_wr.meta.last_idx = vq_head.last_idx;
+    store_wr.meta.seq = vq_head.seq;
+    store_wr.meta.ingress_time = vq_head.ingress_time;
+    store_wr.meta.flags = vq_head.flags;
+    store_wr.meta.handle = vq_head.handle;
+    store_wr.meta.pay_len = vq_head.pay_len;
+    store_wr.meta.count = vq_head.count;
   end
 
   // Feed read port
   always_comb begin
-    read_port.valid  = out_valid && to_feed;
-    read_port.dest   = head.feed;
+    read_port.valid  = out_valid && out_feed;
+    read_port.dest   = vq_head.feed;
     read_port.data   = out_data;
     read_port.nbytes = out_nbytes;
     read_port.first  = out_first;

@@ -551,9 +551,10 @@ last two came from reviews of the changes before they were built.
        past the limit). The line FIFO offered no room for that beat, so
        ``s_rcv_tready`` stayed low until an earlier packet was released.
      - Minor
-     - The line FIFO takes a beat without bytes at once, since it writes
-       no word.
-     - Not covered by a test yet.
+     - The line FIFO takes a beat without bytes once its packet has sent
+       every byte it was admitted with, since that beat writes no word.
+     - ``line_fifo/space`` proves ``a_beat_ready`` for such a beat. No
+       top-level test drives the exact case.
    * - A deadline acts while an out-of-order emit is in flight with a full
        table, and the emit then ends short. The deadline's gap record came
        between the short packet's records and its abandoned-gap record,
@@ -1077,3 +1078,67 @@ to the revision as it stands.
      - None yet. Both differ only after a short end in front of older gaps
        or while the oldest gap is being filled.
      - Not covered.
+
+Registered recovery input and line FIFO ports
+---------------------------------------------
+
+The recovery input registers every beat of ``s_rcv`` before the recovery
+FIFO and decoder see it, and the line FIFO drives its ready and its read
+port from registers only, so that no input of either unit reaches one of its
+outputs within the cycle. The cases below were worked through the RTL while
+the change was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A prefix waits in the register for FIFO room while the port has
+       already taken the last beat of its packet behind it. That beat then
+       reaches the decoder several cycles after the port took it, so the
+       header is stamped late and can be decided after a line packet whose
+       header completed later.
+     - Major
+     - The port takes a prefix only when the room seen in the cycle before
+       still holds two cycles later, that is, with no beat, start or empty
+       beat of the input in flight and none taken in that cycle. Every beat
+       then leaves the register in the cycle after the port took it, and the
+       recovery decoder stamps the header one cycle back, with the port
+       cycle.
+     - ``a_beat_no_wait`` and ``a_skid_empty`` in every top-level test,
+       with ``ooo_header_order`` and ``recovered_tail_order``.
+   * - A prefix taken right behind a packet of one payload beat sees room
+       counts that do not yet hold that packet's start and word, so it could
+       be admitted without room.
+     - Major
+     - The same rule. The port admits only once those have been counted.
+     - ``a_beat_no_wait``, which fails if the prefix must wait for room as
+       it leaves the register, and ``recovery_full``.
+   * - A line FIFO ready that cannot look at the beat's byte count must
+       still take the empty last beat of a recovered packet of 2,048 bytes
+       admitted with 2,048 bytes free. A ready kept up for every open packet
+       would take a beat with bytes into a full FIFO from a source that sends
+       more than it was admitted with.
+     - Major
+     - Ready stays up with no free word only once the open packet has sent
+       every byte it was admitted with (its length, or the bytes free at its
+       start). The checker asserts that no source sends more
+       (``a_beat_in_limit``).
+     - ``line_fifo/space`` proves ``a_beat_ready`` for every beat within a
+       packet's limit, and ``a_beat_in_limit`` holds in the top-level tests.
+   * - The read port shows the destination and metadata of the queued
+       verdict only. A beat shown in the cycle its verdict arrives would
+       carry those of another packet.
+     - Minor
+     - None needed. A beat is issued at the earliest in the cycle its
+       verdict arrives and shown in the next, when that verdict is queued.
+     - ``a_beat_verdict_queued`` and ``a_read_stable`` in the top-level
+       tests, and ``line_fifo/order``.
+   * - A registered admission flag that leaves reset clear would refuse a
+       prefix in the first cycle after reset.
+     - Minor
+     - The flag leaves reset set, since every FIFO is then empty.
+     - ``first_cycle`` and ``reset_traffic``.

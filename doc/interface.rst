@@ -138,7 +138,7 @@ frame or packet.
    * - ``s_rcv_tready``
      - out
      - 1
-     - Low while the recovery FIFO lacks room for the beat
+     - Low while the recovery input cannot take the beat (see `Recovered-packet input`_)
    * - ``s_axil_*``
      - both
      - 18-bit address, 32-bit data
@@ -272,6 +272,12 @@ accepted. ``tuser`` on the last beat marks the packet as errored, and an
 errored recovered packet is treated like a line frame with the frame-error
 flag. A prefix naming a feed that does not exist in the build is dropped
 with its packet and counted as malformed on the recovery input.
+
+The input takes a prefix beat only while the recovery FIFO has room for
+2,048 payload bytes and one more packet, and then takes every later beat of
+the packet at once. After the last beat of a packet, ``s_rcv_tready`` is low
+for two cycles, or for three when that beat was the prefix of an existing
+feed, before the next prefix beat can be taken.
 
 Recovery requests
 -----------------

@@ -7,6 +7,7 @@ rtl/chk/pfh_gap_ctrl_chk.sv
 rtl/chk/pfh_hdr_decoder_chk.sv
 rtl/chk/pfh_ingress_filter_chk.sv
 rtl/chk/pfh_line_fifo_chk.sv
+rtl/chk/pfh_rcv_ingress_chk.sv
 rtl/chk/pfh_msg_framer_chk.sv
 rtl/chk/pfh_record_seq_chk.sv
 rtl/chk/pfh_reorder_store_chk.sv

@@ -169,7 +169,8 @@ module pfh_hdr_decoder
     held_end = (bytes_held < hdr_need) ? bytes_held : hdr_need;
     hdr_in_held = held_end - bytes_now;
     held_early = (hdr_in_held != '0) && (hdr_in_held <= BYTES_W'(in.held_split));
-    if (RECOVERY) stamp_now = cycle;
+    // The recovery input registers every beat and passes it on in the cycle after the port took it
+    if (RECOVERY) stamp_now = cycle - cyc_t'(1);
     else if (beat_done) stamp_now = hdr_early ? in.beat_stamp_early : in.beat_stamp_late;
     else stamp_now = held_early ? in.held_stamp_early : in.held_stamp_late;
   end

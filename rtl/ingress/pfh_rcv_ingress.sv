@@ -27,6 +27,27 @@ module pfh_rcv_ingress
     RCV_DISCARD = 2'd2
   } rcv_state_e;
 
+  typedef struct packed {
+    logic [LINE_DW-1:0] data;
+    logic [LINE_KW-1:0] keep;
+    logic               last;
+    logic               user;
+  } rcv_beat_t;
+
+  // Port side
+  logic      port_first;
+  logic      admit_q;
+  logic      port_open;
+  logic      skid_ready;
+  logic      port_fire;
+  rcv_beat_t port_beat;
+  time_t     prefix_tod;
+
+  // Registered beat
+  logic      beat_valid;
+  logic      beat_take;
+  rcv_beat_t beat;
+
   rcv_state_e              state;
   logic       [SENT_W-1:0] sent;
   logic                    start_q;
@@ -36,34 +57,77 @@ module pfh_rcv_ingress
   cnt_evt_t                cnt_q;
 
   logic                    admit_ok;
+  logic                    quiet;
   logic                    feed_ok;
   logic                    fire;
   logic                    prefix_fire;
   logic                    full;
   logic       [       3:0] keep_count;
 
+  // Register the port beat. Ready comes from registers only, so no port path reaches s_tready.
+  assign port_beat = '{data: s_tdata, keep: s_tkeep, last: s_tlast, user: s_tuser};
+  assign port_open = !port_first || admit_q;
+  assign s_tready = skid_ready && port_open;
+  assign port_fire = s_tvalid && s_tready;
+
+  pfh_skid #(
+      .WIDTH($bits(rcv_beat_t))
+  ) u_beat (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s_tvalid && port_open),
+      .in_ready (skid_ready),
+      .in_data  (port_beat),
+      .out_valid(beat_valid),
+      .out_ready(beat_take),
+      .out_data (beat)
+  );
+
   // Take a packet only with room for the largest one, so it never waits for space midway
   assign admit_ok = (out.free_bytes >= (LEN_W + 1)'(RCV_MAX_BYTES)) && out.desc_room && !empty_q;
-  assign feed_ok = (int'(s_tdata[7:0]) < NUM_FEEDS);
+
+  // Admit the next prefix at the port only once the last packet has left no write in flight. The
+  // room seen in one cycle then still holds when the prefix is taken from the register two cycles
+  // later, so a beat taken at the port is always taken from the register in the next cycle. The
+  // recovery decoder relies on this to stamp a header with its port cycle. Reset leaves every FIFO
+  // empty, so the port admits in the first cycle after reset.
+  assign quiet = !beat_valid && skid_ready && !start_q && !empty_q && !port_fire;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_first <= 1'b1;
+      admit_q    <= 1'b1;
+    end else begin
+      if (port_fire) port_first <= s_tlast;
+      admit_q <= admit_ok && quiet;
+    end
+  end
+
+  // Sample the ingress time as the port takes the prefix
+  always_ff @(posedge clk) begin
+    if (port_fire && port_first) prefix_tod <= ptp_tod;
+  end
+
+  assign feed_ok = (int'(beat.data[7:0]) < NUM_FEEDS);
   assign full = (sent == SENT_W'(RCV_MAX_BYTES));
 
   always_comb begin
     keep_count = '0;
     for (int i = 0; i < LINE_KW; i++) begin
-      keep_count = keep_count + 4'(s_tkeep[i]);
+      keep_count = keep_count + 4'(beat.keep[i]);
     end
   end
 
-  // Input handshake
+  // Take the registered beat
   always_comb begin
     case (state)
-      RCV_PREFIX:  s_tready = admit_ok;
-      RCV_PAYLOAD: s_tready = out.beat_ready || (full && !s_tlast);
-      default:     s_tready = 1'b1;
+      RCV_PREFIX:  beat_take = admit_ok;
+      RCV_PAYLOAD: beat_take = out.beat_ready || (full && !beat.last);
+      default:     beat_take = 1'b1;
     endcase
   end
 
-  assign fire = s_tvalid && s_tready;
+  assign fire = beat_valid && beat_take;
   assign prefix_fire = fire && (state == RCV_PREFIX);
 
   // Follow the packet
@@ -87,11 +151,11 @@ module pfh_rcv_ingress
           if (prefix_fire) begin
             sent <= '0;
             if (!feed_ok) begin
-              state <= s_tlast ? RCV_PREFIX : RCV_DISCARD;
-            end else if (s_tlast) begin
+              state <= beat.last ? RCV_PREFIX : RCV_DISCARD;
+            end else if (beat.last) begin
               // Send an empty packet as one zero-byte last beat
               empty_q <= 1'b1;
-              empty_error_q <= s_tuser;
+              empty_error_q <= beat.user;
             end else begin
               state <= RCV_PAYLOAD;
             end
@@ -99,12 +163,12 @@ module pfh_rcv_ingress
         end
         RCV_PAYLOAD: begin
           if (fire) begin
-            if (!full) sent <= sent + SENT_W'(s_tlast ? keep_count : 4'd8);
-            if (s_tlast) state <= RCV_PREFIX;
+            if (!full) sent <= sent + SENT_W'(beat.last ? keep_count : 4'd8);
+            if (beat.last) state <= RCV_PREFIX;
           end
         end
         default: begin
-          if (fire && s_tlast) state <= RCV_PREFIX;
+          if (fire && beat.last) state <= RCV_PREFIX;
         end
       endcase
     end
@@ -112,10 +176,10 @@ module pfh_rcv_ingress
 
   always_ff @(posedge clk) begin
     if (prefix_fire) begin
-      start_data_q.feed <= s_tdata[FEED_W-1:0];
+      start_data_q.feed <= beat.data[FEED_W-1:0];
       start_data_q.side_b <= 1'b0;
       start_data_q.pay_len <= '0;
-      start_data_q.ingress_time <= ptp_tod;
+      start_data_q.ingress_time <= prefix_tod;
     end
   end
 
@@ -125,10 +189,10 @@ module pfh_rcv_ingress
     out.start_valid = start_q;
     out.start = start_data_q;
     out.beat_valid = 1'b0;
-    out.beat_data = s_tdata;
-    out.beat_bytes = s_tlast ? keep_count : 4'd8;
-    out.beat_last = s_tlast;
-    out.beat_error = s_tlast && s_tuser;
+    out.beat_data = beat.data;
+    out.beat_bytes = beat.last ? keep_count : 4'd8;
+    out.beat_last = beat.last;
+    out.beat_error = beat.last && beat.user;
     // The recovery decoder stamps the tail beat itself
     out.beat_stamp_early = '0;
     out.beat_stamp_late = '0;
@@ -145,8 +209,8 @@ module pfh_rcv_ingress
       out.beat_bytes = '0;
       out.beat_last  = 1'b1;
       out.beat_error = empty_error_q;
-    end else if (rst_n && (state == RCV_PAYLOAD)) begin
-      out.beat_valid = s_tvalid && (!full || s_tlast);
+    end else if (state == RCV_PAYLOAD) begin
+      out.beat_valid = beat_valid && (!full || beat.last);
       if (full) begin
         out.beat_bytes = '0;
         out.beat_error = 1'b1;

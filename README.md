@@ -147,7 +147,7 @@ printed by the tests themselves in `make test`.
 | Microwords a message (formats 1, 2, 3) | 1.35, 1.27, 2.00 | | 3 | `make test` (`microcode`) |
 | Cells of the whole large top after synthesis, netlist whole, on the revision before the held-byte header completion, the 64-bit gap compares and the line FIFO's held beat | 1,957,467 | | 1,000,000 | `make synth` (synthesis step) |
 | Cells of the whole small top after synthesis, netlist whole | | 525,319 | 300,000 | `make synth SYN_BUILD=small` |
-| Small top after the floorplan step, WC setup slack (all paths / register to register) | | −575 ps / +116 ps | ≥ 0 | `make synth SYN_BUILD=small` |
+| Small top after the floorplan step, WC setup slack (all paths / register to register), before the recovery input registered its port beat | | −575 ps / +116 ps | ≥ 0 | `make synth SYN_BUILD=small` |
 | Ingress filter after routing, WC setup / BC hold slack, before its split | +216 ps / +20 ps | | ≥ 0 | `make pnr-pfh_ingress_filter` |
 | Request output after routing, WC setup / BC hold slack | +235 ps / +22 ps | | ≥ 0 | `make pnr-pfh_req_out` |
 | Message framer after routing, WC setup / BC hold slack (two port paths fail, register to register +659 ps) | −370 ps / +41 ps | | ≥ 0 | `make pnr-pfh_msg_framer` |
@@ -410,12 +410,13 @@ Faults found by reasoning or by a test that still passes:
   carries a frame error, and there the model follows the block's choice,
   which the records show, within the bound that the records of the drain
   give.
-- The recovery input could wait on the empty tail beat of a packet of
-  exactly 2,048 bytes, admitted with only 2,048 bytes free, until an
-  earlier packet was released. The line FIFO now takes a beat without bytes
-  at once. `recovery_full` drives bursts of 2,048-byte recovered packets
-  into a stalled block and passes, but the ports do not show how much of
-  the recovery FIFO is free, so the exact case rests on reading the RTL.
+- The empty last beat of a recovered packet of exactly 2,048 bytes,
+  admitted with only 2,048 bytes free, finds no free word in the recovery
+  FIFO. The line FIFO takes it because its packet has sent every byte it
+  was admitted with, which the proof `line_fifo/space` covers.
+  `recovery_full` drives bursts of 2,048-byte recovered packets into a
+  stalled block and passes, but the ports do not show how much of the
+  recovery FIFO is free, so no top-level test drives the exact case.
 - When the gap table holds 16 entries and no gap of the current session
   is left unpublished, units given back by an in-order packet that ends
   short get no gap, as the specification says, and wait like units never
@@ -518,18 +519,19 @@ Open design work:
   its target. The tracker takes 5 of them.
 - The small build's whole top has 525,319 cells, 61,436 flops and 97
   macros, every unit instance whole (`make synth SYN_BUILD=small`). After
-  the floorplan step its worst setup slack at the WC corner is −575 ps, on
+  the floorplan step its worst setup slack at the WC corner was −575 ps, on
   the one failing endpoint, `s_rcv_tkeep` through the recovery ingress to
-  `s_rcv_tready`. Its worst register-to-register path has +116 ps, from the
+  `s_rcv_tready`, a path that the recovery ingress no longer has since it
+  registers its port beat. The small top has not been synthesized since
+  that change. Its worst register-to-register path has +116 ps, from the
   gap table into the framer's walker, 424 endpoints have less than the 10%
   margin, and the BC hold slack with the clock still ideal is −6 ps.
 - The unit port budgets now split the period between a driver and its
   receiver (see `syn/README.rst`). Against them, the tracker with its gap
   controller misses by up to 370 ps (the decoder's head into its arbiter),
-  several parts of the split units miss on ports that pass straight to an
-  output, and the recovery ingress drives `s_rcv_tready` from
-  `s_rcv_tkeep` (−575 ps in the small top after the floorplan step). These misses are listed with
-  their figures in `syn/README.rst`. The large build's whole-top timing at
+  and several parts of the split units miss on ports that pass straight to
+  an output. These misses are listed with their figures in
+  `syn/README.rst`. The large build's whole-top timing at
   425 MHz is not measured.
 - The large build's whole top synthesizes to a netlist that the netlist
   check finds whole: 1,957,467 cells, 205,433 flops and 410 macros on the

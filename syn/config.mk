@@ -54,6 +54,10 @@ export CORE_ASPECT_RATIO ?= 1
 endif
 export PLACE_DENSITY ?= 0.55
 
+# Repair hold at clock tree synthesis and global routing without the flow's buffer cap
+export PRE_CTS_TCL = $(PFH_ROOT)/syn/repair_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PFH_ROOT)/syn/repair_hold.tcl
+
 # Keep large modules of the top apart, because ABC stalls on the whole top flattened
 ifeq ($(UNIT),pfh_top)
 export SYNTH_HIERARCHICAL = 1

@@ -10,9 +10,10 @@ create_clock -name core_clk -period $clock_period [get_ports $clock_port]
 # A driver and its receiver split one period, so a path between two units laid
 # out alone fits the clock once both sign off. A port launched from a register
 # or a FIFO's state (configuration, gap table, request queue head, verdict
-# room, head flags, first blocks, link writes, end reports) leaves a fifth of
-# the period to its driver. Every other port is split evenly, and a path from
-# an input straight to an output gets no time of its own.
+# room, head flags, first blocks, link writes, store reads, handbacks, end
+# reports) leaves a fifth of the period to its driver. Every other port is
+# split evenly, and a path from an input straight to an output gets no time
+# of its own.
 set data_inputs [delete_from_list [all_inputs] [get_ports $clock_port]]
 set even_share [expr {0.5 * $clock_period}]
 set registered_share [expr {0.2 * $clock_period}]
@@ -36,8 +37,12 @@ set registered_ports [dict create \
   pfh_feed_flush_wrap     {feed_cfg request_valid} \
   pfh_msg_framer_wrap     {feed_cfg end_valid end_report} \
   pfh_reorder_store_wrap  {ctl_handle_valid ctl_handle ctl_link_*} \
-  pfh_store_free_list_wrap {handle_valid handle} \
-  pfh_store_links_wrap    {plink_wr_*} \
+  pfh_store_free_list_wrap {handle_valid handle handback_valid handback_blocks} \
+  pfh_store_links_wrap    {plink_wr_* blink_wr_req blink_wr_from blink_wr_to blink_rd_req
+                           blink_rd_blk} \
+  pfh_store_writer_wrap   {link_req link_from link_to} \
+  pfh_store_reader_wrap   {read_req read_blk blink_req blink_blk handback_*} \
+  pfh_store_banks_wrap    {read_req read_blk} \
   pfh_fx_fetch_wrap       {step_limit} \
   pfh_fx_msg_buffers_wrap {cfg_*} \
   pfh_fx_engine_wrap      {cfg_*} \

@@ -67,10 +67,14 @@ module pfh_free_list_formal
   logic [STORE_BLOCKS-1:0] listed;
   logic [COUNT_W-1:0] pending[NUM_FEEDS];
   logic handout;
+  blk_t handout_blk;
+  logic in_flight;
   logic [NUM_FEEDS-1:0] taking;
 
   assign handout = u_dut.prefetch_pop;
-  assign taking  = handle_take & handle_valid;
+  assign handout_blk = u_dut.prefetch_head;
+  assign in_flight = |alloc_grant;
+  assign taking = handle_take & handle_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -86,7 +90,7 @@ module pfh_free_list_formal
       for (int f = 0; f < NUM_FEEDS; f++) begin
         if (taking[f]) held[handle[f][ADDR_W-1:0]] <= 1'b1;
       end
-      if (handout) listed[alloc_blk[ADDR_W-1:0]] <= 1'b0;
+      if (handout) listed[handout_blk[ADDR_W-1:0]] <= 1'b0;
       if (release_valid) listed[release_blk[ADDR_W-1:0]] <= 1'b1;
       for (int f = 0; f < NUM_FEEDS; f++) begin
         pending[f] <= pending[f] + COUNT_W'(free_grant[f]) -
@@ -108,6 +112,21 @@ module pfh_free_list_formal
     end
   end
 
+  // Readers hold a request and its block until the registered grant shows
+  logic [NUM_FEEDS-1:0] free_waiting;
+  blk_t [NUM_FEEDS-1:0] free_before;
+
+  always_ff @(posedge clk) begin
+    free_waiting <= rst_n ? free_req & ~free_grant : '0;
+    for (int f = 0; f < NUM_FEEDS; f++) free_before[f] <= free_blk[f];
+  end
+
+  for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_free_hold
+    always_comb begin
+      if (rst_n && free_waiting[f]) assume (free_req[f] && free_blk[f] == free_before[f]);
+    end
+  end
+
   // Trackers take only an offered block and hand back no more than was freed
   for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_tracker_env
     always_comb begin
@@ -119,11 +138,12 @@ module pfh_free_list_formal
     end
   end
 
-  // Take blocks only against the free count, as the feed quotas ensure
+  // Take blocks only against the free count, as the feed quotas ensure. The free count still
+  // holds a block on its way to a writer.
   logic [COUNT_W-1:0] asked;
 
   always_comb begin
-    asked = COUNT_W'(|alloc_req);
+    asked = COUNT_W'(|(alloc_req & ~alloc_grant)) + COUNT_W'(in_flight);
     for (int f = 0; f < NUM_FEEDS; f++) asked = asked + COUNT_W'(handle_take[f]);
     if (rst_n) assume (asked <= COUNT_W'(free_blocks));
   end
@@ -151,13 +171,13 @@ module pfh_free_list_formal
 
   // Hand out only listed blocks, never a held one
   a_handout_listed :
-  assert property (@(posedge clk) !rst_n || !handout || listed[alloc_blk[ADDR_W-1:0]]);
+  assert property (@(posedge clk) !rst_n || !handout || listed[handout_blk[ADDR_W-1:0]]);
 
   a_alloc_free :
   assert property (@(posedge clk) !rst_n || !(|alloc_grant) || !held[alloc_blk[ADDR_W-1:0]]);
 
   a_block_range :
-  assert property (@(posedge clk) !rst_n || !handout || 32'(alloc_blk) < STORE_BLOCKS);
+  assert property (@(posedge clk) !rst_n || !handout || 32'(handout_blk) < STORE_BLOCKS);
 
   a_one_alloc :
   assert property (@(posedge clk) !rst_n || (alloc_grant & (alloc_grant - 1'b1)) == '0);
@@ -172,10 +192,22 @@ module pfh_free_list_formal
   a_release_unlisted :
   assert property (@(posedge clk) !rst_n || !release_valid || !listed[release_blk[ADDR_W-1:0]]);
 
-  // Keep every block exactly once on the list, offered or held
+  // Keep every block exactly once on the list, offered, on its way to a writer or held
   a_blocks_conserved :
   assert property (@(posedge clk) !rst_n ||
-      32'(listed_count) + 32'(offered_count) + 32'(held_count) == STORE_BLOCKS);
+      32'(listed_count) + 32'(offered_count) + 32'(in_flight) + 32'(held_count) == STORE_BLOCKS);
+
+  // Release exactly the block that the granted reader still shows, while it is held
+  a_release_granted :
+  assert property (@(posedge clk) !rst_n || (release_valid == |free_grant &&
+      (free_grant & (free_grant - 1'b1)) == '0));
+
+  for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_release
+    a_release_block :
+    assert property (@(posedge clk) !rst_n || !free_grant[f] ||
+        (free_waiting[f] && free_before[f] == release_blk && 32'(release_blk) < STORE_BLOCKS &&
+         held[release_blk[ADDR_W-1:0]] && !listed[release_blk[ADDR_W-1:0]]));
+  end
 
   // Held plus free blocks equal the store, with freed blocks counted until their handback
   a_held_plus_free :
@@ -220,6 +252,7 @@ module pfh_free_list_formal
         stray = 1'b1;
     end
     if (u_dut.ring_resp && 32'(u_dut.ring_data) >= STORE_BLOCKS) stray = 1'b1;
+    if (in_flight && 32'(alloc_blk) >= STORE_BLOCKS) stray = 1'b1;
     for (int f = 0; f < NUM_FEEDS; f++) begin
       if (handle_valid[f] && 32'(handle[f]) >= STORE_BLOCKS) stray = 1'b1;
     end
@@ -240,6 +273,7 @@ module pfh_free_list_formal
       for (int f = 0; f < NUM_FEEDS; f++) begin
         if (handle_valid[f] && handle[f] == blk_t'(b)) places[b] = places[b] + 4'd1;
       end
+      if (in_flight && alloc_blk == blk_t'(b)) places[b] = places[b] + 4'd1;
       if (held[b]) places[b] = places[b] + 4'd1;
     end
   end
@@ -251,7 +285,8 @@ module pfh_free_list_formal
 
   a_free_count :
   assert property (@(posedge clk) !rst_n ||
-      32'(free_blocks) + pending_count == 32'(listed_count) + 32'(offered_count));
+      32'(free_blocks) + pending_count ==
+      32'(listed_count) + 32'(offered_count) + 32'(in_flight));
 
   a_no_stray :
   assert property (@(posedge clk) !rst_n || !stray);

@@ -1,6 +1,6 @@
-# Reorder store with two sources, two feeds and 4 blocks, bounded at depth 13.
-# A freed block is first taken again, as a first block or a later one, at step 12, and first
-# freed again at step 18.
+# Reorder store with two sources, two feeds and 4 blocks, bounded at depth 16.
+# A freed block is first taken again as a first block at step 14 and as a later block at step 15.
+# No reused block is freed again within 20 steps.
 # The trackers append each packet to the tail of their list and drain from its head, and take a
 # block only while the promised blocks and the offered first blocks fit in the store.
 # Left out: insertion in the middle of a list, packets of more than two blocks, reset under
@@ -8,7 +8,7 @@
 
 [options]
 mode bmc
-depth 13
+depth 16
 timeout 600
 
 [engines]

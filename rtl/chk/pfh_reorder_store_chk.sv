@@ -24,10 +24,14 @@ module pfh_reorder_store_chk
     input logic [NUM_FEEDS-1:0] plink_wr_valid,
 
     // Free list
+    input logic [NUM_FEEDS-1:0] free_req,
     input logic [NUM_FEEDS-1:0] free_grant,
     input blk_t free_blk[NUM_FEEDS],
     input logic [NUM_SRC-1:0] alloc_req,
     input logic [NUM_SRC-1:0] alloc_grant,
+    input logic [NUM_SRC-1:0] write_req,
+    input blk_t write_blk[NUM_SRC],
+    input logic [NUM_SRC-1:0] write_grant,
     input blk_t alloc_blk,
     input logic release_valid,
     input blk_t release_blk,
@@ -37,6 +41,7 @@ module pfh_reorder_store_chk
     input logic [QUOTA_W:0] prefetch_count,
     input logic ring_resp,
     input logic handout,
+    input blk_t handout_blk,
     input logic [QUOTA_W-1:0] free_blocks,
 
     // Block reads and completion marks
@@ -66,6 +71,11 @@ module pfh_reorder_store_chk
       held_next = held_next + (QUOTA_W + 1)'(handle_take[f] && handle_valid[f]) - handed_back[f];
     end
   end
+
+  // A block handed out to a writer travels for one cycle with its registered grant
+  logic in_flight;
+
+  assign in_flight = |alloc_grant;
 
   // Count blocks in use from allocation to release
   logic [QUOTA_W:0] used;
@@ -136,7 +146,7 @@ module pfh_reorder_store_chk
   a_blocks_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(used) + 32'(offered_count) + 32'(ring_count) + 32'(ring_resp) + 32'(prefetch_count) +
-      STORE_BLOCKS - 32'(fresh_next) == STORE_BLOCKS);
+      32'(in_flight) + STORE_BLOCKS - 32'(fresh_next) == STORE_BLOCKS);
 
   // Track the blocks on the free list from the port events
   logic [STORE_BLOCKS-1:0] listed;
@@ -148,7 +158,7 @@ module pfh_reorder_store_chk
       for (int b = NUM_FEEDS; b < STORE_BLOCKS; b++) listed[b] <= 1'b1;
       listed_count <= (QUOTA_W + 1)'(STORE_BLOCKS - NUM_FEEDS);
     end else begin
-      if (handout) listed[alloc_blk[ADDR_W-1:0]] <= 1'b0;
+      if (handout) listed[handout_blk[ADDR_W-1:0]] <= 1'b0;
       if (release_valid) listed[release_blk[ADDR_W-1:0]] <= 1'b1;
       listed_count <= listed_count - (QUOTA_W + 1)'(handout) + (QUOTA_W + 1)'(release_valid);
     end
@@ -156,7 +166,7 @@ module pfh_reorder_store_chk
 
   // Hand out only listed blocks and list a returned block once
   a_handout_listed :
-  assert property (@(posedge clk) disable iff (!rst_n) handout |-> listed[alloc_blk[ADDR_W-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) handout |-> listed[handout_blk[ADDR_W-1:0]]);
 
   a_release_unlisted :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -165,7 +175,7 @@ module pfh_reorder_store_chk
   // Every block is listed, offered or in use
   a_list_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(listed_count) + 32'(offered_count) + 32'(used) == STORE_BLOCKS);
+      32'(listed_count) + 32'(offered_count) + 32'(used) + 32'(in_flight) == STORE_BLOCKS);
 
   // A block is handed out only while free and returned only while held
   a_alloc_free :
@@ -178,16 +188,48 @@ module pfh_reorder_store_chk
 
   a_block_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(alloc_blk) < STORE_BLOCKS && (!release_valid || 32'(release_blk) < STORE_BLOCKS));
+      32'(alloc_blk) < STORE_BLOCKS && (!handout || 32'(handout_blk) < STORE_BLOCKS) &&
+      (!release_valid || 32'(release_blk) < STORE_BLOCKS));
 
   a_one_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(alloc_grant));
 
-  // The quotas keep the free list from running dry
+  // The quotas keep the free list from running dry for a writer that waits for a block
   a_never_dry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      |alloc_req |-> (32'(fresh_next) != STORE_BLOCKS) || ring_count != '0 || prefetch_valid ||
-      ring_resp);
+      |(alloc_req & ~alloc_grant) |-> (32'(fresh_next) != STORE_BLOCKS) || ring_count != '0 ||
+      prefetch_valid || ring_resp);
+
+  // Registered grants answer a request of the cycle before, which still stands with its block
+  logic [NUM_SRC-1:0] alloc_waiting;
+  logic [NUM_SRC-1:0] write_waiting;
+  blk_t write_blk_before[NUM_SRC];
+  logic [NUM_FEEDS-1:0] free_waiting;
+  blk_t free_blk_before[NUM_FEEDS];
+
+  always_ff @(posedge clk) begin
+    alloc_waiting    <= rst_n ? alloc_req & ~alloc_grant : '0;
+    write_waiting    <= rst_n ? write_req & ~write_grant : '0;
+    free_waiting     <= rst_n ? free_req & ~free_grant : '0;
+    write_blk_before <= write_blk;
+    free_blk_before  <= free_blk;
+  end
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_grant_src
+    a_alloc_grant_asked :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_grant[s] |-> alloc_waiting[s]);
+
+    a_write_grant_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_grant[s] |-> write_waiting[s] && write_req[s] && write_blk[s] == write_blk_before[s]);
+  end
+
+  for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_grant_feed
+    a_free_grant_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        free_grant[f] |-> free_waiting[f] && free_req[f] && free_blk[f] == free_blk_before[f] &&
+        release_valid && release_blk == free_blk[f]);
+  end
 
   // Blocks released but not yet handed back, per feed
   logic [QUOTA_W:0] pending[NUM_FEEDS];
@@ -201,7 +243,8 @@ module pfh_reorder_store_chk
   // The free count follows the list, less what waits for its handback
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(free_blocks) + pending_count == 32'(listed_count) + 32'(offered_count));
+      32'(free_blocks) + pending_count ==
+      32'(listed_count) + 32'(offered_count) + 32'(in_flight));
 
   for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_feed
     blk_t offered;
@@ -457,10 +500,14 @@ bind pfh_reorder_store pfh_reorder_store_chk #(
     .handle        (handle),
     .handle_take   (handle_take),
     .plink_wr_valid(plink_wr_valid),
+    .free_req      (free_req),
     .free_grant    (free_grant),
     .free_blk      (free_blk),
     .alloc_req     (alloc_req),
     .alloc_grant   (alloc_grant),
+    .write_req     (write_req),
+    .write_blk     (write_blk),
+    .write_grant   (write_grant),
     .alloc_blk     (alloc_blk),
     .release_valid (release_valid),
     .release_blk   (release_blk),
@@ -470,6 +517,7 @@ bind pfh_reorder_store pfh_reorder_store_chk #(
     .prefetch_count((QUOTA_W + 1)'(u_free_list.prefetch_count)),
     .ring_resp     (u_free_list.ring_resp),
     .handout       (u_free_list.prefetch_pop),
+    .handout_blk   (u_free_list.prefetch_head),
     .free_blocks   (status.free_blocks),
     .read_grant    (read_grant),
     .read_blk      (read_blk),

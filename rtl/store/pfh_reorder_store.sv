@@ -64,7 +64,6 @@ module pfh_reorder_store
   blk_t                 blink_rd_data;
   logic [NUM_FEEDS-1:0] plink_rd_req;
   blk_t                 plink_rd_blk   [NUM_FEEDS];
-  logic [NUM_FEEDS-1:0] plink_rd_grant;
   logic [NUM_FEEDS-1:0] plink_rd_resp;
   blk_t                 plink_rd_data  [NUM_FEEDS];
   logic [NUM_FEEDS-1:0] free_req;
@@ -135,7 +134,6 @@ module pfh_reorder_store
         .blink_data     (blink_rd_data),
         .plink_req      (plink_rd_req[f]),
         .plink_blk      (plink_rd_blk[f]),
-        .plink_grant    (plink_rd_grant[f]),
         .plink_resp     (plink_rd_resp[f]),
         .plink_data     (plink_rd_data[f]),
         .free_req       (free_req[f]),
@@ -199,7 +197,6 @@ module pfh_reorder_store
       .plink_wr_to   (plink_wr_to),
       .plink_rd_req  (plink_rd_req),
       .plink_rd_blk  (plink_rd_blk),
-      .plink_rd_grant(plink_rd_grant),
       .plink_rd_resp (plink_rd_resp),
       .plink_rd_data (plink_rd_data)
   );
@@ -247,32 +244,21 @@ module pfh_reorder_store
   assign set_valid = mark_valid;
   assign set_blk   = mark_blk[mark_index];
 
-  // Register the clear to keep the free arbiter off the mark decoder. A released block passes
-  // the ring and the prefetch queue before it is handed out again, so the late clear is safe.
-  logic              clear_valid;
-  logic [ADDR_W-1:0] clear_addr;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clear_valid <= 1'b0;
-      clear_addr  <= '0;
-    end else begin
-      clear_valid <= release_valid;
-      clear_addr  <= release_blk[ADDR_W-1:0];
-    end
-  end
-
-  // Completion marks in flops, cleared after the block is freed
+  // Completion marks in flops, cleared as the freed block enters the ring. A released block
+  // passes the ring and the prefetch queue before it is handed out again, so the clear is early
+  // enough.
   logic [STORE_BLOCKS-1:0] complete;
   logic [ADDR_W-1:0] set_addr;
+  logic [ADDR_W-1:0] clear_addr;
 
-  assign set_addr = set_blk[ADDR_W-1:0];
+  assign set_addr   = set_blk[ADDR_W-1:0];
+  assign clear_addr = release_blk[ADDR_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       complete <= '0;
     end else begin
-      if (clear_valid) complete[clear_addr] <= 1'b0;
+      if (release_valid) complete[clear_addr] <= 1'b0;
       if (mark_valid) complete[set_addr] <= 1'b1;
     end
   end

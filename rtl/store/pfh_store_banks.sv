@@ -26,24 +26,58 @@ module pfh_store_banks
     output logic [ BLOCK_DW-1:0] read_data [NUM_FEEDS]
 );
 
-  localparam int unsigned PORTS = 1 + NUM_FEEDS;
   localparam int unsigned BANK_W = $clog2(STORE_BANKS);
   localparam int unsigned ROWS = STORE_BLOCKS / STORE_BANKS;
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned ADDR_W = $clog2(STORE_BLOCKS);
   localparam int unsigned SRC_IDX_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
+  localparam int unsigned FEED_IDX_W = (NUM_FEEDS > 1) ? $clog2(NUM_FEEDS) : 1;
 
-  // Hold the chosen writer until its bank takes the write. A bare pick would move to any
-  // writer that starts asking in between, and each new pick would start its own bank wait.
-  logic [  NUM_SRC-1:0] turn;
-  logic                 turn_held;
-  logic [  NUM_SRC-1:0] writer_request;
-  logic [  NUM_SRC-1:0] writer_pick;
-  logic [SRC_IDX_W-1:0] writer_index;
-  logic                 writer_valid;
-  logic                 write_taken;
+  // A write is chosen one cycle ahead and holds its bank in the next cycle, when the writer sees
+  // its grant and still drives the block. The readers ask from flops and are granted in the cycle
+  // they ask, on every bank that no write holds.
+  logic [    NUM_SRC-1:0] write_pick;
+  logic [  SRC_IDX_W-1:0] write_pick_index;
+  logic                   write_pick_valid;
+  logic [  SRC_IDX_W-1:0] write_index;
+  logic [STORE_BANKS-1:0] write_hold;
+  logic [      ROW_W-1:0] write_row;
+  logic [   BLOCK_DW-1:0] write_word;
 
-  assign writer_request = turn_held ? (turn & write_req) : write_req;
+  // Split every block number into bank and row
+  logic [     BANK_W-1:0] write_bank_of    [  NUM_SRC];
+  logic [     BANK_W-1:0] read_bank_of     [NUM_FEEDS];
+  logic [      ROW_W-1:0] read_row_of      [NUM_FEEDS];
+
+  always_comb begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      write_bank_of[s] = write_blk[s][BANK_W-1:0];
+    end
+    for (int f = 0; f < NUM_FEEDS; f++) begin
+      read_bank_of[f] = read_blk[f][BANK_W-1:0];
+      read_row_of[f]  = read_blk[f][ADDR_W-1:BANK_W];
+    end
+  end
+
+  // Find the banks where a write kept a reader waiting this cycle
+  logic [STORE_BANKS-1:0] read_blocked;
+
+  always_comb begin
+    read_blocked = '0;
+    for (int f = 0; f < NUM_FEEDS; f++) begin
+      if (read_req[f] && write_hold[read_bank_of[f]]) read_blocked[read_bank_of[f]] = 1'b1;
+    end
+  end
+
+  // Choose the next write, away from those banks so that reads and writes of a bank take turns.
+  // The writer granted now still asks for the same block and is passed over.
+  logic [NUM_SRC-1:0] writer_request;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      writer_request[s] = write_req[s] && !write_grant[s] && !read_blocked[write_bank_of[s]];
+    end
+  end
 
   pfh_rr_arb #(
       .N(NUM_SRC)
@@ -51,68 +85,53 @@ module pfh_store_banks
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (writer_request),
-      .advance    (write_taken),
-      .grant      (writer_pick),
-      .grant_index(writer_index),
-      .grant_valid(writer_valid)
+      .advance    (1'b1),
+      .grant      (write_pick),
+      .grant_index(write_pick_index),
+      .grant_valid(write_pick_valid)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      turn_held <= 1'b0;
-      turn      <= '0;
+      write_grant <= '0;
+      write_hold  <= '0;
+      write_index <= '0;
+      write_row   <= '0;
     end else begin
-      turn_held <= writer_valid && !write_taken;
-      turn      <= writer_pick;
+      write_grant <= write_pick;
+      write_hold  <= '0;
+      if (write_pick_valid) begin
+        write_hold[write_bank_of[write_pick_index]] <= 1'b1;
+        write_index <= write_pick_index;
+        write_row <= write_blk[write_pick_index][ADDR_W-1:BANK_W];
+      end
     end
   end
 
-  // Select the chosen block once for every bank
-  logic [BANK_W-1:0] write_bank;
-  logic [ROW_W-1:0] write_row;
-  logic [BLOCK_DW-1:0] write_word;
+  assign write_word = write_data[write_index];
 
-  assign write_bank = write_blk[writer_index][BANK_W-1:0];
-  assign write_row  = write_blk[writer_index][ADDR_W-1:BANK_W];
-  assign write_word = write_data[writer_index];
-
-  // Requests of every port, the chosen write first
-  logic [ PORTS-1:0] port_req;
-  logic [BANK_W-1:0] port_bank[PORTS];
-  logic [ ROW_W-1:0] port_row [PORTS];
-
-  always_comb begin
-    port_req[0]  = writer_valid;
-    port_bank[0] = write_bank;
-    port_row[0]  = write_row;
-    for (int f = 0; f < NUM_FEEDS; f++) begin
-      port_req[1+f]  = read_req[f];
-      port_bank[1+f] = read_blk[f][BANK_W-1:0];
-      port_row[1+f]  = read_blk[f][ADDR_W-1:BANK_W];
-    end
-  end
-
-  logic [   PORTS-1:0] bank_grant[STORE_BANKS];
-  logic [BLOCK_DW-1:0] bank_rdata[STORE_BANKS];
+  // Grant the readers bank by bank
+  logic [NUM_FEEDS-1:0] bank_grant[STORE_BANKS];
+  logic [ BLOCK_DW-1:0] bank_rdata[STORE_BANKS];
 
   for (genvar b = 0; b < STORE_BANKS; b++) begin : g_bank
-    logic [PORTS-1:0] request;
+    logic [NUM_FEEDS-1:0] request;
     /* verilator lint_off UNUSEDSIGNAL */
     // The one-hot grant steers the RAM instead.
-    logic [$clog2(PORTS)-1:0] grant_index;
+    logic [FEED_IDX_W-1:0] grant_index;
     /* verilator lint_on UNUSEDSIGNAL */
     logic grant_valid;
     logic [ROW_W-1:0] row;
 
-    // Select the ports aimed at this bank
+    // Select the readers aimed at this bank while no write holds it
     always_comb begin
-      for (int p = 0; p < PORTS; p++) begin
-        request[p] = port_req[p] && (port_bank[p] == BANK_W'(b));
+      for (int f = 0; f < NUM_FEEDS; f++) begin
+        request[f] = read_req[f] && (read_bank_of[f] == BANK_W'(b)) && !write_hold[b];
       end
     end
 
     pfh_rr_arb #(
-        .N(PORTS)
+        .N(NUM_FEEDS)
     ) u_arb (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -123,11 +142,11 @@ module pfh_store_banks
         .grant_valid(grant_valid)
     );
 
-    // Steer the granted port's row to the RAM
+    // Steer the write row or the granted reader's row to the RAM
     always_comb begin
-      row = '0;
-      for (int p = 0; p < PORTS; p++) begin
-        if (bank_grant[b][p]) row = port_row[p];
+      row = write_row;
+      for (int f = 0; f < NUM_FEEDS; f++) begin
+        if (bank_grant[b][f]) row = read_row_of[f];
       end
     end
 
@@ -136,25 +155,21 @@ module pfh_store_banks
         .DEPTH(ROWS)
     ) u_ram (
         .clk  (clk),
-        .en   (grant_valid),
-        .we   (bank_grant[b][0]),
+        .en   (write_hold[b] || grant_valid),
+        .we   (write_hold[b]),
         .addr (row),
         .wdata(write_word),
         .rdata(bank_rdata[b])
     );
   end
 
-  // Collect the grants of every port
+  // Collect the read grants
   always_comb begin
-    write_taken = 1'b0;
-    read_grant  = '0;
+    read_grant = '0;
     for (int b = 0; b < STORE_BANKS; b++) begin
-      write_taken = write_taken | bank_grant[b][0];
-      read_grant  = read_grant | bank_grant[b][PORTS-1:1];
+      read_grant = read_grant | bank_grant[b];
     end
   end
-
-  assign write_grant = write_taken ? writer_pick : '0;
 
   // Return read data from the bank that was read
   logic [BANK_W-1:0] resp_bank[NUM_FEEDS];
@@ -169,7 +184,7 @@ module pfh_store_banks
 
   always_ff @(posedge clk) begin
     for (int f = 0; f < NUM_FEEDS; f++) begin
-      if (read_grant[f]) resp_bank[f] <= port_bank[1+f];
+      if (read_grant[f]) resp_bank[f] <= read_bank_of[f];
     end
   end
 

@@ -61,6 +61,7 @@ module pfh_store_free_list
   blk_t                      prefetch_in;
   logic                      prefetch_ready;
   logic                      prefetch_valid;
+  blk_t                      prefetch_head;
   logic                      prefetch_pop;
   logic [PREFETCH_CNT_W-1:0] prefetch_count;
 
@@ -98,11 +99,12 @@ module pfh_store_free_list
       .in_data  (prefetch_in),
       .out_valid(prefetch_valid),
       .out_ready(prefetch_pop),
-      .out_data (alloc_blk),
+      .out_data (prefetch_head),
       .count    (prefetch_count)
   );
 
-  // Serve writers and handle refills in turn, one block a cycle
+  // Serve writers and handle refills in turn, one block a cycle. A writer's grant and block are
+  // registered, so the writer still asks in the cycle its grant shows and is passed over then.
   logic [ USERS-1:0] user_req;
   logic [ USERS-1:0] user_grant;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -111,8 +113,7 @@ module pfh_store_free_list
   /* verilator lint_on UNUSEDSIGNAL */
   logic              user_valid;
 
-  assign user_req = prefetch_valid ? {~handle_valid, alloc_req} : '0;
-  assign alloc_grant = user_grant[NUM_SRC-1:0];
+  assign user_req = prefetch_valid ? {~handle_valid, alloc_req & ~alloc_grant} : '0;
   assign prefetch_pop = user_valid;
 
   pfh_rr_arb #(
@@ -127,6 +128,16 @@ module pfh_store_free_list
       .grant_valid(user_valid)
   );
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_grant <= '0;
+      alloc_blk   <= '0;
+    end else begin
+      alloc_grant <= user_grant[NUM_SRC-1:0];
+      if (user_valid) alloc_blk <= prefetch_head;
+    end
+  end
+
   // Keep one first block per feed, the reset value needs no sweep
   for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_handle
     always_ff @(posedge clk) begin
@@ -135,30 +146,44 @@ module pfh_store_free_list
         handle[f]       <= blk_t'(f);
       end else if (user_grant[NUM_SRC+f]) begin
         handle_valid[f] <= 1'b1;
-        handle[f]       <= alloc_blk;
+        handle[f]       <= prefetch_head;
       end else if (handle_take[f]) begin
         handle_valid[f] <= 1'b0;
       end
     end
   end
 
-  // Return freed blocks to the ring, one a cycle
+  // Return freed blocks to the ring, one a cycle. The grant and the block are registered as for
+  // the writers, and the ring takes the block from the register.
+  logic [ NUM_FEEDS-1:0] free_pick;
   logic [FEED_IDX_W-1:0] free_index;
+  logic                  free_valid;
 
   pfh_rr_arb #(
       .N(NUM_FEEDS)
   ) u_free_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (free_req),
+      .request    (free_req & ~free_grant),
       .advance    (1'b1),
-      .grant      (free_grant),
+      .grant      (free_pick),
       .grant_index(free_index),
-      .grant_valid(ring_push)
+      .grant_valid(free_valid)
   );
 
-  assign release_valid = ring_push;
-  assign release_blk   = free_blk[free_index];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_grant    <= '0;
+      release_valid <= 1'b0;
+      release_blk   <= '0;
+    end else begin
+      free_grant    <= free_pick;
+      release_valid <= free_valid;
+      if (free_valid) release_blk <= free_blk[free_index];
+    end
+  end
+
+  assign ring_push = release_valid;
 
   pfh_ram_1r1w #(
       .WIDTH(BLK_W),

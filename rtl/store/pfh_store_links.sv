@@ -28,21 +28,26 @@ module pfh_store_links
     input blk_t                 plink_wr_from [NUM_FEEDS],
     input blk_t                 plink_wr_to   [NUM_FEEDS],
 
-    // Packet link reads of the drain readers
+    // Packet link reads of the drain readers, taken in the cycle they are asked for
     input  logic [NUM_FEEDS-1:0] plink_rd_req,
-    input  blk_t                 plink_rd_blk  [NUM_FEEDS],
-    output logic [NUM_FEEDS-1:0] plink_rd_grant,
+    input  blk_t                 plink_rd_blk [NUM_FEEDS],
     output logic [NUM_FEEDS-1:0] plink_rd_resp,
-    output blk_t                 plink_rd_data [NUM_FEEDS]
+    output blk_t                 plink_rd_data[NUM_FEEDS]
 );
 
   localparam int unsigned ADDR_W = $clog2(STORE_BLOCKS);
   localparam int unsigned SRC_IDX_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
   localparam int unsigned FEED_IDX_W = (NUM_FEEDS > 1) ? $clog2(NUM_FEEDS) : 1;
 
-  // Block link write arbitration
+  // Block link write arbitration. A writer asks from a flop, so its grant is given in the same
+  // cycle, and the write reaches the RAM from registers one cycle later. A reader follows a block
+  // link only after the packet's mark, which the writer sets after the grant, so the late write
+  // is seen.
   logic [SRC_IDX_W-1:0] blink_wr_index;
   logic                 blink_wr_valid;
+  logic                 write_valid;
+  logic [   ADDR_W-1:0] write_addr;
+  blk_t                 write_data;
 
   pfh_rr_arb #(
       .N(NUM_SRC)
@@ -55,6 +60,20 @@ module pfh_store_links
       .grant_index(blink_wr_index),
       .grant_valid(blink_wr_valid)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid <= 1'b0;
+      write_addr  <= '0;
+      write_data  <= '0;
+    end else begin
+      write_valid <= blink_wr_valid;
+      if (blink_wr_valid) begin
+        write_addr <= blink_wr_from[blink_wr_index][ADDR_W-1:0];
+        write_data <= blink_wr_to[blink_wr_index];
+      end
+    end
+  end
 
   // Block link read arbitration
   logic [FEED_IDX_W-1:0] blink_rd_index;
@@ -77,9 +96,9 @@ module pfh_store_links
       .DEPTH(STORE_BLOCKS)
   ) u_blink_ram (
       .clk    (clk),
-      .wr_en  (blink_wr_valid),
-      .wr_addr(blink_wr_from[blink_wr_index][ADDR_W-1:0]),
-      .wr_data(blink_wr_to[blink_wr_index]),
+      .wr_en  (write_valid),
+      .wr_addr(write_addr),
+      .wr_data(write_data),
       .rd_en  (blink_rd_valid),
       .rd_addr(blink_rd_blk[blink_rd_index][ADDR_W-1:0]),
       .rd_data(blink_rd_data)
@@ -103,16 +122,14 @@ module pfh_store_links
     );
   end
 
-  assign plink_rd_grant = plink_rd_req;
-
-  // Return read results one cycle after the grant
+  // Return read results one cycle after the request
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       blink_rd_resp <= '0;
       plink_rd_resp <= '0;
     end else begin
       blink_rd_resp <= blink_rd_grant;
-      plink_rd_resp <= plink_rd_grant;
+      plink_rd_resp <= plink_rd_req;
     end
   end
 

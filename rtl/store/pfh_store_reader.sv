@@ -34,10 +34,9 @@ module pfh_store_reader
     input  logic blink_resp,
     input  blk_t blink_data,
 
-    // Packet link read
+    // Packet link read, taken in the cycle it is asked for
     output logic plink_req,
     output blk_t plink_blk,
-    input  logic plink_grant,
     input  logic plink_resp,
     input  blk_t plink_data,
 
@@ -96,7 +95,7 @@ module pfh_store_reader
   blk_t                          next_packet;
   blk_t                          cur_next;
 
-  logic                          gate;
+  logic                          gate_next;
   logic                          done;
   logic                          advance;
   logic                          packet_end;
@@ -109,6 +108,21 @@ module pfh_store_reader
   logic         [  BLKCNT_W-1:0] blocks_now;
   blk_t                          next_blk_now;
   blk_t                          next_packet_now;
+
+  // Fetch state at the next clock edge
+  fetch_state_e                  state_next;
+  blk_t                          packet_next;
+  blk_t                          tail_next;
+  logic                          cur_first_next;
+  logic         [  BLKCNT_W-1:0] left_next;
+  logic         [  BLKCNT_W-1:0] packet_blocks_next;
+  logic                          need_read_next;
+  logic                          need_blink_next;
+  logic                          need_plink_next;
+  logic                          known_next;
+  logic                          next_known_next;
+  logic                          next_valid_next;
+  logic         [ BUF_CNT_W-1:0] buf_count_next;
 
   // Completion of the current and the next packet
   logic                          known;
@@ -135,9 +149,9 @@ module pfh_store_reader
   logic                          handle_turn;
   logic                          released_all;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Occupancy outputs are not needed, the ready flags suffice.
   logic         [ BUF_CNT_W-1:0] buf_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The release queue's occupancy is not needed, its ready flag suffices.
   logic         [FREE_CNT_W-1:0] free_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -155,14 +169,23 @@ module pfh_store_reader
   logic         [   PATH_DW-1:0] beat_data;
   logic                          beat;
 
-  // Read a packet only once the writer has marked it whole
-  assign gate = (state == FETCH_BLOCK) && (!cur_first || known);
-  assign read_req = gate && need_read && buf_in_ready;
-  assign blink_req = gate && need_blink;
-  assign plink_req = gate && need_plink;
-  assign read_blk = cur;
+  // Read a packet only once the writer has marked it whole. The block and block link requests
+  // are registered, so they are formed from the state that the next clock edge loads.
+  assign gate_next = (state_next == FETCH_BLOCK) && (!cur_first_next || known_next);
+  assign plink_req = (state == FETCH_BLOCK) && need_plink;
+  assign read_blk  = cur;
   assign blink_blk = cur;
   assign plink_blk = cur;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_req  <= 1'b0;
+      blink_req <= 1'b0;
+    end else begin
+      read_req  <= gate_next && need_read_next && (buf_count_next != BUF_CNT_W'(BUF_DEPTH));
+      blink_req <= gate_next && need_blink_next;
+    end
+  end
 
   // Take link and length results as they arrive
   assign resp_desc = read_data[DESC_W-1:0];
@@ -189,14 +212,14 @@ module pfh_store_reader
     else if (advance && packet != tail) cur_next = next_packet_now;
   end
 
-  // Ask for the mark of the current packet, else for the next one once its link is read. The
-  // link read waits for the current mark, so both are never asked for at once.
+  // Ask for the mark of the current packet, else for the next one once its link is in the
+  // register. Both are asked from flops, so a drain start and a fresh link wait a cycle.
   assign start = drain.start_valid && drain.start_ready;
   assign next_move = advance && packet_end && packet != tail;
   assign ask_cur = (state == FETCH_BLOCK) && !known;
-  assign ask_next = (state == FETCH_BLOCK) && (plink_resp || (next_valid && !next_known));
-  assign lookup_req = start || ask_cur || ask_next;
-  assign lookup_blk = start ? drain.head : ask_cur ? packet : next_packet_now;
+  assign ask_next = (state == FETCH_BLOCK) && next_valid && !next_known;
+  assign lookup_req = ask_cur || ask_next;
+  assign lookup_blk = ask_cur ? packet : next_packet;
 
   // Take a lookup answer or a set that names the packet
   assign cur_ok_now = known || (set_valid && set_blk == packet) ||
@@ -204,23 +227,63 @@ module pfh_store_reader
   assign next_ok_now = (!plink_resp && next_known) || (set_valid && set_blk == next_packet_now) ||
       (lookup_grant && !ask_cur && ask_next && lookup_hit);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      known      <= 1'b0;
-      next_known <= 1'b0;
-      next_valid <= 1'b0;
-    end else if (start) begin
-      known      <= lookup_grant && lookup_hit;
-      next_known <= 1'b0;
-      next_valid <= 1'b0;
+  always_comb begin
+    if (start) begin
+      known_next      = 1'b0;
+      next_known_next = 1'b0;
+      next_valid_next = 1'b0;
     end else if (next_move) begin
-      known      <= next_ok_now;
-      next_known <= 1'b0;
-      next_valid <= 1'b0;
+      known_next      = next_ok_now;
+      next_known_next = 1'b0;
+      next_valid_next = 1'b0;
     end else begin
-      known      <= cur_ok_now;
-      next_known <= next_ok_now;
-      next_valid <= next_valid || plink_resp;
+      known_next      = cur_ok_now;
+      next_known_next = next_ok_now;
+      next_valid_next = next_valid || plink_resp;
+    end
+  end
+
+  always_comb begin
+    state_next         = state;
+    packet_next        = packet;
+    tail_next          = tail;
+    cur_first_next     = cur_first;
+    left_next          = left;
+    packet_blocks_next = packet_blocks;
+    need_read_next     = need_read && !read_grant;
+    need_blink_next    = need_blink && !blink_grant;
+    need_plink_next    = need_plink && !plink_req;
+    if (cur_first && read_resp) begin
+      packet_blocks_next = resp_blocks;
+      left_next          = resp_blocks - 1'b1;
+    end
+
+    // Drop a block link read still waiting once the packet turns out to be one block
+    if (cur_first && read_resp && resp_blocks == BLKCNT_W'(1)) need_blink_next = 1'b0;
+
+    if (start) begin
+      state_next      = FETCH_BLOCK;
+      packet_next     = drain.head;
+      tail_next       = drain.tail;
+      cur_first_next  = 1'b1;
+      need_read_next  = 1'b1;
+      need_blink_next = 1'b1;
+      need_plink_next = drain.head != drain.tail;
+    end else if (advance) begin
+      if (!packet_end) begin
+        cur_first_next  = 1'b0;
+        left_next       = left_now - 1'b1;
+        need_read_next  = 1'b1;
+        need_blink_next = left_now != BLKCNT_W'(1);
+      end else if (packet == tail) begin
+        state_next = FETCH_IDLE;
+      end else begin
+        packet_next     = next_packet_now;
+        cur_first_next  = 1'b1;
+        need_read_next  = 1'b1;
+        need_blink_next = 1'b1;
+        need_plink_next = next_packet_now != tail;
+      end
     end
   end
 
@@ -238,45 +301,25 @@ module pfh_store_reader
       need_plink    <= 1'b0;
       next_blk      <= '0;
       next_packet   <= '0;
+      known         <= 1'b0;
+      next_known    <= 1'b0;
+      next_valid    <= 1'b0;
     end else begin
-      cur <= cur_next;
-      if (read_grant) need_read <= 1'b0;
-      if (blink_grant) need_blink <= 1'b0;
-      if (plink_grant) need_plink <= 1'b0;
+      state         <= state_next;
+      cur           <= cur_next;
+      packet        <= packet_next;
+      tail          <= tail_next;
+      cur_first     <= cur_first_next;
+      left          <= left_next;
+      packet_blocks <= packet_blocks_next;
+      need_read     <= need_read_next;
+      need_blink    <= need_blink_next;
+      need_plink    <= need_plink_next;
+      known         <= known_next;
+      next_known    <= next_known_next;
+      next_valid    <= next_valid_next;
       if (blink_resp) next_blk <= blink_data;
       if (plink_resp) next_packet <= plink_data;
-      if (cur_first && read_resp) begin
-        packet_blocks <= resp_blocks;
-        left          <= resp_blocks - 1'b1;
-      end
-
-      // Drop a block link read still waiting once the packet turns out to be one block
-      if (cur_first && read_resp && resp_blocks == BLKCNT_W'(1)) need_blink <= 1'b0;
-
-      if (start) begin
-        state      <= FETCH_BLOCK;
-        packet     <= drain.head;
-        tail       <= drain.tail;
-        cur_first  <= 1'b1;
-        need_read  <= 1'b1;
-        need_blink <= 1'b1;
-        need_plink <= drain.head != drain.tail;
-      end else if (advance) begin
-        if (!packet_end) begin
-          cur_first  <= 1'b0;
-          left       <= left_now - 1'b1;
-          need_read  <= 1'b1;
-          need_blink <= left_now != BLKCNT_W'(1);
-        end else if (packet == tail) begin
-          state <= FETCH_IDLE;
-        end else begin
-          packet     <= next_packet_now;
-          cur_first  <= 1'b1;
-          need_read  <= 1'b1;
-          need_blink <= 1'b1;
-          need_plink <= next_packet_now != tail;
-        end
-      end
     end
   end
 
@@ -358,9 +401,12 @@ module pfh_store_reader
       .count    (buf_count)
   );
 
+  assign buf_count_next = buf_count + BUF_CNT_W'(read_resp && buf_in_ready) -
+      BUF_CNT_W'(buf_valid && buf_pop);
+
   // Cut the block into beats, payload after the descriptor
   assign head_desc = buf_head.data[DESC_W-1:0];
-  assign lane_now  = em_active ? em_lane : LANE_W'(DESC_LANES);
+  assign lane_now = em_active ? em_lane : LANE_W'(DESC_LANES);
   assign beat_left = em_active ? em_left : head_desc.pay_len;
   assign beat_last = beat_left <= len_t'(PATH_BYTES);
 

@@ -30,7 +30,6 @@ module pfh_store_links_wrap
     input  blk_t [NUM_FEEDS-1:0] plink_wr_to,
     input  logic [NUM_FEEDS-1:0] plink_rd_req,
     input  blk_t [NUM_FEEDS-1:0] plink_rd_blk,
-    output logic [NUM_FEEDS-1:0] plink_rd_grant,
     output logic [NUM_FEEDS-1:0] plink_rd_resp,
     output blk_t [NUM_FEEDS-1:0] plink_rd_data
 );
@@ -77,7 +76,6 @@ module pfh_store_links_wrap
       .plink_wr_to   (plink_wr_to_array),
       .plink_rd_req  (plink_rd_req),
       .plink_rd_blk  (plink_rd_blk_array),
-      .plink_rd_grant(plink_rd_grant),
       .plink_rd_resp (plink_rd_resp),
       .plink_rd_data (plink_rd_data_array)
   );

@@ -470,18 +470,20 @@ bank.
    * - Four feeds drain runs of one-block packets at once. Every packet
        needs one lookup, and one port serves one a cycle.
      - Minor
-     - None. Each reader asks for the next packet as soon as its link
-       returns. Four feeds draining 32-byte one-block packets at once reach
-       8.26 bytes a cycle each, where one lookup per reader reached 8.98 to
-       9.48. One feed alone drains 16 bytes a cycle with either.
+     - None. Each reader asks for the next packet from its own registers,
+       one cycle after its link returns. Four feeds draining 32-byte
+       one-block packets at once reach 8.26 bytes a cycle each, where one
+       lookup per reader reached 8.98 to 9.48. One feed alone drains 13.13
+       bytes a cycle.
      - Store unit test ``short_runs``, which prints the rates. README,
        Known issues.
    * - The writer arbiter only froze its mask while the chosen writer
        waited for its bank, so a writer that started asking in between
        took the pick and started its own wait.
      - Minor
-     - The chosen writer is held as the only request until its bank takes
-       the write.
+     - The write is now chosen one cycle ahead, away from any bank where a
+       write kept a reader waiting, and it always takes its bank in the
+       next cycle, so no chosen writer waits.
      - Store unit tests ``bank_conflict`` and ``throughput`` (both sizes).
    * - Five sources store one-beat packets at once, as in a catch-up after
        a gap on every feed. The writers share one write a cycle and each

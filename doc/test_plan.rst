@@ -2412,11 +2412,13 @@ file) or a missing tool fails the target. Work folders go to
      - Only a listed block is handed out (``a_handout_listed``), never a
        held one to a writer or as a first block (``a_alloc_free``,
        ``a_handle_taken_free``), one grant a cycle (``a_one_alloc``), a
-       freed block is listed once (``a_release_unlisted``), every block is
-       listed, offered or held (``a_blocks_conserved``), the free count
-       follows the list less the blocks waiting for their handback
-       (``a_free_count``), and held plus free blocks equal the store
-       (``a_held_plus_free``)
+       freed block is listed once (``a_release_unlisted``), the registered
+       release names the block that the granted reader still holds
+       (``a_release_granted``, ``a_release_block``), every block is
+       listed, offered, on its way to a writer or held
+       (``a_blocks_conserved``), the free count follows the list less the
+       blocks waiting for their handback (``a_free_count``), and held plus
+       free blocks equal the store (``a_held_plus_free``)
      - k-induction, depth 3, smtbmc with bitwuzla
      - Proved
    * - ``line_fifo/order``
@@ -2448,8 +2450,8 @@ file) or a missing tool fails the target. Work folders go to
        once all of its blocks are free, with their count
        (``a_handback_whole``), and held plus free blocks equal the store
        (``a_held_plus_free``)
-     - Bounded, depth 13, smtbmc with bitwuzla
-     - No failure to depth 13
+     - Bounded, depth 16, smtbmc with bitwuzla
+     - No failure to depth 16
    * - ``record_seq/order``
      - ``pfh_record_seq``, 2 feeds, 2 engines, result queues of 3 and
        inserted-record queues of 2 entries as in the builds
@@ -2574,12 +2576,11 @@ The wrapper keeps a shadow of every block (held or not, and its packet), of
 each packet's feed, size and freed blocks, and of the lists, and reads the
 store's allocation and free grants by name. Blocks collide at 4 blocks in 2
 banks, the smallest store the unit builds. With two first blocks offered, a
-freed block is taken again, as a first block or as a later block of a
-packet, at step 12 (cover statements ``c_reuse_first`` and
-``c_reuse_next``), so depth 13 includes the first reuse. A reused block is
-freed again at step 18 (``c_free_again``), past the depth of
-``make formal``. Runs at depth 16 and 19 outside ``make formal`` also
-passed, in 238 s and 17 min. The proof leaves out insertion in the middle of a
+freed block is taken again as a first block at step 14 and as a later block
+of a packet at step 15 (cover statements ``c_reuse_first`` and
+``c_reuse_next``), so depth 16 includes the first reuse. A cover run to
+depth 20 outside ``make formal`` reached no second free of a reused block
+(``c_free_again``). The proof leaves out insertion in the middle of a
 list (where the tracker writes two links), packets of three or more blocks,
 reset under traffic, the payload data and the emitted beats.
 
@@ -2600,7 +2601,8 @@ the first nor the last to another one (``need_blink`` stays high after the
 first step) and in which a writer allocates more than one further block. The
 wrapper takes a ``MAX_BLOCKS`` parameter for this. With one feed, two
 sources, 4 blocks and ``MAX_BLOCKS`` set to 3, a bounded run at depth 22
-outside ``make formal`` found no failure in steps 0 to 17 and ran out its
+outside ``make formal``, on the store before its grants to the writers and
+the free requests were registered, found no failure in steps 0 to 17 and ran out its
 40-minute time-out in step 18. A cover run for the
 handback of a three-block packet (``c_handback_longest``) ran out its 600 s
 time-out at step 9, so it is not known whether 18 steps reach that
@@ -2915,11 +2917,11 @@ minutes for the mutants is not shown.
      - killed by ``small/empty 1``
    * - 29
      - store
-     - ``pfh_store_reader.sv:274``
+     - ``pfh_store_reader.sv:282``
      - killed by ``small/links 4``
    * - 30
      - store
-     - ``pfh_store_reader.sv:293``
+     - ``pfh_store_reader.sv:336``
      - killed by ``small/empty 1``
    * - 31
      - out

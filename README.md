@@ -153,7 +153,7 @@ printed by the tests themselves in `make test`.
 | Message framer after routing, WC setup / BC hold slack, on the revision before its registered input ready (two port paths fail, register to register +659 ps) | −370 ps / +41 ps | | ≥ 0 | `make pnr-pfh_msg_framer` |
 | Feed flush after routing, WC setup / BC hold slack | +631 ps / +31 ps | | ≥ 0 | `make pnr-pfh_feed_flush` |
 | Protocol model states (messages, pipeline) | 20,643, 921,400 | | no error | `make model` |
-| Formal proofs, thirteen tasks, eleven unbounded or by k-induction, the line FIFO order at depth 9 and the store links at depth 13 | 13 passed | | no failure or undecided result | `make formal` |
+| Formal proofs, thirteen tasks, eleven unbounded or by k-induction, the line FIFO order at depth 9 and the store links at depth 16 | 13 passed | | no failure or undecided result | `make formal` |
 | Mutant rows killed, proved equivalent and waived (top-level rows on the small build) | | 31, 1 and 2 of 34 | every row, at most two waived | `make mutants` |
 | Whole mutant run from an empty compiler cache, on 8 cores | | 9 min 15 s (4 min 41 s of reference runs) | | `make mutants` |
 | Whole CI command from a clean clone with an empty HOME, on 8 cores, both builds | 19 min 30 s | 19 min 30 s | about half an hour | `.ci/run` |
@@ -390,10 +390,14 @@ Faults found by reasoning or by a test that still passes:
   and every drained packet needs one lookup. When all four feeds drain runs
   of 32-byte one-block packets at once, each drains 8.26 bytes a cycle,
   where the store with one lookup per reader drained 8.98 to 9.48 (store
-  unit test `short_runs`, run on both). One feed alone drains 16 bytes a
-  cycle with either store. A packet longer than 64
-  bytes takes at least five output beats, so four feeds then ask for fewer
-  than one lookup a cycle together. That case was not measured.
+  unit test `short_runs`, run on both). A reader asks for a mark only from
+  its own registers, so the lookup of the next packet waits a cycle after
+  its packet link returns, and the first lookup of a drain a cycle after
+  the start. One feed alone drains 13.13 bytes a cycle of such packets in
+  the small build, where it drained 16 before the lookup was registered. A
+  packet longer than 64 bytes takes at least five output beats, its next
+  lookup overlaps its later blocks, and four feeds then ask for fewer than
+  one lookup a cycle together. That case was not measured.
 - The store writes one block a cycle into its banks. Writers that finish
   blocks in the same cycle wait in turn, and a writer holds two finished
   blocks, so sources that store one-beat packets together can see `wr`
@@ -596,7 +600,7 @@ tracker and 26,417 of the store in the large build), and a proof of the
 second invariant on the tracker and gap controller.
 
 The formal proofs of the line FIFO's word order and of the store's block
-and packet links are bounded (depth 9 and 13). The store proof leaves out
-packets of three or more blocks: a run at depth 22 outside `make formal`
-found no failure through step 17 and timed out in step 18 (see the test
-plan).
+and packet links are bounded (depth 9 and 16). The store proof leaves out
+packets of three or more blocks: a run at depth 22 outside `make formal`,
+on the store before its grants were registered, found no failure through
+step 17 and timed out in step 18 (see the test plan).

@@ -551,8 +551,8 @@ Open design work:
 - The unit port budgets now split the period between a driver and its
   receiver (see `syn/README.rst`). Against them, the tracker with its gap
   controller misses by up to 370 ps (the decoder's head into its arbiter),
-  and several parts of the split units miss on ports that pass straight to
-  an output. These misses are listed with their figures in
+  and several parts of the engine and the tracker miss on ports that pass
+  straight to an output. These misses are listed with their figures in
   `syn/README.rst`. The large build's whole-top timing at
   425 MHz is not measured.
 - The large build's whole top synthesizes to a netlist that the netlist

@@ -58,6 +58,15 @@ export PLACE_DENSITY ?= 0.55
 export PRE_CTS_TCL = $(PFH_ROOT)/syn/repair_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PFH_ROOT)/syn/repair_hold.tcl
 
+# Leave rows between the RAM macros of the store's link and free list parts.
+# Their macros make up nearly all of their area, and with the 2 um halo they
+# abut, so clock tree synthesis finds no row near their clock pins for its
+# leaf buffers.
+ifneq ($(filter $(UNIT),pfh_store_links pfh_store_free_list),)
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 4 4
+endif
+
 # Keep large modules of the top apart, because ABC stalls on the whole top flattened
 ifeq ($(UNIT),pfh_top)
 export SYNTH_HIERARCHICAL = 1

@@ -555,6 +555,13 @@ Open design work:
   straight to an output. These misses are listed with their figures in
   `syn/README.rst`. The large build's whole-top timing at
   425 MHz is not measured.
+- The reorder store's parts meet their port budgets after synthesis
+  (writer +371 ps, reader +340, banks +337, links +350, free list +365),
+  and the free list passes `make pnr-pfh_store_free_list`. The layouts of
+  the reader, the banks and the links, and the writer's layout against the
+  current constraint file, have not finished, so the large store is not
+  yet shown to pass `make pnr`. The small build's whole store has not been
+  laid out either.
 - The large build's whole top synthesizes to a netlist that the netlist
   check finds whole: 1,957,467 cells, 205,433 flops and 410 macros on the
   revision before the changes above (the synthesis step of `make synth`,

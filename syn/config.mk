@@ -58,11 +58,10 @@ export PLACE_DENSITY ?= 0.55
 export PRE_CTS_TCL = $(PFH_ROOT)/syn/repair_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PFH_ROOT)/syn/repair_hold.tcl
 
-# Leave rows between the RAM macros of the store's link and free list parts.
-# Their macros make up nearly all of their area, and with the 2 um halo they
-# abut, so clock tree synthesis finds no row near their clock pins for its
-# leaf buffers.
-ifneq ($(filter $(UNIT),pfh_store_links pfh_store_free_list),)
+# Leave rows between the RAM macros of the store's link, free list and bank
+# parts. With the 2 um halo their macros abut, and buffers that clock tree
+# synthesis or the resizer places between them find no row nearby.
+ifneq ($(filter $(UNIT),pfh_store_links pfh_store_free_list pfh_store_banks),)
 export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 4 4
 endif

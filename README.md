@@ -557,9 +557,11 @@ Open design work:
   425 MHz is not measured.
 - The reorder store's parts meet their port budgets after synthesis
   (writer +371 ps, reader +340, banks +337, links +350, free list +365),
-  and the free list passes `make pnr-pfh_store_free_list`. The layouts of
-  the reader, the banks and the links, and the writer's layout against the
-  current constraint file, have not finished, so the large store is not
+  and the free list passes `make pnr-pfh_store_free_list`. The banks'
+  layout stopped in detailed placement with the former 2 um macro halo and
+  has not been run with the wider halo that `syn/config.mk` now gives it.
+  The layouts of the reader and the links, and the writer's layout against
+  the current constraint file, have not finished, so the large store is not
   yet shown to pass `make pnr`. The small build's whole store has not been
   laid out either.
 - The large build's whole top synthesizes to a netlist that the netlist

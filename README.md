@@ -560,9 +560,10 @@ Open design work:
   and the free list passes `make pnr-pfh_store_free_list`. The banks'
   layout stopped in detailed placement with the former 2 um macro halo and
   has not been run with the wider halo that `syn/config.mk` now gives it.
-  The layouts of the reader and the links, and the writer's layout against
-  the current constraint file, have not finished, so the large store is not
-  yet shown to pass `make pnr`. The small build's whole store has not been
+  The links' detailed routing was killed at 11.8 GB before it ended, the
+  reader has not been laid out, and the writer has not been laid out against
+  the current constraint file, so the large store is not yet shown to pass
+  `make pnr`. The small build's whole store has not been
   laid out either.
 - The large build's whole top synthesizes to a netlist that the netlist
   check finds whole: 1,957,467 cells, 205,433 flops and 410 macros on the

@@ -10,9 +10,9 @@ create_clock -name core_clk -period $clock_period [get_ports $clock_port]
 # A driver and its receiver split one period, so a path between two units laid
 # out alone fits the clock once both sign off. A port launched from a register
 # or a FIFO's state (configuration, gap table, request queue head, verdict
-# room, head flags, first blocks, link writes, end reports) leaves a fifth of
-# the period to its driver. Every other port is split evenly, and a path from
-# an input straight to an output gets no time of its own.
+# room, packet starts, head flags, first blocks, link writes, end reports)
+# leaves a fifth of the period to its driver. Every other port is split evenly,
+# and a path from an input straight to an output gets no time of its own.
 set data_inputs [delete_from_list [all_inputs] [get_ports $clock_port]]
 set even_share [expr {0.5 * $clock_period}]
 set registered_share [expr {0.2 * $clock_period}]
@@ -41,9 +41,11 @@ set registered_ports [dict create \
   pfh_fx_fetch_wrap       {step_limit} \
   pfh_fx_msg_buffers_wrap {cfg_*} \
   pfh_fx_engine_wrap      {cfg_*} \
-  pfh_hdr_decoder_wrap    {cfg_* head_valid head_tail_done head_frame_error} \
-  pfh_line_fifo_wrap      {verdict_room} \
-  pfh_ingress_filter_wrap {cfg_*} \
+  pfh_hdr_decoder_wrap    {cfg_* in_start_valid in_start head_valid head_tail_done
+                           head_frame_error} \
+  pfh_line_fifo_wrap      {verdict_room in_start_valid in_start} \
+  pfh_ingress_filter_wrap {cfg_* out_start_valid out_start} \
+  pfh_rcv_ingress_wrap    {out_start_valid out_start} \
   pfh_match_table_wrap    {cfg_*} \
   pfh_feed_sched_wrap     {cfg_*} \
   pfh_record_seq_wrap     {cfg_*} \

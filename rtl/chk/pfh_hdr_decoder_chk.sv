@@ -16,16 +16,21 @@ module pfh_hdr_decoder_chk
     input logic held_complete,
 
     // Descriptor queue
-    input logic                desc_room,
-    input logic      [  Q_W:0] q_count,
-    input logic                head_valid,
-    input cyc_t                head_stamp,
-    input pkt_desc_t           head_desc,
-    input logic                pop,
-    input logic      [Q_W-1:0] q_rd,
-    input logic                y_valid,
-    input logic      [Q_W-1:0] y_idx,
-    input pkt_desc_t           y_desc
+    input logic                   desc_room,
+    input logic      [     Q_W:0] q_count,
+    input logic      [QDEPTH-1:0] q_hdr,
+    input logic      [QDEPTH-1:0] q_tail,
+    input logic      [QDEPTH-1:0] q_err,
+    input logic                   head_valid,
+    input logic                   head_tail_done,
+    input logic                   head_frame_error,
+    input cyc_t                   head_stamp,
+    input pkt_desc_t              head_desc,
+    input logic                   pop,
+    input logic      [   Q_W-1:0] q_rd,
+    input logic                   y_valid,
+    input logic      [   Q_W-1:0] y_idx,
+    input pkt_desc_t              y_desc
 );
 
   // Follow the stream and the order in which headers complete
@@ -86,6 +91,17 @@ module pfh_hdr_decoder_chk
   a_head_in_queue :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> q_count != '0);
 
+  // The registered head flags match the queue entry at the read pointer
+  a_head_valid_reg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid == ((q_count != '0) && (q_hdr[q_rd] || (y_valid && (y_idx == q_rd)))));
+
+  a_head_tail_reg :
+  assert property (@(posedge clk) disable iff (!rst_n) head_tail_done == q_tail[q_rd]);
+
+  a_head_error_reg :
+  assert property (@(posedge clk) disable iff (!rst_n) head_frame_error == q_err[q_rd]);
+
   // Keep every written descriptor in flops
   pkt_desc_t written[QDEPTH];
 
@@ -114,20 +130,25 @@ bind pfh_hdr_decoder pfh_hdr_decoder_chk #(
     .QDEPTH(QDEPTH),
     .Q_W   (Q_W)
 ) u_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .start        (start),
-    .beat         (beat),
-    .beat_last    (in.beat_last),
-    .held_complete(complete && !beat_done),
-    .desc_room    (in.desc_room),
-    .q_count      (q_count),
-    .head_valid   (head.valid),
-    .head_stamp   (head.desc.stamp),
-    .head_desc    (head.desc),
-    .pop          (pop),
-    .q_rd         (q_rd),
-    .y_valid      (y_valid),
-    .y_idx        (y_idx),
-    .y_desc       (y_desc)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .start           (start),
+    .beat            (beat),
+    .beat_last       (in.beat_last),
+    .held_complete   (complete && !beat_done),
+    .desc_room       (in.desc_room),
+    .q_count         (q_count),
+    .q_hdr           (q_hdr),
+    .q_tail          (q_tail),
+    .q_err           (q_err),
+    .head_valid      (head.valid),
+    .head_tail_done  (head.tail_done),
+    .head_frame_error(head.frame_error),
+    .head_stamp      (head.desc.stamp),
+    .head_desc       (head.desc),
+    .pop             (pop),
+    .q_rd            (q_rd),
+    .y_valid         (y_valid),
+    .y_idx           (y_idx),
+    .y_desc          (y_desc)
 );

@@ -322,6 +322,10 @@ module pfh_hdr_decoder
     end
   end
 
+  logic tail_set;
+
+  assign tail_set = beat && in.beat_last && (start || tail_in_queue);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       q_wr    <= '0;
@@ -339,7 +343,7 @@ module pfh_hdr_decoder
       end
       if (pop) q_rd <= q_rd + Q_W'(1);
       q_count <= q_count + (Q_W + 1)'(start) - (Q_W + 1)'(pop);
-      if (beat && in.beat_last && (start || tail_in_queue)) begin
+      if (tail_set) begin
         q_tail[cur_idx] <= 1'b1;
         q_err[cur_idx]  <= in.beat_error;
       end
@@ -397,13 +401,54 @@ module pfh_hdr_decoder
     if (y_valid) fresh_desc <= y_desc;
   end
 
+  // Form the flags of the next head
+  // The head flags leave from registers, because the tracker decides on them in the cycle they
+  // change. Each flag takes the queue update for the entry at the next read pointer, and a
+  // header that completes now counts as done, since the extraction registers show it next cycle.
+  logic [Q_W-1:0] next_rd;
+  logic [  Q_W:0] next_count;
+  logic           next_cleared;
+  logic           next_valid;
+  logic           next_tail;
+  logic           next_error;
+
+  always_comb begin
+    next_rd = pop ? q_rd + Q_W'(1) : q_rd;
+    next_count = q_count + (Q_W + 1)'(start) - (Q_W + 1)'(pop);
+    next_cleared = start && (q_wr == next_rd);
+    next_valid = (next_count != '0) && ((complete && (cur_idx == next_rd))
+        || (y_valid && (y_idx == next_rd)) || (q_hdr[next_rd] && !next_cleared));
+    next_tail = q_tail[next_rd] && !next_cleared;
+    next_error = q_err[next_rd] && !next_cleared;
+    if (tail_set && (cur_idx == next_rd)) begin
+      next_tail  = 1'b1;
+      next_error = in.beat_error;
+    end
+  end
+
+  logic head_valid_q;
+  logic head_tail_q;
+  logic head_error_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+      head_tail_q  <= 1'b0;
+      head_error_q <= 1'b0;
+    end else begin
+      head_valid_q <= next_valid;
+      head_tail_q  <= next_tail;
+      head_error_q <= next_error;
+    end
+  end
+
   // Show the oldest packet
   // A descriptor is shown from the extraction registers in the cycle it is written, so the
   // tracker sees a new head one cycle sooner.
-  assign head.valid = (q_count != '0) && (q_hdr[q_rd] || head_bypass);
+  assign head.valid = head_valid_q;
   assign head.desc = head_bypass ? y_desc : stored_desc;
-  assign head.tail_done = q_tail[q_rd];
-  assign head.frame_error = q_err[q_rd];
+  assign head.tail_done = head_tail_q;
+  assign head.frame_error = head_error_q;
 
   // Show the packet behind the head once the RAM read of its entry is settled, that is once its
   // header was complete a cycle ago and no pop has moved the read address since

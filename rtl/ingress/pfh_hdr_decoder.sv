@@ -105,8 +105,10 @@ module pfh_hdr_decoder
   logic                     beat_done;
   logic                     held_done;
   logic       [        3:0] held_beat;
-  logic       [BYTES_W-1:0] bytes_now;
-  logic       [BYTES_W-1:0] bytes_held;
+  logic       [        7:0] hdr_left;
+  logic       [        3:0] beat_bytes_now;
+  logic       [        3:0] held_bytes_now;
+  logic       [        4:0] bytes_in_cycle;
   logic       [    Q_W-1:0] tail_rel;
   logic                     tail_in_queue;
 
@@ -136,38 +138,44 @@ module pfh_hdr_decoder
     end
   end
 
+  // Count the header bytes still missing before this cycle
+  // The checks below compare this count with the few bytes of the beat and the held bytes, so
+  // that the byte count adders stay off the paths from the filter's ports.
+  assign hdr_left = (cur_bytes >= BYTES_W'(cur_hdr_len)) ? '0 : cur_hdr_len - 8'(cur_bytes);
+
   // The recovery input learns its length only at the tail, so its header completes there
-  assign beat_done = beat && (in.beat_last || (!RECOVERY && (bytes_after >= BYTES_W'(cur_hdr_len))));
+  assign beat_done = beat && (in.beat_last || (!RECOVERY && (8'(in.beat_bytes) >= hdr_left)));
 
   // Complete a line header from the bytes the filter still holds, so that a pause in the frame or
   // bytes after the datagram never show the head late. A line beat is never refused, so
   // beat_valid stands for a taken beat here and keeps the FIFO's ready out of the field select.
-  assign bytes_now = in.beat_valid ? bytes_after : cur_bytes;
-  assign bytes_held = bytes_now + ((!RECOVERY && in.held_valid) ? BYTES_W'(in.held_bytes) : '0);
+  assign beat_bytes_now = in.beat_valid ? in.beat_bytes : '0;
+  assign held_bytes_now = (!RECOVERY && in.held_valid) ? in.held_bytes : '0;
+  assign bytes_in_cycle = 5'(beat_bytes_now) + 5'(held_bytes_now);
   assign held_beat = (in.beat_valid && (cur_beat != 4'(BEAT_MAX))) ? cur_beat + 4'd1 : cur_beat;
   assign held_done = !RECOVERY && in.held_valid
-      && (in.held_last || (bytes_held >= BYTES_W'(cur_hdr_len)));
+      && (in.held_last || (8'(bytes_in_cycle) >= hdr_left));
 
   assign complete = !cur_hdr_done && (beat_done || held_done);
 
   // Stamp the port cycle of the beat that held the last header byte, which is the earlier of the
   // two port beats when that byte lies in the low part of a realigned beat
   logic [BYTES_W-1:0] hdr_need;
-  logic [BYTES_W-1:0] hdr_end;
+  logic [        7:0] need_left;
   logic [BYTES_W-1:0] hdr_in_beat;
   logic               hdr_early;
-  logic [BYTES_W-1:0] held_end;
+  logic [        7:0] need_after;
   logic [BYTES_W-1:0] hdr_in_held;
   logic               held_early;
   cyc_t               stamp_now;
 
   always_comb begin
     hdr_need = (cur_hdr_len == '0) ? BYTES_W'(1) : BYTES_W'(cur_hdr_len);
-    hdr_end = (bytes_after < hdr_need) ? bytes_after : hdr_need;
-    hdr_in_beat = hdr_end - cur_bytes;
+    need_left = (cur_bytes >= hdr_need) ? '0 : 8'(hdr_need - cur_bytes);
+    hdr_in_beat = BYTES_W'((8'(in.beat_bytes) < need_left) ? 8'(in.beat_bytes) : need_left);
     hdr_early = (hdr_in_beat != '0) && (hdr_in_beat <= BYTES_W'(in.beat_split));
-    held_end = (bytes_held < hdr_need) ? bytes_held : hdr_need;
-    hdr_in_held = held_end - bytes_now;
+    need_after = (8'(beat_bytes_now) < need_left) ? need_left - 8'(beat_bytes_now) : '0;
+    hdr_in_held = BYTES_W'((8'(held_bytes_now) < need_after) ? 8'(held_bytes_now) : need_after);
     held_early = (hdr_in_held != '0) && (hdr_in_held <= BYTES_W'(in.held_split));
     // The recovery input registers every beat and passes it on in the cycle after the port took it
     if (RECOVERY) stamp_now = cycle - cyc_t'(1);
@@ -202,19 +210,32 @@ module pfh_hdr_decoder
   assign count_bytes = field_bytes(raw_count, cur_count_field.offset, cur_beat, in.beat_data);
 
   // Add the held bytes for a header that completes from them
+  // The count is formed both with and without the beat, and beat_valid picks one only before the
+  // multiplier, because the count's path is the longest from the beat ports.
   logic [63:0] session_held;
   logic [63:0] seq_held;
+  logic [63:0] count_with_beat;
+  logic [63:0] count_without_beat;
   logic [63:0] count_held;
 
   always_comb begin
     session_held = in.beat_valid ? session_bytes : raw_session;
     seq_held = in.beat_valid ? seq_bytes : raw_seq;
-    count_held = in.beat_valid ? count_bytes : raw_count;
+    count_with_beat = count_bytes;
+    count_without_beat = raw_count;
     if (!RECOVERY && in.held_valid) begin
       session_held = field_bytes(session_held, cur_session_field.offset, held_beat, in.held_data);
       seq_held = field_bytes(seq_held, cur_seq_field.offset, held_beat, in.held_data);
-      count_held = field_bytes(count_held, cur_count_field.offset, held_beat, in.held_data);
+      count_with_beat = field_bytes(
+        count_with_beat,
+        cur_count_field.offset,
+        (cur_beat != 4'(BEAT_MAX)) ? cur_beat + 4'd1 : cur_beat,
+        in.held_data
+      );
+      count_without_beat =
+          field_bytes(count_without_beat, cur_count_field.offset, cur_beat, in.held_data);
     end
+    count_held = in.beat_valid ? count_with_beat : count_without_beat;
   end
 
   always_ff @(posedge clk) begin
@@ -232,15 +253,24 @@ module pfh_hdr_decoder
   end
 
   // Extract the fields in the cycle the header completes
-  // The count saturates past the payload size first, so a narrow multiplier is enough.
+  // The count saturates past the payload size first, so a narrow multiplier is enough. The
+  // saturated product is selected after the multiplier, which sees only the low count bits.
   logic [      63:0] count_now;
-  logic [ SAT_W-1:0] count_sat;
+  logic [      31:0] value_with_beat;
+  logic [      31:0] value_without_beat;
+  logic [ LEN_W-1:0] count_low;
+  logic              count_over;
   logic [PROD_W-1:0] needed_now;
 
   always_comb begin
-    count_now  = field_value(count_held, cur_count_field);
-    count_sat  = (count_now[31:LEN_W] != '0) ? SAT_W'(1 << LEN_W) : SAT_W'(count_now[LEN_W-1:0]);
-    needed_now = PROD_W'(count_sat) * PROD_W'(cur_min_len);
+    count_now = field_value(count_held, cur_count_field);
+    value_with_beat = 32'(field_value(count_with_beat, cur_count_field));
+    value_without_beat = 32'(field_value(count_without_beat, cur_count_field));
+    count_low = in.beat_valid ? value_with_beat[LEN_W-1:0] : value_without_beat[LEN_W-1:0];
+    count_over = in.beat_valid ? (value_with_beat[31:LEN_W] != '0)
+        : (value_without_beat[31:LEN_W] != '0);
+    needed_now = count_over ? (PROD_W'(cur_min_len) << LEN_W)
+        : PROD_W'(count_low) * PROD_W'(cur_min_len);
   end
 
   // Register the extracted header
@@ -272,7 +302,7 @@ module pfh_hdr_decoder
   always_ff @(posedge clk) begin
     if (complete) begin
       y_idx     <= cur_idx;
-      y_short   <= bytes_held < BYTES_W'(cur_hdr_len);
+      y_short   <= 8'(bytes_in_cycle) < hdr_left;
       y_feed    <= cur_feed;
       y_side_b  <= start ? in.start.side_b : pk_side_b;
       y_len     <= len_now;

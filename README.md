@@ -579,6 +579,12 @@ Open design work:
   gap compares added about 8,400 cells. The gap table keeps 16 entries of
   64-bit first and stop sequences and 32-bit deadlines in flops, because
   the tracker reads every entry in parallel.
+- The header decoder misses its budget by 3 ps after synthesis, on the
+  port path from `in_held_valid` through the count multiplier into
+  `y_needed` (`synth-report` and `paths.tcl` of `pfh_hdr_decoder`, see
+  `syn/README.rst`). Its layout on the current RTL
+  (`make pnr-pfh_hdr_decoder`) has not run to the end, so its routed
+  setup and hold slack are not known.
 - The field-extraction engine is 117,703 cells in the large build, above
   the 60,000 cells of a unit laid out whole. `make pnr` lays it out as its
   parts (see `syn/README.rst`), and about 39,000 cells of its gathers,

@@ -582,7 +582,8 @@ Open design work:
 - The header decoder misses its budget by 3 ps after synthesis, on the
   port path from `in_held_valid` through the count multiplier into
   `y_needed` (`synth-report` and `paths.tcl` of `pfh_hdr_decoder`, see
-  `syn/README.rst`). Its layout on the current RTL
+  `syn/README.rst`), and it keeps +7 ps after the floorplan step, less than
+  the 10% margin. Its layout on the current RTL
   (`make pnr-pfh_hdr_decoder`) has not run to the end, so its routed
   setup and hold slack are not known.
 - The field-extraction engine is 117,703 cells in the large build, above

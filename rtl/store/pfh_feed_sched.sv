@@ -52,7 +52,15 @@ module pfh_feed_sched
   logic                      next_valid;
   logic                      head_done;
 
-  assign cmd.ready = rst_n && (cmd_count != CMD_CNT_W'(CMD_DEPTH));
+  // Hold the handshakes in the cycle after reset
+  // They follow a register of the reset, so that rst_n reaches no output port.
+  logic running;
+
+  always_ff @(posedge clk) begin
+    running <= rst_n;
+  end
+
+  assign cmd.ready = running && (cmd_count != CMD_CNT_W'(CMD_DEPTH));
   assign push = cmd.valid && cmd.ready;
   assign head = queue[rd_ptr];
   assign next_ptr = rd_ptr + 1'b1;
@@ -163,9 +171,9 @@ module pfh_feed_sched
     end
   end
 
-  assign read_sel.valid = rst_n && emit_cmd;
+  assign read_sel.valid = running && emit_cmd;
   assign read_sel.src   = head.src;
-  assign read_sel.ready = rst_n && emit_cmd && pass;
+  assign read_sel.ready = running && emit_cmd && pass;
 
   // Start each drain once, the next one as soon as the store reader is free
   logic head_started;
@@ -180,7 +188,7 @@ module pfh_feed_sched
   assign next_drain = next_valid && (next_kind == CMD_DRAIN);
   assign start_head = drain_cmd && !head_started;
   assign start_next = next_drain && !next_started && (!drain_cmd || head_started);
-  assign drain.start_valid = rst_n && (start_head || start_next);
+  assign drain.start_valid = running && (start_head || start_next);
   assign drain.head = start_head ? head.head : next_head;
   assign drain.tail = start_head ? head.tail : next_tail;
   assign start_done = drain.start_valid && drain.start_ready;
@@ -199,7 +207,7 @@ module pfh_feed_sched
   end
 
   // Follow the drained beats to the last beat of the tail packet
-  assign drain_data.ready = rst_n && drain_cmd && pass;
+  assign drain_data.ready = running && drain_cmd && pass;
   assign at_tail = drain_data.first ? (drain_data.meta.handle == head.tail) : tail_packet;
 
   always_ff @(posedge clk) begin

@@ -40,7 +40,10 @@ module pfh_hdr_decoder_wrap
     output logic                       head_valid,
     output pkt_desc_t                  head_desc,
     output logic                       head_tail_done,
-    output logic                       head_frame_error
+    output logic                       head_frame_error,
+    output logic                       head_next_valid,
+    output feed_t                      head_next_feed,
+    output cyc_t                       head_next_stamp
 );
 
   pfh_ingress_if in ();
@@ -93,6 +96,9 @@ module pfh_hdr_decoder_wrap
   assign head_desc        = head.desc;
   assign head_tail_done   = head.tail_done;
   assign head_frame_error = head.frame_error;
+  assign head_next_valid  = head.next_valid;
+  assign head_next_feed   = head.next_feed;
+  assign head_next_stamp  = head.next_stamp;
 
   pfh_hdr_decoder #(
       .NUM_SRC  (NUM_SRC),

@@ -18,6 +18,7 @@ module pfh_seq_event
     input logic [4:0] quota_count,
     input logic    parked_valid,
     input logic    window_empty,
+    input logic    load_stage,
     input logic    commit_stage,
 
     input logic [GAPS_PER_FEED-1:0] is_current,
@@ -41,10 +42,10 @@ module pfh_seq_event
     output logic ev_hold,
     output logic declare_due,
     output logic commit_declare_due,
-    output logic [GAPS_PER_FEED-1:0] give_up_mask,
-    output logic [GAPS_PER_FEED-1:0] publish_mask,
-    output logic closing,
-    output logic abandon_wait
+    output logic [GAPS_PER_FEED-1:0] give_up_q,
+    output logic [GAPS_PER_FEED-1:0] publish_q,
+    output logic closing_q,
+    output logic abandon_wait_q
 );
 
   localparam int unsigned GAPS = GAPS_PER_FEED;
@@ -104,6 +105,10 @@ module pfh_seq_event
   // names the next gap that is neither published nor being filled, because a fill in flight
   // closes its gap before the declaration can act.
   logic [GAPS-1:0] quota_mask;
+  logic [GAPS-1:0] give_up_mask;
+  logic [GAPS-1:0] publish_mask;
+  logic closing;
+  logic abandon_wait;
 
   // Count the open gaps in front of each entry as a thermometer, one mux level per entry, because
   // an adder chain across the table is too slow for the request search behind it
@@ -231,6 +236,22 @@ module pfh_seq_event
     end else if (quota_pending) begin
       ev_next = EV_QUOTA;
       ev_next_index = head_index;
+    end
+  end
+
+  // Take the gaps under a due declaration in the load stage, so that they hold through the compare
+  // and commit stages. Only a commit moves the table, and one always lies between them.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      give_up_q      <= '0;
+      publish_q      <= '0;
+      closing_q      <= 1'b0;
+      abandon_wait_q <= 1'b0;
+    end else if (load_stage) begin
+      give_up_q      <= give_up_mask;
+      publish_q      <= publish_mask;
+      closing_q      <= closing;
+      abandon_wait_q <= abandon_wait;
     end
   end
 

@@ -244,10 +244,10 @@ module pfh_seq_tracker
   logic declare_due;
   /* verilator lint_on UNUSEDSIGNAL */
   logic commit_declare_due;
-  logic [GAPS-1:0] give_up_mask;
-  logic [GAPS-1:0] publish_mask;
-  logic closing;
-  logic abandon_wait;
+  logic [GAPS-1:0] give_up_q;
+  logic [GAPS-1:0] publish_q;
+  logic closing_q;
+  logic abandon_wait_q;
 
   assign window_empty = (flight_lo == next_seq);
 
@@ -265,6 +265,7 @@ module pfh_seq_tracker
       .quota_count       (quota_count),
       .parked_valid      (parked_valid),
       .window_empty      (window_empty),
+      .load_stage        (stage == STAGE_LOAD),
       .commit_stage      (stage == STAGE_COMMIT),
       .is_current        (is_current),
       .old_count         (old_count),
@@ -284,32 +285,11 @@ module pfh_seq_tracker
       .ev_hold           (ev_hold),
       .declare_due       (declare_due),
       .commit_declare_due(commit_declare_due),
-      .give_up_mask      (give_up_mask),
-      .publish_mask      (publish_mask),
-      .closing           (closing),
-      .abandon_wait      (abandon_wait)
+      .give_up_q         (give_up_q),
+      .publish_q         (publish_q),
+      .closing_q         (closing_q),
+      .abandon_wait_q    (abandon_wait_q)
   );
-
-  // Gaps under a due declaration, taken in the load stage so that they hold through the compare
-  // and commit stages. Only a commit moves the table, and one always lies between them.
-  logic [GAPS-1:0] give_up_q;
-  logic [GAPS-1:0] publish_q;
-  logic closing_q;
-  logic abandon_wait_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      give_up_q <= '0;
-      publish_q <= '0;
-      closing_q <= 1'b0;
-      abandon_wait_q <= 1'b0;
-    end else if (stage == STAGE_LOAD) begin
-      give_up_q <= give_up_mask;
-      publish_q <= publish_mask;
-      closing_q <= closing;
-      abandon_wait_q <= abandon_wait;
-    end
-  end
 
   // Command queue and flush
   logic [QUEUE_CNT_W-1:0] queue_count;

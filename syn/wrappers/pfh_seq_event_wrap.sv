@@ -25,6 +25,7 @@ module pfh_seq_event_wrap
     input  logic    [              4:0]      quota_count,
     input  logic                             parked_valid,
     input  logic                             window_empty,
+    input  logic                             load_stage,
     input  logic                             commit_stage,
     input  logic    [GAPS_PER_FEED-1:0]      is_current,
     input  logic    [              4:0]      old_count,
@@ -42,8 +43,11 @@ module pfh_seq_event_wrap
     output event_e                           ev_q,
     output logic    [              3:0]      ev_index_q,
     output logic                             ev_hold,
-    output logic                             declare_due,
-    output logic                             commit_declare_due
+    output logic                             commit_declare_due,
+    output logic    [GAPS_PER_FEED-1:0]      give_up_q,
+    output logic    [GAPS_PER_FEED-1:0]      publish_q,
+    output logic                             closing_q,
+    output logic                             abandon_wait_q
 );
 
   logic [1:0] gap_state_array[GAPS_PER_FEED];
@@ -67,6 +71,7 @@ module pfh_seq_event_wrap
       .quota_count       (quota_count),
       .parked_valid      (parked_valid),
       .window_empty      (window_empty),
+      .load_stage        (load_stage),
       .commit_stage      (commit_stage),
       .is_current        (is_current),
       .old_count         (old_count),
@@ -84,7 +89,12 @@ module pfh_seq_event_wrap
       .ev_q              (ev_q),
       .ev_index_q        (ev_index_q),
       .ev_hold           (ev_hold),
-      .declare_due       (declare_due),
-      .commit_declare_due(commit_declare_due)
+      // The tracker reads the live declaration only in its bound checker
+      .declare_due       (),
+      .commit_declare_due(commit_declare_due),
+      .give_up_q         (give_up_q),
+      .publish_q         (publish_q),
+      .closing_q         (closing_q),
+      .abandon_wait_q    (abandon_wait_q)
   );
 endmodule

@@ -19,7 +19,6 @@ module pfh_seq_queue
     input cmd_t push1_cmd,
     input logic extend_request,
     input blk_t extend_tail,
-    input logic end_may_push,
     input logic load_stage,
     input logic start_end,
 
@@ -42,8 +41,7 @@ module pfh_seq_queue
 
     output logic [QUEUE_CNT_W-1:0] queue_count,
     output logic                   queue_room,
-    output logic                   end_room,
-    output logic                   queue_extend,
+    output logic                   extend_ready,
     output blk_t                   last_tail,
     output logic                   flush_capture,
     output logic                   flush_active,
@@ -113,10 +111,10 @@ module pfh_seq_queue
   cmd_t queue_cmd0;
   cmd_t queue_cmd1;
   logic [QUEUE_PTR_W-1:0] queue_last;
+  logic queue_extend;
 
   assign queue_room = (queue_count <= QUEUE_CNT_W'(DECIDE_LEVEL));
   assign queue_pop = cmd.valid && cmd.ready;
-  assign end_room = (queue_count < QUEUE_CNT_W'(QUEUE_DEPTH)) || !end_may_push;
   assign cmd.valid = (queue_count != '0);
   assign cmd.cmd = unpack(queue[queue_rd]);
   assign queue_last = queue_wr - 1'b1;
@@ -145,9 +143,11 @@ module pfh_seq_queue
   // instead of queueing a drain of its own. Behind a long drain one command per packet fills the
   // queue and stops every decision of the feed until the drain ends, so its line FIFOs overflow.
   // An entry behind the head never leaves in this cycle, so its tail can still change. The drain
-  // of a stored out-of-order fill is marked and stays alone.
-  assign queue_extend = extend_request && (queue_count >= QUEUE_CNT_W'(2)) &&
+  // of a stored out-of-order fill is marked and stays alone. The readiness leaves from the queue
+  // registers alone, and the tracker gates its link write with the late request itself.
+  assign extend_ready = (queue_count >= QUEUE_CNT_W'(2)) &&
       (queue[queue_last].kind == CMD_DRAIN) && !queue[queue_last].flags[FLAG_OUT_OF_ORDER];
+  assign queue_extend = extend_request && extend_ready;
 
   // Held runs handed to the drain reader on a disable, one run a cycle
   logic enable_q;

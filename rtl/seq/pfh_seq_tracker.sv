@@ -300,6 +300,7 @@ module pfh_seq_tracker
   logic queue_room;
   logic end_room;
   logic end_may_push;
+  logic extend_ready;
   logic queue_extend;
   blk_t queue_last_tail;
   logic flush_capture;
@@ -313,6 +314,7 @@ module pfh_seq_tracker
   // report that cannot push is taken even when the queue is full.
   assign end_may_push = !end_rep.report.fence && !fencing &&
       (end_rep.report.short_end || (head_valid && (gap.state[head_index] == GAP_FILLING)));
+  assign end_room = (queue_count < QUEUE_CNT_W'(QUEUE_DEPTH)) || !end_may_push;
 
   // Hold back the next out-of-order short end until the abandoned-gap record of the last one is
   // queued. The framer popped that packet's command, so the record always finds an entry.
@@ -918,6 +920,7 @@ module pfh_seq_tracker
 
   assign extend_request = packet_commit && (outcome == OUT_STORE) &&
       ((run == RUN_IN_ORDER) || (run == RUN_HEAD_FILL));
+  assign queue_extend = extend_request && extend_ready;
   assign stored_published_add = packet_commit && (outcome == OUT_STORE) && (run == RUN_PUBLISHED);
   assign stored_published_end = end_commit && rep.from_store && rep.out_of_order && !rep.fence;
 
@@ -1089,7 +1092,6 @@ module pfh_seq_tracker
       .push1_cmd     (push1_cmd),
       .extend_request(extend_request),
       .extend_tail   (push0_cmd.tail),
-      .end_may_push  (end_may_push),
       .load_stage    (stage == STAGE_LOAD),
       .start_end     (start_end),
       .gap_valid     (gap.valid),
@@ -1110,8 +1112,7 @@ module pfh_seq_tracker
       .new_tail      (new_tail),
       .queue_count   (queue_count),
       .queue_room    (queue_room),
-      .end_room      (end_room),
-      .queue_extend  (queue_extend),
+      .extend_ready  (extend_ready),
       .last_tail     (queue_last_tail),
       .flush_capture (flush_capture),
       .flush_active  (flush_active),

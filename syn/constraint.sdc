@@ -11,9 +11,10 @@ create_clock -name core_clk -period $clock_period [get_ports $clock_port]
 # out alone fits the clock once both sign off. A port launched from a register
 # or a FIFO's state (configuration, gap table, request queue head, verdict
 # room, head flags, first blocks, link writes, end reports, and inside the
-# tracker the feed state and the commit summary) leaves a fifth of the period
-# to its driver. Every other port is split evenly, and a path from an input
-# straight to an output gets no time of its own.
+# tracker the age matrix and pick, the feed state and the commit summary)
+# leaves a fifth of the period to its driver. Every other port is split
+# evenly, and a path from an input straight to an output gets no time of its
+# own.
 set data_inputs [delete_from_list [all_inputs] [get_ports $clock_port]]
 set even_share [expr {0.5 * $clock_period}]
 set registered_share [expr {0.2 * $clock_period}]
@@ -25,15 +26,18 @@ set registered_ports [dict create \
                            gap_boundary_due gap_req_room req_valid req_session req_first
                            req_count req_queued} \
   pfh_seq_tracker_wrap    {cfg_* verdict_room desc_head_valid desc_tail_done desc_frame_error
-                           store_handle_valid store_handle store_link_* end_valid end_report
-                           req_valid req_session req_first req_count req_queued} \
+                           desc_next_valid store_handle_valid store_handle store_link_*
+                           end_valid end_report req_valid req_session req_first req_count
+                           req_queued} \
   pfh_seq_queue_wrap      {enable gap_valid gap_newer gap_next_valid gap_prev_valid gap_next
                            gap_prev} \
   pfh_seq_event_wrap      {enable policy gap_state gap_abandon_due gap_hold_due gap_owed
                            gap_req_room gap_boundary_due give_back fencing session_valid
                            session_ending pending table_full_pending quota_count parked_valid
                            commit_old_count commit_head_valid commit_head_index} \
-  pfh_seq_order_wrap      {enable now head_valid tail_done room} \
+  pfh_seq_order_wrap      {enable now head_valid tail_done room next_valid older earlier
+                           sel_pos cur_pos} \
+  pfh_seq_arb_wrap        {older earlier sel_src} \
   pfh_seq_abandoned_wrap  {enable} \
   pfh_req_out_wrap        {req_valid req_session req_first req_count} \
   pfh_feed_flush_wrap     {feed_cfg request_valid} \
@@ -44,7 +48,7 @@ set registered_ports [dict create \
   pfh_fx_fetch_wrap       {step_limit} \
   pfh_fx_msg_buffers_wrap {cfg_*} \
   pfh_fx_engine_wrap      {cfg_*} \
-  pfh_hdr_decoder_wrap    {cfg_* head_valid head_tail_done head_frame_error} \
+  pfh_hdr_decoder_wrap    {cfg_* head_valid head_tail_done head_frame_error head_next_valid} \
   pfh_line_fifo_wrap      {verdict_room} \
   pfh_ingress_filter_wrap {cfg_*} \
   pfh_match_table_wrap    {cfg_*} \

@@ -34,7 +34,7 @@ module pfh_seq_order
     input logic                 set_wait,
     input logic                 set_cont,
     input logic                 clear_defer,
-    input logic                 end_commit,
+    input logic                 end_compare,
     input logic                 pop,
     input idx_t                 run_last_idx,
 
@@ -61,13 +61,14 @@ module pfh_seq_order
 
   // Age the packet behind the decided head against every head, ties to the lower source. It is
   // taken in every packet commit and used only after a pop, while the age matrix still holds the
-  // popped head.
+  // popped head. The stamps are compared for a tie apart from the subtraction, so that the tie
+  // does not wait for the difference.
   always_comb begin
     for (int s = 0; s < NUM_SRC; s++) begin
       cyc_t diff;
       diff = head[s].stamp - next_stamp[cur_pos];
       next_older_d[s] = (next_feed[cur_pos] == feed_index) && (SRC_POS_W'(s) != cur_pos) &&
-          !diff[CYC_W-1] && ((diff != '0) || (SRC_POS_W'(s) > cur_pos));
+          !diff[CYC_W-1] && ((head[s].stamp != next_stamp[cur_pos]) || (SRC_POS_W'(s) > cur_pos));
     end
   end
 
@@ -81,17 +82,52 @@ module pfh_seq_order
     end
   end
 
-  cyc_t rcv_age;
+  // Register the head terms a cycle ahead, for the head and for the packet behind it
+  // A head that any feed's tracker pops is replaced by the packet behind it, and the decoder then
+  // drops next_valid, so the current head's terms are selected with no compare on the head port.
+  // The lag is taken from the cycle count plus one, which relies on the count stepping by one
+  // every cycle.
+  logic [NUM_SRC-1:0] head_match_q;
+  logic [NUM_SRC-1:0] next_match_q;
+  logic [NUM_SRC-1:0] next_valid_q;
+  logic head_settled_q;
+  logic next_settled_q;
+  cyc_t soon;
+
+  assign soon = now + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_match_q   <= '0;
+      next_match_q   <= '0;
+      next_valid_q   <= '0;
+      head_settled_q <= 1'b0;
+      next_settled_q <= 1'b0;
+    end else begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        head_match_q[s] <= (head[s].feed == feed_index);
+        next_match_q[s] <= (next_feed[s] == feed_index);
+      end
+      next_valid_q   <= next_valid;
+      head_settled_q <= ((soon - head[RCV_SRC].stamp) >= cyc_t'(RCV_LAG));
+      next_settled_q <= ((soon - next_stamp[RCV_SRC]) >= cyc_t'(RCV_LAG));
+    end
+  end
+
+  // Select the terms of the head shown now
+  logic [NUM_SRC-1:0] advanced;
+  logic [NUM_SRC-1:0] feed_match;
   logic rcv_settled;
 
-  assign rcv_age = now - head[RCV_SRC].stamp;
-  assign rcv_settled = (rcv_age >= cyc_t'(RCV_LAG));
+  assign advanced    = next_valid_q & ~next_valid;
+  assign feed_match  = (advanced & next_match_q) | (~advanced & head_match_q);
+  assign rcv_settled = advanced[RCV_SRC] ? next_settled_q : head_settled_q;
 
   // A recovered head that waits out its lag still holds back every younger head, so nothing
   // overtakes it meanwhile
   logic rcv_waits;
 
-  assign rcv_waits = head_valid[RCV_SRC] && (head[RCV_SRC].feed == feed_index) && !rcv_settled;
+  assign rcv_waits = head_valid[RCV_SRC] && feed_match[RCV_SRC] && !rcv_settled;
 
   // Keep header order across sources. A head is held back behind an older packet that waits for its
   // tail to be stored, and behind a source popped in the last few cycles whose next head may be
@@ -102,9 +138,8 @@ module pfh_seq_order
   // earlier can hide an older next head.
   always_comb begin
     for (int t = 0; t < NUM_SRC; t++) begin
-      waits_order[t] = wait_tail[t] && !tail_done[t];
-      popped_order[t] = (recent[t] != '0) && !next_known && head_valid[t] &&
-          (head[t].feed == feed_index);
+      waits_order[t]  = wait_tail[t] && !tail_done[t];
+      popped_order[t] = (recent[t] != '0) && !next_known && head_valid[t] && feed_match[t];
     end
     for (int s = 0; s < NUM_SRC; s++) begin
       held_back[s] = 1'b0;
@@ -118,13 +153,21 @@ module pfh_seq_order
   end
 
   // Count a deferred source as released during the commit of an end report, which always clears
-  // the deferrals, so the registered pick already sees it in the cycle after
+  // the deferrals, so the registered pick already sees it in the cycle after. The commit stage
+  // always follows the compare stage, so the end commit is registered from the compare.
+  logic end_commit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) end_commit <= 1'b0;
+    else end_commit <= end_compare;
+  end
+
   assign deferred = end_commit ? '0 : defer_wait;
 
   // Source eligibility
   always_comb begin
     for (int s = 0; s < NUM_SRC; s++) begin
-      eligible[s] = head_valid[s] && head_seen[s] && (head[s].feed == feed_index) &&
+      eligible[s] = head_valid[s] && head_seen[s] && feed_match[s] &&
           !deferred[s] && (!wait_tail[s] || tail_done[s]) && !held_back[s] && room[s] &&
           (recent[s] == '0) && ((s != RCV_SRC) || rcv_settled);
     end

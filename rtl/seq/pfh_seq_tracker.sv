@@ -1163,7 +1163,7 @@ module pfh_seq_tracker
       .set_wait     (set_wait),
       .set_cont     (set_cont),
       .clear_defer  (clear_defer),
-      .end_commit   (end_commit),
+      .end_compare  ((stage == STAGE_COMPARE) && (job == JOB_END)),
       .pop          (pop),
       .run_last_idx (run_last_idx),
       .eligible     (eligible),

@@ -21,6 +21,9 @@ module pfh_seq_tracker_wrap
     input  pkt_desc_t   [NUM_SRC-1:0] desc_head,
     input  logic        [NUM_SRC-1:0] desc_tail_done,
     input  logic        [NUM_SRC-1:0] desc_frame_error,
+    input  logic        [NUM_SRC-1:0] desc_next_valid,
+    input  feed_t       [NUM_SRC-1:0] desc_next_feed,
+    input  cyc_t        [NUM_SRC-1:0] desc_next_stamp,
     output logic                      desc_pop_valid,
     output src_t                      desc_pop_src,
     output logic                      verdict_valid,
@@ -80,11 +83,14 @@ module pfh_seq_tracker_wrap
 
   // Connect decoder heads
   for (genvar src = 0; src < NUM_SRC; src++) begin : g_src
-    assign desc.head[src] = desc_head[src];
+    assign desc.head[src]       = desc_head[src];
+    assign desc.next_feed[src]  = desc_next_feed[src];
+    assign desc.next_stamp[src] = desc_next_stamp[src];
   end
   assign desc.head_valid           = desc_head_valid;
   assign desc.tail_done            = desc_tail_done;
   assign desc.frame_error          = desc_frame_error;
+  assign desc.next_valid           = desc_next_valid;
   assign desc_pop_valid            = desc_pop.valid;
   assign desc_pop_src              = desc_pop.src;
 

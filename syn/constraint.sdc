@@ -37,7 +37,7 @@ set registered_ports [dict create \
                            commit_old_count commit_head_valid commit_head_index} \
   pfh_seq_order_wrap      {enable now head_valid tail_done room next_valid older earlier
                            sel_pos cur_pos} \
-  pfh_seq_arb_wrap        {older earlier sel_src} \
+  pfh_seq_arb_wrap        {older earlier sel_src new_session new_next_seq} \
   pfh_seq_abandoned_wrap  {enable} \
   pfh_req_out_wrap        {req_valid req_session req_first req_count} \
   pfh_feed_flush_wrap     {feed_cfg request_valid} \

@@ -547,7 +547,9 @@ Open design work:
   margin, and the BC hold slack with the clock still ideal is −6 ps.
 - The unit port budgets now split the period between a driver and its
   receiver (see `syn/README.rst`). Against them, the tracker with its gap
-  controller misses by up to 370 ps (the decoder's head into its arbiter),
+  controller misses by up to 209 ps (the feed settings into the first-block
+  take, `cfg_feed` to `store_handle_take`), the gap controller's
+  `req_valid` misses by 23 ps on a gate between two registered ports,
   several parts of the split units miss on ports that pass straight to an
   output, and the recovery ingress drives `s_rcv_tready` from
   `s_rcv_tkeep` (−575 ps in the small top after the floorplan step). These misses are listed with
@@ -574,13 +576,20 @@ Open design work:
   was removed, at 59,857 cells with submodules kept, and its timing after
   that change has not been run.
 
-- The tracker with its gap controller has 174,660 cells in the large build
+- The tracker with its gap controller has 171,711 cells in the large build
   (`synth-report` of `pfh_seq_tracker` with the hierarchy kept, by the
   commands in `syn/README.rst`), against the budget of 60,000 for a unit
   that `make pnr` lays out whole. The 64-bit
   gap compares added about 8,400 cells. The gap table keeps 16 entries of
   64-bit first and stop sequences and 32-bit deadlines in flops, because
   the tracker reads every entry in parallel.
+- The tracker's order stage takes each head's feed and the recovered
+  head's lag from registers set a cycle earlier, for the head and for the
+  packet the decoder shows behind it. When another feed pops a source whose
+  next packet was not yet shown, the new head keeps the popped head's terms
+  for one cycle, so it waits one cycle longer than before. Its header has
+  just completed, so no older head of the feed is passed. The lag relies on
+  the cycle count stepping by one every cycle, as the gap deadlines do.
 - The field-extraction engine is 117,703 cells in the large build, above
   the 60,000 cells of a unit laid out whole. `make pnr` lays it out as its
   parts (see `syn/README.rst`), and about 39,000 cells of its gathers,

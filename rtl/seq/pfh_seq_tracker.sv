@@ -244,10 +244,10 @@ module pfh_seq_tracker
   logic declare_due;
   /* verilator lint_on UNUSEDSIGNAL */
   logic commit_declare_due;
-  logic [GAPS-1:0] give_up_mask;
-  logic [GAPS-1:0] publish_mask;
-  logic closing;
-  logic abandon_wait;
+  logic [GAPS-1:0] give_up_q;
+  logic [GAPS-1:0] publish_q;
+  logic closing_q;
+  logic abandon_wait_q;
 
   assign window_empty = (flight_lo == next_seq);
 
@@ -265,6 +265,7 @@ module pfh_seq_tracker
       .quota_count       (quota_count),
       .parked_valid      (parked_valid),
       .window_empty      (window_empty),
+      .load_stage        (stage == STAGE_LOAD),
       .commit_stage      (stage == STAGE_COMMIT),
       .is_current        (is_current),
       .old_count         (old_count),
@@ -284,32 +285,11 @@ module pfh_seq_tracker
       .ev_hold           (ev_hold),
       .declare_due       (declare_due),
       .commit_declare_due(commit_declare_due),
-      .give_up_mask      (give_up_mask),
-      .publish_mask      (publish_mask),
-      .closing           (closing),
-      .abandon_wait      (abandon_wait)
+      .give_up_q         (give_up_q),
+      .publish_q         (publish_q),
+      .closing_q         (closing_q),
+      .abandon_wait_q    (abandon_wait_q)
   );
-
-  // Gaps under a due declaration, taken in the load stage so that they hold through the compare
-  // and commit stages. Only a commit moves the table, and one always lies between them.
-  logic [GAPS-1:0] give_up_q;
-  logic [GAPS-1:0] publish_q;
-  logic closing_q;
-  logic abandon_wait_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      give_up_q <= '0;
-      publish_q <= '0;
-      closing_q <= 1'b0;
-      abandon_wait_q <= 1'b0;
-    end else if (stage == STAGE_LOAD) begin
-      give_up_q <= give_up_mask;
-      publish_q <= publish_mask;
-      closing_q <= closing;
-      abandon_wait_q <= abandon_wait;
-    end
-  end
 
   // Command queue and flush
   logic [QUEUE_CNT_W-1:0] queue_count;
@@ -320,6 +300,7 @@ module pfh_seq_tracker
   logic queue_room;
   logic end_room;
   logic end_may_push;
+  logic extend_ready;
   logic queue_extend;
   blk_t queue_last_tail;
   logic flush_capture;
@@ -333,6 +314,7 @@ module pfh_seq_tracker
   // report that cannot push is taken even when the queue is full.
   assign end_may_push = !end_rep.report.fence && !fencing &&
       (end_rep.report.short_end || (head_valid && (gap.state[head_index] == GAP_FILLING)));
+  assign end_room = (queue_count < QUEUE_CNT_W'(QUEUE_DEPTH)) || !end_may_push;
 
   // Hold back the next out-of-order short end until the abandoned-gap record of the last one is
   // queued. The framer popped that packet's command, so the record always finds an entry.
@@ -938,6 +920,7 @@ module pfh_seq_tracker
 
   assign extend_request = packet_commit && (outcome == OUT_STORE) &&
       ((run == RUN_IN_ORDER) || (run == RUN_HEAD_FILL));
+  assign queue_extend = extend_request && extend_ready;
   assign stored_published_add = packet_commit && (outcome == OUT_STORE) && (run == RUN_PUBLISHED);
   assign stored_published_end = end_commit && rep.from_store && rep.out_of_order && !rep.fence;
 
@@ -1109,7 +1092,6 @@ module pfh_seq_tracker
       .push1_cmd     (push1_cmd),
       .extend_request(extend_request),
       .extend_tail   (push0_cmd.tail),
-      .end_may_push  (end_may_push),
       .load_stage    (stage == STAGE_LOAD),
       .start_end     (start_end),
       .gap_valid     (gap.valid),
@@ -1130,8 +1112,7 @@ module pfh_seq_tracker
       .new_tail      (new_tail),
       .queue_count   (queue_count),
       .queue_room    (queue_room),
-      .end_room      (end_room),
-      .queue_extend  (queue_extend),
+      .extend_ready  (extend_ready),
       .last_tail     (queue_last_tail),
       .flush_capture (flush_capture),
       .flush_active  (flush_active),
@@ -1182,7 +1163,7 @@ module pfh_seq_tracker
       .set_wait     (set_wait),
       .set_cont     (set_cont),
       .clear_defer  (clear_defer),
-      .end_commit   (end_commit),
+      .end_compare  ((stage == STAGE_COMPARE) && (job == JOB_END)),
       .pop          (pop),
       .run_last_idx (run_last_idx),
       .eligible     (eligible),

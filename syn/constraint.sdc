@@ -10,9 +10,10 @@ create_clock -name core_clk -period $clock_period [get_ports $clock_port]
 # A driver and its receiver split one period, so a path between two units laid
 # out alone fits the clock once both sign off. A port launched from a register
 # or a FIFO's state (configuration, gap table, request queue head, verdict
-# room, head flags, first blocks, link writes, end reports) leaves a fifth of
-# the period to its driver. Every other port is split evenly, and a path from
-# an input straight to an output gets no time of its own.
+# room, head flags, first blocks, link writes, end reports, the dispatched
+# message, the engine's run state, buffer room and converter stages) leaves a
+# fifth of the period to its driver. Every other port is split evenly, and a path from an input straight
+# to an output gets no time of its own.
 set data_inputs [delete_from_list [all_inputs] [get_ports $clock_port]]
 set even_share [expr {0.5 * $clock_period}]
 set registered_share [expr {0.2 * $clock_period}]
@@ -38,9 +39,17 @@ set registered_ports [dict create \
   pfh_reorder_store_wrap  {ctl_handle_valid ctl_handle ctl_link_*} \
   pfh_store_free_list_wrap {handle_valid handle} \
   pfh_store_links_wrap    {plink_wr_*} \
-  pfh_fx_fetch_wrap       {step_limit} \
-  pfh_fx_msg_buffers_wrap {cfg_*} \
-  pfh_fx_engine_wrap      {cfg_*} \
+  pfh_fx_fetch_wrap       {step_limit ctx_valid running e1_valid step_last e1_pc next_valid
+                           next_pc run_bank run_slot run_ctx free_ctx alloc_*} \
+  pfh_fx_ucode_store_wrap {running e1_valid step_last e1_pc next_valid next_pc run_bank
+                           run_slot free_ctx ctx_valid room_now room_at_start} \
+  pfh_fx_msg_buffers_wrap {cfg_* msg_valid msg_meta msg_data running e1_valid step_last
+                           free_ctx ctx_valid room_now room_at_start} \
+  pfh_fx_converter_wrap   {in_* length early_valid early_tag out_valid out_value out_error
+                           out_tag} \
+  pfh_fx_results_wrap     {conv_* alloc_valid alloc_ctx alloc_unknown ctx_valid} \
+  pfh_fx_engine_wrap      {cfg_* msg_valid msg_meta msg_data} \
+  pfh_engine_dispatch_wrap {out_valid out_meta out_data} \
   pfh_hdr_decoder_wrap    {cfg_* head_valid head_tail_done head_frame_error} \
   pfh_line_fifo_wrap      {verdict_room} \
   pfh_ingress_filter_wrap {cfg_*} \

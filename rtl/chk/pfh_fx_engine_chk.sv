@@ -33,7 +33,18 @@ module pfh_fx_engine_chk
     input logic                    running,
     input logic                    e1_live,
     input logic                    e1_last,
-    input logic [STEP_LIMIT_W-1:0] step_limit
+    input logic [STEP_LIMIT_W-1:0] step_limit,
+
+    // Copies of the start and fetch decisions in the store, the fetch and the buffers
+    input logic               store_fetch_en,
+    input logic [UADDR_W-1:0] store_fetch_addr,
+    input logic               fetch_fetch_en,
+    input upc_t               fetch_pc,
+    input logic               fetch_start_go,
+    input logic               fetch_start_run,
+    input logic               buffers_start_go,
+    input logic               buffers_start_run,
+    input logic               buffers_run_done
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -125,6 +136,22 @@ module pfh_fx_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     e1_live && !limit_moved && !limit_changed |-> steps == '0 || steps < {1'b0, step_limit});
 
+  // Every copy of a decision agrees
+  fetch_same :
+  assert property (@(posedge clk) disable iff (!rst_n) store_fetch_en == fetch_fetch_en);
+
+  fetch_pc_same :
+  assert property (@(posedge clk) disable iff (!rst_n) store_fetch_en |=> fetch_pc == $past(
+      store_fetch_addr[UPC_W-1:0]
+  ));
+
+  start_same :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffers_start_go == fetch_start_go && buffers_start_run == fetch_start_run);
+
+  end_same :
+  assert property (@(posedge clk) disable iff (!rst_n) buffers_run_done == e1_last);
+
   // Buffer ownership
   load_into_empty :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> !buf_full[load_ptr]);
@@ -174,23 +201,32 @@ endmodule
 bind pfh_fx_engine pfh_fx_engine_chk #(
     .BUFFERS(BUFFERS)
 ) u_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .msg_valid (msg.valid),
-    .msg_ready (msg.ready),
-    .msg_meta  (msg.meta),
-    .msg_data  (msg.data),
-    .res_valid (res.valid),
-    .res_ready (res.ready),
-    .res_result(res.result),
-    .uc_valid  (ucode.uc_valid),
-    .jt_valid  (ucode.jt_valid),
-    .wr_done   (done.wr_done),
-    .buf_full  (buf_full),
-    .load_ptr  (load_ptr),
-    .run_ptr   (run_ptr),
-    .running   (running),
-    .e1_live   (e1_live),
-    .e1_last   (e1_last),
-    .step_limit(cfg.step_limit)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .msg_valid        (msg.valid),
+    .msg_ready        (msg.ready),
+    .msg_meta         (msg.meta),
+    .msg_data         (msg.data),
+    .res_valid        (res.valid),
+    .res_ready        (res.ready),
+    .res_result       (res.result),
+    .uc_valid         (ucode.uc_valid),
+    .jt_valid         (ucode.jt_valid),
+    .wr_done          (done.wr_done),
+    .buf_full         (buf_full),
+    .load_ptr         (load_ptr),
+    .run_ptr          (run_ptr),
+    .running          (running),
+    .e1_live          (e1_live),
+    .e1_last          (e1_last),
+    .step_limit       (cfg.step_limit),
+    .store_fetch_en   (u_store.fetch_en),
+    .store_fetch_addr (u_store.fetch_addr),
+    .fetch_fetch_en   (u_fetch.fetch_en),
+    .fetch_pc         (u_fetch.e1_pc),
+    .fetch_start_go   (u_fetch.start_go),
+    .fetch_start_run  (u_fetch.start_run),
+    .buffers_start_go (u_buffers.start_go),
+    .buffers_start_run(u_buffers.start_run),
+    .buffers_run_done (u_buffers.run_done)
 );

@@ -19,7 +19,7 @@ module pfh_fx_converter
     input logic     [  WINDOW-1:0] in_in_msg,
     input logic     [   TAG_W-1:0] in_tag,
 
-    // Converted length of the operation at the input
+    // Converted length of the operation at the input, a cycle later
     output logic [5:0] length,
 
     // Result at 1e-8, six cycles after the input, and its valid and tag a cycle ahead
@@ -68,13 +68,13 @@ module pfh_fx_converter
       .error     (binary_error)
   );
 
-  // Select the converted length
-  always_comb begin
+  // Register the converted length
+  always_ff @(posedge clk) begin
     case (in_op)
-      CONV_ASCII:  length = ascii_length;
-      CONV_VARINT: length = 6'(varint_count);
-      CONV_BINARY: length = 6'(in_len[2:0]) + 6'd1;
-      default:     length = '0;
+      CONV_ASCII:  length <= ascii_length;
+      CONV_VARINT: length <= 6'(varint_count);
+      CONV_BINARY: length <= 6'(in_len[2:0]) + 6'd1;
+      default:     length <= '0;
     endcase
   end
 

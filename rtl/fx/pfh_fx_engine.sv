@@ -23,47 +23,79 @@ module pfh_fx_engine
   localparam int unsigned ADDR_W = MSG_LEN_W + 1;
   localparam logic [POS_W-1:0] POS_MAX = '1;
 
-  // Buffer and run state, read by the bound checker only
+  // Buffer state, read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [      BUFFERS-1:0]      buf_full;
   logic      [        PTR_W-1:0]      load_ptr;
   logic      [        PTR_W-1:0]      run_ptr;
-  logic                               running;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Message buffers
-  logic                               exec_free;
-  logic                               lookup_en;
-  logic      [      JADDR_W-1:0]      lookup_addr;
-  jt_entry_t                          lookup_data;
-  logic                               lookup_stolen;
-  msg_meta_t                          start_meta;
-  logic      [              7:0]      start_type;
+  logic                               start_ready;
+  logic                               start_unknown;
+  upc_t                               start_pc;
+  logic                               start_bank;
+  slot_t                              start_slot;
+  logic                               room_now;
+  logic                               room_at_start;
+  msg_meta_t                          alloc_meta;
+  logic      [              7:0]      alloc_type;
   logic      [       MSG_DW-1:0]      run_data;
   logic      [    MSG_LEN_W-1:0]      run_len;
   logic      [MSG_MAX_BYTES-1:0]      run_stops;
   logic      [MSG_MAX_BYTES-1:0][6:0] run_before;
   logic      [        POS_W-1:0]      run_total;
 
-  // Microcode fetch
-  logic                               fetch_en;
-  logic      [      UADDR_W-1:0]      fetch_addr;
+  // Microcode store and fetch registers
   uword_t                             uw;
   logic                               fetch_stolen;
+  logic                               jt_write;
+  logic      [      JADDR_W-1:0]      jt_addr;
+  jt_entry_t                          jt_data;
+  logic                               running;
+  logic                               e1_valid;
+  logic                               step_last;
+  upc_t                               e1_pc;
+  logic                               next_valid;
+  upc_t                               next_pc;
+  logic                               run_bank;
+  slot_t                              run_slot;
+  logic      [        CTX_W-1:0]      free_ctx;
+  logic                               alloc_valid;
+  logic      [        CTX_W-1:0]      alloc_ctx;
+  logic                               alloc_unknown;
+  logic      [     CONTEXTS-1:0]      ctx_valid;
 
-  pfh_fx_ucode_store u_store (
+  pfh_fx_ucode_store #(
+      .CONTEXTS(CONTEXTS)
+  ) u_store (
       .clk          (clk),
       .rst_n        (rst_n),
       .ucode        (ucode),
       .write_done   (done.wr_done),
-      .fetch_en     (fetch_en),
-      .fetch_addr   (fetch_addr),
+      .running      (running),
+      .e1_valid     (e1_valid),
+      .step_last    (step_last),
+      .e1_pc        (e1_pc),
+      .next_valid   (next_valid),
+      .next_pc      (next_pc),
+      .run_bank     (run_bank),
+      .run_slot     (run_slot),
+      .start_ready  (start_ready),
+      .start_unknown(start_unknown),
+      .start_pc     (start_pc),
+      .start_bank   (start_bank),
+      .start_slot   (start_slot),
+      .free_ctx     (free_ctx),
+      .ctx_valid    (ctx_valid),
+      .room_now     (room_now),
+      .room_at_start(room_at_start),
+      .msg_ready    (msg.ready),
       .fetch_data   (uw),
       .fetch_stolen (fetch_stolen),
-      .lookup_en    (lookup_en),
-      .lookup_addr  (lookup_addr),
-      .lookup_data  (lookup_data),
-      .lookup_stolen(lookup_stolen)
+      .jt_write     (jt_write),
+      .jt_addr      (jt_addr),
+      .jt_data      (jt_data)
   );
 
   // Execution state
@@ -96,52 +128,56 @@ module pfh_fx_engine
   adv_e                                       e2_adv_kind;
   logic     [         5:0]                    e2_adv_amount;
 
-  // Message start and first stage
-  logic                                       alloc_ready;
-  logic     [   CTX_W-1:0]                    alloc_ctx;
-  logic                                       alloc_valid;
+  // First stage
   logic                                       taken;
   logic                                       e1_live;
   logic                                       e1_last;
   logic                                       e1_step_error;
-  logic                                       start_ready;
-  logic                                       start_unknown;
-  upc_t                                       start_pc;
-  logic                                       start_go;
-  logic                                       start_run;
-  logic                                       start_error;
   logic     [         5:0]                    conv_length;
 
   // Cursor advance
   logic                                       conv_pending_now;
-  logic     [   POS_W-1:0]                    conv_advance;
+  logic                                       len_to_cursor;
+  logic                                       len_to_pend;
+  logic     [     POS_W:0]                    cursor_sum;
+  logic     [   POS_W-1:0]                    cursor_now;
+  logic     [   POS_W-1:0]                    pend_now;
   logic     [   POS_W-1:0]                    late_fixed;
-  logic     [     POS_W:0]                    late_total;
   logic     [     POS_W:0]                    base_pos;
   logic     [     POS_W:0]                    moved;
   logic     [   POS_W-1:0]                    next_cursor;
 
   pfh_fx_msg_buffers #(
-      .BUFFERS(BUFFERS)
+      .BUFFERS (BUFFERS),
+      .CONTEXTS(CONTEXTS)
   ) u_buffers (
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg          (cfg),
-      .msg          (msg),
-      .exec_free    (exec_free),
-      .lookup_en    (lookup_en),
-      .lookup_addr  (lookup_addr),
-      .lookup_data  (lookup_data),
-      .lookup_stolen(lookup_stolen),
+      .msg_valid    (msg.valid),
+      .msg_ready    (msg.ready),
+      .msg_meta     (msg.meta),
+      .msg_data     (msg.data),
+      .jt_write     (jt_write),
+      .jt_addr      (jt_addr),
+      .jt_data      (jt_data),
+      .running      (running),
+      .e1_valid     (e1_valid),
+      .step_last    (step_last),
+      .seq_op       (uw.seq_op),
+      .fetch_stolen (fetch_stolen),
+      .taken        (taken),
+      .free_ctx     (free_ctx),
+      .ctx_valid    (ctx_valid),
       .start_ready  (start_ready),
       .start_unknown(start_unknown),
       .start_pc     (start_pc),
-      .start_meta   (start_meta),
-      .start_type   (start_type),
-      .start_go     (start_go),
-      .start_run    (start_run),
-      .start_error  (start_error),
-      .run_done     (e1_last),
+      .start_bank   (start_bank),
+      .start_slot   (start_slot),
+      .room_now     (room_now),
+      .room_at_start(room_at_start),
+      .alloc_meta   (alloc_meta),
+      .alloc_type   (alloc_type),
       .run_data     (run_data),
       .run_len      (run_len),
       .run_stops    (run_stops),
@@ -153,7 +189,7 @@ module pfh_fx_engine
   );
 
   pfh_fx_fetch #(
-      .CTX_W(CTX_W)
+      .CONTEXTS(CONTEXTS)
   ) u_fetch (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -161,48 +197,71 @@ module pfh_fx_engine
       .start_ready  (start_ready),
       .start_unknown(start_unknown),
       .start_pc     (start_pc),
-      .start_bank   (start_meta.bank),
-      .start_slot   (start_meta.slot),
-      .alloc_ready  (alloc_ready),
-      .alloc_ctx    (alloc_ctx),
-      .start_go     (start_go),
-      .start_run    (start_run),
-      .start_error  (start_error),
-      .exec_free    (exec_free),
-      .fetch_en     (fetch_en),
-      .fetch_addr   (fetch_addr),
+      .start_bank   (start_bank),
+      .start_slot   (start_slot),
+      .ctx_valid    (ctx_valid),
       .seq_op       (uw.seq_op),
       .jump_target  (uw.target),
       .fetch_stolen (fetch_stolen),
       .taken        (taken),
       .taken_target (e2_target),
       .running      (running),
-      .e1_live      (e1_live),
-      .e1_last      (e1_last),
-      .e1_step_error(e1_step_error),
-      .run_ctx      (run_ctx)
+      .e1_valid     (e1_valid),
+      .step_last    (step_last),
+      .e1_pc        (e1_pc),
+      .next_valid   (next_valid),
+      .next_pc      (next_pc),
+      .run_bank     (run_bank),
+      .run_slot     (run_slot),
+      .run_ctx      (run_ctx),
+      .free_ctx     (free_ctx),
+      .alloc_valid  (alloc_valid),
+      .alloc_ctx    (alloc_ctx),
+      .alloc_unknown(alloc_unknown)
   );
 
-  assign alloc_valid = start_go;
+  // End the running microword as the fetch does, discarding it behind a taken branch
+  always_comb begin
+    e1_live = e1_valid && !taken;
+    e1_last = e1_valid && ((uw.seq_op == SEQ_END) || step_last) && !taken;
+    e1_step_error = e1_last && (uw.seq_op != SEQ_END);
+  end
 
-  // Advance the second stage and hold a converted-length advance for the next microword
+  // Advance the second stage and hold a converted-length advance for the next microword.
+  // The converter registers its length, so the length lands a cycle after the amount: on
+  // the cursor when the next microword has run, or else on the held advance.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      e2_valid   <= 1'b0;
-      pend_valid <= 1'b0;
+      e2_valid      <= 1'b0;
+      pend_valid    <= 1'b0;
+      len_to_cursor <= 1'b0;
+      len_to_pend   <= 1'b0;
     end else begin
-      e2_valid <= e1_live;
+      e2_valid      <= e1_live;
+      len_to_cursor <= conv_pending_now && e1_live && !e1_last;
       if (e1_last || e1_live) begin
-        pend_valid <= 1'b0;
+        pend_valid  <= 1'b0;
+        len_to_pend <= 1'b0;
       end else if (conv_pending_now) begin
-        pend_valid <= 1'b1;
+        pend_valid  <= 1'b1;
+        len_to_pend <= 1'b1;
+      end else begin
+        len_to_pend <= 1'b0;
       end
     end
   end
 
+  // Add the length that arrived this cycle
+  always_comb begin
+    cursor_sum = (POS_W + 1)'(cursor) + (len_to_cursor ? (POS_W + 1)'(conv_length) : '0);
+    cursor_now = cursor_sum[POS_W] ? POS_MAX : cursor_sum[POS_W-1:0];
+    pend_now   = pend_amount + (len_to_pend ? POS_W'(conv_length) : '0);
+  end
+
   // Count the stops before the cursor. A field advance that finds no field leaves the
   // cursor at the end, where the total counts every stop, so no later field is found.
-  assign field_count = (cursor >= POS_W'(MSG_MAX_BYTES)) ? run_total : POS_W'(run_before[cursor[6:0]]);
+  assign field_count = (cursor_now >= POS_W'(MSG_MAX_BYTES)) ? run_total :
+      POS_W'(run_before[cursor_now[6:0]]);
 
   // Find the field starts each slot, the converter and a field advance ask for
   logic [FINDS-1:0][ADDR_W-1:0] find_index;
@@ -228,8 +287,8 @@ module pfh_fx_engine
   // Read address of a slot or of the converter
   function automatic logic [ADDR_W-1:0] read_addr(logic field_mode, logic [5:0] offset,
                                                   logic [POS_W-1:0] field_start);
-    if (!field_mode) return ADDR_W'(cursor) + ADDR_W'(offset);
-    if (offset == '0) return ADDR_W'(cursor);
+    if (!field_mode) return ADDR_W'(cursor_now) + ADDR_W'(offset);
+    if (offset == '0) return ADDR_W'(cursor_now);
     return ADDR_W'(field_start);
   endfunction
 
@@ -273,25 +332,23 @@ module pfh_fx_engine
   // Advance the cursor. A converted-length advance lands after the next microword.
   always_comb begin
     conv_pending_now = e2_valid && !e2_last && (e2_adv_kind == ADV_CONV);
-    conv_advance = POS_W'(conv_length) + POS_W'(e2_adv_amount);
     if (conv_pending_now) begin
       late_fixed = POS_W'(e2_adv_amount);
     end else if (pend_valid) begin
-      late_fixed = pend_amount;
+      late_fixed = pend_now;
     end else begin
       late_fixed = '0;
     end
-    late_total = (POS_W + 1)'(late_fixed) + (conv_pending_now ? (POS_W + 1)'(conv_length) : '0);
 
     // Sum the late terms apart, so the field search meets one adder
     if (uw.adv_kind == ADV_FIELDS && uw.adv_amount != '0) begin
       base_pos = (POS_W + 1)'(find_start[XSLOTS+1]);
     end else if (uw.adv_kind == ADV_BYTES) begin
-      base_pos = (POS_W + 1)'(cursor) + (POS_W + 1)'(uw.adv_amount);
+      base_pos = (POS_W + 1)'(cursor_now) + (POS_W + 1)'(uw.adv_amount);
     end else begin
-      base_pos = (POS_W + 1)'(cursor);
+      base_pos = (POS_W + 1)'(cursor_now);
     end
-    moved = base_pos + late_total;
+    moved = base_pos + (POS_W + 1)'(late_fixed);
     next_cursor = moved[POS_W] ? POS_MAX : moved[POS_W-1:0];
   end
 
@@ -302,12 +359,17 @@ module pfh_fx_engine
       cursor <= '0;
     end else if (e1_live) begin
       cursor <= next_cursor;
+    end else begin
+      cursor <= cursor_now;
     end
   end
 
+  // Hold the advance of a converted-length microword that no microword followed
   always_ff @(posedge clk) begin
     if (conv_pending_now && !e1_live) begin
-      pend_amount <= conv_advance;
+      pend_amount <= POS_W'(e2_adv_amount);
+    end else if (len_to_pend) begin
+      pend_amount <= pend_now;
     end
   end
 
@@ -465,12 +527,12 @@ module pfh_fx_engine
   ) u_results (
       .clk              (clk),
       .rst_n            (rst_n),
-      .alloc_ready      (alloc_ready),
-      .alloc_ctx        (alloc_ctx),
       .alloc_valid      (alloc_valid),
-      .alloc_unknown    (start_error),
-      .alloc_meta       (start_meta),
-      .alloc_type       (start_type),
+      .alloc_ctx        (alloc_ctx),
+      .alloc_unknown    (alloc_unknown),
+      .alloc_meta       (alloc_meta),
+      .alloc_type       (alloc_type),
+      .ctx_valid        (ctx_valid),
       .word_valid       (e2_valid),
       .word_ctx         (e2_ctx),
       .word_bytes       (word_bytes),

@@ -3,86 +3,84 @@
 module pfh_fx_fetch
   import pfh_pkg::*;
 #(
-    parameter int unsigned CTX_W = 2
+    parameter  int unsigned CONTEXTS = 4,
+    localparam int unsigned CTX_W    = $clog2(CONTEXTS)
 ) (
     input logic                    clk,
     input logic                    rst_n,
     input logic [STEP_LIMIT_W-1:0] step_limit,
 
-    // Next message and a result context for it
-    input  logic              start_ready,
-    input  logic              start_unknown,
-    input  upc_t              start_pc,
-    input  logic              start_bank,
-    input  slot_t             start_slot,
-    input  logic              alloc_ready,
-    input  logic  [CTX_W-1:0] alloc_ctx,
-    output logic              start_go,
-    output logic              start_run,
-    output logic              start_error,
-    output logic              exec_free,
+    // Next message and the result contexts in use
+    input logic                 start_ready,
+    input logic                 start_unknown,
+    input upc_t                 start_pc,
+    input logic                 start_bank,
+    input slot_t                start_slot,
+    input logic  [CONTEXTS-1:0] ctx_valid,
 
-    // Microcode fetch, data the next cycle
-    output logic                  fetch_en,
-    output logic    [UADDR_W-1:0] fetch_addr,
-    input  seq_op_e               seq_op,
-    input  upc_t                  jump_target,
-    input  logic                  fetch_stolen,
+    // Microword fetched the cycle before
+    input seq_op_e seq_op,
+    input upc_t    jump_target,
+    input logic    fetch_stolen,
 
     // Branch resolved in the second stage
     input logic taken,
     input upc_t taken_target,
 
-    // Running message and its first execute stage
-    output logic             running,
-    output logic             e1_live,
-    output logic             e1_last,
-    output logic             e1_step_error,
-    output logic [CTX_W-1:0] run_ctx
+    // Running program, read by the store for the next fetch address
+    output logic              running,
+    output logic              e1_valid,
+    output logic              step_last,
+    output upc_t              e1_pc,
+    output logic              next_valid,
+    output upc_t              next_pc,
+    output logic              run_bank,
+    output slot_t             run_slot,
+    output logic  [CTX_W-1:0] run_ctx,
+
+    // Context allocation, a cycle after the message starts
+    output logic [CTX_W-1:0] free_ctx,
+    output logic             alloc_valid,
+    output logic [CTX_W-1:0] alloc_ctx,
+    output logic             alloc_unknown
 );
 
-  logic                     run_bank;
-  slot_t                    run_slot;
-  logic                     e1_valid;
-  upc_t                     e1_pc;
-  logic                     next_valid;
-  upc_t                     next_pc;
-  logic  [STEP_LIMIT_W-1:0] step;
-  logic                     step_last;
-  logic                     fetch_last;
-  logic                     start_free;
-  logic                     start_fetch;
-  logic                     cur_fetch;
-  upc_t                     cur_pc;
-  logic                     word_next;
-  logic                     park_fetch;
-  logic                     start_first;
-  upc_t                     word_pc;
-  logic  [     UADDR_W-1:0] other_addr;
+  logic [STEP_LIMIT_W-1:0] step;
+  logic                    fetch_last;
+  logic                    e1_live;
+  logic                    e1_last;
+  logic                    alloc_ready;
+  logic                    start_free;
+  logic                    start_go;
+  logic                    start_fetch;
+  logic                    start_run;
+  logic                    cur_fetch;
+  upc_t                    cur_pc;
+  logic                    word_next;
+  logic                    park_fetch;
+  logic                    start_first;
+  upc_t                    word_pc;
+  logic                    fetch_en;
 
-  // Tell the buffers when the next message can start at once
-  assign exec_free = !running || (e1_valid && seq_op == SEQ_END);
-
-  // Decide what the next fetch is. The fetch assumes that no branch is taken, because the
-  // branch compare settles too late to steer the microcode address. A taken branch then
-  // discards the microword behind it and the one being fetched, and parks its target as
-  // the next fetch, so it costs two cycles. A stolen cycle parks the address the same way.
+  // Decide whether the next message starts. The store, the buffers and the engine make
+  // the same decisions from the same registers, so that no decision crosses a boundary
+  // between them within the cycle. A taken branch discards the microword behind it and
+  // the one being fetched, and parks its target as the next fetch, so it costs two cycles.
+  // A stolen cycle parks the address the same way.
   always_comb begin
     fetch_last = e1_valid && ((seq_op == SEQ_END) || step_last);
     e1_live = e1_valid && !taken;
     e1_last = fetch_last && !taken;
-    e1_step_error = e1_last && (seq_op != SEQ_END);
+    alloc_ready = !ctx_valid[free_ctx];
 
     start_free = (!running || fetch_last) && start_ready && alloc_ready &&
                  (start_unknown || !fetch_stolen);
     start_go = start_free && !taken;
     start_fetch = start_free && !start_unknown;
     start_run = start_go && !start_unknown;
-    start_error = start_go && start_unknown;
   end
 
-  // Choose the fetch address with the microword's own opcode as the last select, as the
-  // microword arrives late from the RAM. Every other choice is made from earlier terms.
+  // Follow the fetch that the store issues
   always_comb begin
     word_next = e1_valid && !step_last && (seq_op != SEQ_END);
     park_fetch = running && !e1_valid && next_valid;
@@ -91,10 +89,7 @@ module pfh_fx_fetch
     cur_fetch = word_next || park_fetch;
     word_pc = (seq_op == SEQ_JUMP) ? jump_target : e1_pc + 1'b1;
     cur_pc = word_next ? word_pc : next_pc;
-
-    other_addr = start_first ? {start_bank, start_slot, start_pc} : {run_bank, run_slot, next_pc};
     fetch_en = !fetch_stolen && (word_next || park_fetch || start_first);
-    fetch_addr = word_next ? {run_bank, run_slot, word_pc} : other_addr;
   end
 
   // Track the running message
@@ -105,6 +100,8 @@ module pfh_fx_fetch
       next_valid <= 1'b0;
       step <= '0;
       step_last <= 1'b0;
+      free_ctx <= '0;
+      alloc_valid <= 1'b0;
     end else begin
       if (start_run) begin
         running <= 1'b1;
@@ -134,6 +131,11 @@ module pfh_fx_fetch
       end else begin
         step_last <= ({1'b0, step} + 1'b1 >= {1'b0, step_limit});
       end
+
+      if (start_go) begin
+        free_ctx <= free_ctx + 1'b1;
+      end
+      alloc_valid <= start_go;
     end
   end
 
@@ -142,7 +144,7 @@ module pfh_fx_fetch
     if (start_run) begin
       run_bank <= start_bank;
       run_slot <= start_slot;
-      run_ctx  <= alloc_ctx;
+      run_ctx  <= free_ctx;
     end
     if (taken) begin
       next_pc <= taken_target;
@@ -152,6 +154,8 @@ module pfh_fx_fetch
     if (fetch_en) begin
       e1_pc <= start_fetch ? start_pc : cur_pc;
     end
+    alloc_ctx <= free_ctx;
+    alloc_unknown <= start_unknown;
   end
 
 endmodule

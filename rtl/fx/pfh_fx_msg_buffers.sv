@@ -3,35 +3,52 @@
 module pfh_fx_msg_buffers
   import pfh_pkg::*;
 #(
-    parameter  int unsigned BUFFERS = 3,
-    localparam int unsigned PTR_W   = $clog2(BUFFERS)
+    parameter  int unsigned BUFFERS  = 3,
+    parameter  int unsigned CONTEXTS = 4,
+    localparam int unsigned PTR_W    = $clog2(BUFFERS),
+    localparam int unsigned CTX_W    = $clog2(CONTEXTS)
 ) (
     input logic           clk,
     input logic           rst_n,
           pfh_cfg_if.unit cfg,
-          pfh_msg_if.dst  msg,
 
-    // Executor about to take the next message
-    input logic exec_free,
+    // Message input, ready from the store
+    input logic                   msg_valid,
+    input logic                   msg_ready,
+    input msg_meta_t              msg_meta,
+    input logic      [MSG_DW-1:0] msg_data,
 
-    // Jump table lookup, data the next cycle
-    output logic                    lookup_en,
-    output logic      [JADDR_W-1:0] lookup_addr,
-    input  jt_entry_t               lookup_data,
-    input  logic                    lookup_stolen,
+    // Jump table write from the store
+    input logic                    jt_write,
+    input logic      [JADDR_W-1:0] jt_addr,
+    input jt_entry_t               jt_data,
+
+    // Running program and the result contexts in use
+    input logic                   running,
+    input logic                   e1_valid,
+    input logic                   step_last,
+    input seq_op_e                seq_op,
+    input logic                   fetch_stolen,
+    input logic                   taken,
+    input logic    [   CTX_W-1:0] free_ctx,
+    input logic    [CONTEXTS-1:0] ctx_valid,
 
     // Next message to start
-    output logic            start_ready,
-    output logic            start_unknown,
-    output upc_t            start_pc,
-    output msg_meta_t       start_meta,
-    output logic      [7:0] start_type,
-    input  logic            start_go,
-    input  logic            start_run,
-    input  logic            start_error,
+    output logic  start_ready,
+    output logic  start_unknown,
+    output upc_t  start_pc,
+    output logic  start_bank,
+    output slot_t start_slot,
+
+    // Room for another message
+    output logic room_now,
+    output logic room_at_start,
+
+    // Record fields of the message that started the cycle before
+    output msg_meta_t       alloc_meta,
+    output logic      [7:0] alloc_type,
 
     // Running message and its stop tables
-    input  logic                          run_done,
     output logic [       MSG_DW-1:0]      run_data,
     output logic [    MSG_LEN_W-1:0]      run_len,
     output logic [MSG_MAX_BYTES-1:0]      run_stops,
@@ -72,26 +89,60 @@ module pfh_fx_msg_buffers
   logic      [MSG_MAX_BYTES-1:0]             start_stops;
   logic      [MSG_MAX_BYTES-1:0][       6:0] start_before;
   logic      [    MSG_LEN_W-1:0]             start_total;
+  msg_meta_t                                 start_meta;
 
-  // Take a message only when it can start as soon as its jump table entry is read, so
-  // that no message waits out a whole program. A taken branch or a full set of result
-  // contexts can still hold it back, which costs latency only. A jump table write holds
-  // off the message for its cycle.
-  assign msg.ready = rst_n && !lookup_stolen && !buf_full[load_ptr] &&
-      (waiting == '0 || (waiting == PTR_W'(1) && exec_free));
-  assign accept = msg.valid && msg.ready;
+  logic                                      lookup_en;
+  logic      [      JADDR_W-1:0]             lookup_addr;
+  jt_entry_t                                 lookup_data;
+  logic                                      fetch_last;
+  logic                                      run_done;
+  logic                                      start_free;
+  logic                                      start_go;
+  logic                                      start_run;
+  logic                                      start_error;
+  logic      [      BUFFERS-1:0]             full_next;
+  ptr_t                                      load_next;
+  logic      [        PTR_W-1:0]             waiting_next;
+
+  // The store takes a message only when it can start as soon as its jump table entry is
+  // read, from the room flags below. A taken branch or a full set of result contexts can
+  // still hold it back, which costs latency only.
+  assign accept = msg_valid && msg_ready;
 
   // Find the type byte as the message arrives
   always_comb begin
-    type_offset = cfg.slot[msg.meta.slot].type_offset;
-    in_type_ok = ({1'b0, type_offset} < msg.meta.len);
-    in_type = in_type_ok ? msg.data[8*type_offset+:8] : 8'd0;
+    type_offset = cfg.slot[msg_meta.slot].type_offset;
+    in_type_ok = ({1'b0, type_offset} < msg_meta.len);
+    in_type = in_type_ok ? msg_data[8*type_offset+:8] : 8'd0;
   end
 
   // Read the jump table for every offered message, so the RAM enable does not wait for
   // the ready, which depends on the microword just read
-  assign lookup_en   = msg.valid;
-  assign lookup_addr = {msg.meta.bank, msg.meta.slot, in_type};
+  assign lookup_en   = msg_valid;
+  assign lookup_addr = {msg_meta.bank, msg_meta.slot, in_type};
+
+  pfh_ram_1p #(
+      .WIDTH(JT_W),
+      .DEPTH(1 << JADDR_W)
+  ) u_jump_ram (
+      .clk  (clk),
+      .en   (jt_write || lookup_en),
+      .we   (jt_write),
+      .addr (jt_write ? jt_addr : lookup_addr),
+      .wdata(jt_data),
+      .rdata(lookup_data)
+  );
+
+  // Decide the start and the end of the running message as the fetch does
+  always_comb begin
+    fetch_last = e1_valid && ((seq_op == SEQ_END) || step_last);
+    run_done = fetch_last && !taken;
+    start_free = (!running || fetch_last) && start_ready && !ctx_valid[free_ctx] &&
+                 (start_unknown || !fetch_stolen);
+    start_go = start_free && !taken;
+    start_run = start_go && !start_unknown;
+    start_error = start_go && start_unknown;
+  end
 
   // Count the stops of the next message as it starts. Only the running message keeps a
   // count table, which is loaded at the same edge as the run pointer.
@@ -122,9 +173,20 @@ module pfh_fx_msg_buffers
   end
 
   assign start_meta = buf_meta[start_ptr];
-  assign start_type = buf_type[start_ptr];
+  assign start_bank = start_meta.bank;
+  assign start_slot = start_meta.slot;
 
-  // Track buffer state
+  // Work out the buffer state of the next cycle
+  always_comb begin
+    full_next = buf_full;
+    if (accept) full_next[load_ptr] = 1'b1;
+    if (start_error) full_next[start_ptr] = 1'b0;
+    if (run_done) full_next[run_ptr] = 1'b0;
+    load_next = accept ? next_ptr(load_ptr) : load_ptr;
+    waiting_next = waiting + PTR_W'(accept) - PTR_W'(start_go);
+  end
+
+  // Track buffer state, and flag the room for the store's ready in registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       buf_full <= '0;
@@ -135,12 +197,17 @@ module pfh_fx_msg_buffers
       waiting <= '0;
       lookup_pending <= 1'b0;
       lookup_ptr <= '0;
+      room_now <= 1'b0;
+      room_at_start <= 1'b0;
     end else begin
+      buf_full <= full_next;
+      load_ptr <= load_next;
+      waiting <= waiting_next;
+      room_now <= !full_next[load_next] && (waiting_next == '0);
+      room_at_start <= !full_next[load_next] && (waiting_next == PTR_W'(1));
       lookup_pending <= accept;
       if (accept) begin
-        buf_full[load_ptr] <= 1'b1;
         buf_known[load_ptr] <= 1'b0;
-        load_ptr <= next_ptr(load_ptr);
         lookup_ptr <= load_ptr;
       end
       if (lookup_pending) begin
@@ -148,13 +215,6 @@ module pfh_fx_msg_buffers
       end
       if (start_go) begin
         start_ptr <= next_ptr(start_ptr);
-      end
-      waiting <= waiting + PTR_W'(accept) - PTR_W'(start_go);
-      if (start_error) begin
-        buf_full[start_ptr] <= 1'b0;
-      end
-      if (run_done) begin
-        buf_full[run_ptr] <= 1'b0;
       end
       if (start_run) begin
         run_ptr <= start_ptr;
@@ -164,19 +224,23 @@ module pfh_fx_msg_buffers
 
   // Write every offered message into the free buffer, taken or not, so the wide load
   // does not wait for the ready. A copy that was not taken sits in a free buffer only.
-  assign capture = msg.valid && !buf_full[load_ptr];
+  assign capture = msg_valid && !buf_full[load_ptr];
 
   // Load data and program starts, and the stop tables of the message that starts
   always_ff @(posedge clk) begin
     if (capture) begin
-      buf_data[load_ptr] <= msg.data;
-      buf_meta[load_ptr] <= msg.meta;
+      buf_data[load_ptr] <= msg_data;
+      buf_meta[load_ptr] <= msg_meta;
       buf_type[load_ptr] <= in_type;
       buf_type_ok[load_ptr] <= in_type_ok;
     end
     if (lookup_pending) begin
       buf_start[lookup_ptr]   <= lookup_data.start;
       buf_unknown[lookup_ptr] <= !lookup_data.valid || !buf_type_ok[lookup_ptr];
+    end
+    if (start_go) begin
+      alloc_meta <= start_meta;
+      alloc_type <= buf_type[start_ptr];
     end
     if (start_run) begin
       run_stops  <= start_stops;

@@ -9,13 +9,13 @@ module pfh_fx_results
     input logic clk,
     input logic rst_n,
 
-    // Context allocation at message start
-    output logic                  alloc_ready,
-    output logic      [CTX_W-1:0] alloc_ctx,
-    input  logic                  alloc_valid,
-    input  logic                  alloc_unknown,
-    input  msg_meta_t             alloc_meta,
-    input  logic      [      7:0] alloc_type,
+    // Context allocation, a cycle after the message starts
+    input  logic                     alloc_valid,
+    input  logic      [   CTX_W-1:0] alloc_ctx,
+    input  logic                     alloc_unknown,
+    input  msg_meta_t                alloc_meta,
+    input  logic      [         7:0] alloc_type,
+    output logic      [CONTEXTS-1:0] ctx_valid,
 
     // Slot writes and control of one microword
     input logic                  word_valid,
@@ -47,7 +47,6 @@ module pfh_fx_results
 
   localparam int unsigned INFLIGHT_W = 3;
 
-  logic      [CONTEXTS-1:0]                 ctx_valid;
   logic      [CONTEXTS-1:0]                 ctx_ended;
   logic      [CONTEXTS-1:0]                 ctx_error;
   logic      [CONTEXTS-1:0][          15:0] ctx_cause;
@@ -63,7 +62,6 @@ module pfh_fx_results
   logic                                     head_done;
   logic                                     release_head;
 
-  assign alloc_ready  = !ctx_valid[alloc_ctx];
   assign head_done    = ctx_valid[head] && ctx_ended[head] && (ctx_inflight[head] == '0);
   assign release_head = res.valid && res.ready;
 
@@ -92,13 +90,11 @@ module pfh_fx_results
       ctx_valid <= '0;
       ctx_ended <= '0;
       ctx_inflight <= '0;
-      alloc_ctx <= '0;
       head <= '0;
     end else begin
       if (alloc_valid) begin
         ctx_valid[alloc_ctx] <= 1'b1;
         ctx_ended[alloc_ctx] <= alloc_unknown;
-        alloc_ctx <= alloc_ctx + 1'b1;
       end
       if (word_valid && word_last) begin
         ctx_ended[word_ctx] <= 1'b1;
@@ -159,13 +155,15 @@ module pfh_fx_results
 
   // Drive the oldest record. A context counts its converter results done a cycle early,
   // so a result arriving now for the head is passed straight through and written to the
-  // context at the same edge.
+  // context at the same edge. The valid is not gated by the reset, so that rst_n reaches
+  // no output port. The contexts are empty from the first reset edge, and a record taken
+  // in the first cycle of a reset is lost with the rest of the engine's state.
   logic head_conv;
 
   assign head_conv = conv_valid && conv_ctx == head;
 
   always_comb begin
-    res.valid = rst_n && head_done;
+    res.valid = head_done;
     res.result.meta = ctx_meta[head];
     res.result.msg_type = ctx_type[head];
     res.result.cause = ctx_cause[head];

@@ -12,7 +12,8 @@ module pfh_fx_fetch_wrap
     /* verilator lint_on UNUSEDPARAM */
 
     // Match the engine's own context count
-    localparam int unsigned CTX_W = 2
+    localparam int unsigned CONTEXTS = 4,
+    localparam int unsigned CTX_W    = $clog2(CONTEXTS)
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -22,28 +23,29 @@ module pfh_fx_fetch_wrap
     input  upc_t                       start_pc,
     input  logic                       start_bank,
     input  slot_t                      start_slot,
-    input  logic                       alloc_ready,
-    input  logic    [       CTX_W-1:0] alloc_ctx,
-    output logic                       start_go,
-    output logic                       start_run,
-    output logic                       start_error,
-    output logic                       exec_free,
-    output logic                       fetch_en,
-    output logic    [     UADDR_W-1:0] fetch_addr,
+    input  logic    [    CONTEXTS-1:0] ctx_valid,
     input  seq_op_e                    seq_op,
     input  upc_t                       jump_target,
     input  logic                       fetch_stolen,
     input  logic                       taken,
     input  upc_t                       taken_target,
     output logic                       running,
-    output logic                       e1_live,
-    output logic                       e1_last,
-    output logic                       e1_step_error,
-    output logic    [       CTX_W-1:0] run_ctx
+    output logic                       e1_valid,
+    output logic                       step_last,
+    output upc_t                       e1_pc,
+    output logic                       next_valid,
+    output upc_t                       next_pc,
+    output logic                       run_bank,
+    output slot_t                      run_slot,
+    output logic    [       CTX_W-1:0] run_ctx,
+    output logic    [       CTX_W-1:0] free_ctx,
+    output logic                       alloc_valid,
+    output logic    [       CTX_W-1:0] alloc_ctx,
+    output logic                       alloc_unknown
 );
 
   pfh_fx_fetch #(
-      .CTX_W(CTX_W)
+      .CONTEXTS(CONTEXTS)
   ) u_fetch (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -53,23 +55,24 @@ module pfh_fx_fetch_wrap
       .start_pc     (start_pc),
       .start_bank   (start_bank),
       .start_slot   (start_slot),
-      .alloc_ready  (alloc_ready),
-      .alloc_ctx    (alloc_ctx),
-      .start_go     (start_go),
-      .start_run    (start_run),
-      .start_error  (start_error),
-      .exec_free    (exec_free),
-      .fetch_en     (fetch_en),
-      .fetch_addr   (fetch_addr),
+      .ctx_valid    (ctx_valid),
       .seq_op       (seq_op),
       .jump_target  (jump_target),
       .fetch_stolen (fetch_stolen),
       .taken        (taken),
       .taken_target (taken_target),
       .running      (running),
-      .e1_live      (e1_live),
-      .e1_last      (e1_last),
-      .e1_step_error(e1_step_error),
-      .run_ctx      (run_ctx)
+      .e1_valid     (e1_valid),
+      .step_last    (step_last),
+      .e1_pc        (e1_pc),
+      .next_valid   (next_valid),
+      .next_pc      (next_pc),
+      .run_bank     (run_bank),
+      .run_slot     (run_slot),
+      .run_ctx      (run_ctx),
+      .free_ctx     (free_ctx),
+      .alloc_valid  (alloc_valid),
+      .alloc_ctx    (alloc_ctx),
+      .alloc_unknown(alloc_unknown)
   );
 endmodule

@@ -12,30 +12,38 @@ module pfh_fx_msg_buffers_wrap
     /* verilator lint_on UNUSEDPARAM */
 
     // Match the engine's own buffer count
-    localparam int unsigned BUFFERS = 3,
-    localparam int unsigned PTR_W   = $clog2(BUFFERS)
+    localparam int unsigned BUFFERS  = 3,
+    localparam int unsigned CONTEXTS = 4,
+    localparam int unsigned PTR_W    = $clog2(BUFFERS),
+    localparam int unsigned CTX_W    = $clog2(CONTEXTS)
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
     input  slot_cfg_t [  PROTO_SLOTS-1:0]      cfg_slot,
     input  logic                               msg_valid,
-    output logic                               msg_ready,
+    input  logic                               msg_ready,
     input  msg_meta_t                          msg_meta,
     input  logic      [       MSG_DW-1:0]      msg_data,
-    input  logic                               exec_free,
-    output logic                               lookup_en,
-    output logic      [      JADDR_W-1:0]      lookup_addr,
-    input  jt_entry_t                          lookup_data,
-    input  logic                               lookup_stolen,
+    input  logic                               jt_write,
+    input  logic      [      JADDR_W-1:0]      jt_addr,
+    input  jt_entry_t                          jt_data,
+    input  logic                               running,
+    input  logic                               e1_valid,
+    input  logic                               step_last,
+    input  seq_op_e                            seq_op,
+    input  logic                               fetch_stolen,
+    input  logic                               taken,
+    input  logic      [        CTX_W-1:0]      free_ctx,
+    input  logic      [     CONTEXTS-1:0]      ctx_valid,
     output logic                               start_ready,
     output logic                               start_unknown,
     output upc_t                               start_pc,
-    output msg_meta_t                          start_meta,
-    output logic      [              7:0]      start_type,
-    input  logic                               start_go,
-    input  logic                               start_run,
-    input  logic                               start_error,
-    input  logic                               run_done,
+    output logic                               start_bank,
+    output slot_t                              start_slot,
+    output logic                               room_now,
+    output logic                               room_at_start,
+    output msg_meta_t                          alloc_meta,
+    output logic      [              7:0]      alloc_type,
     output logic      [       MSG_DW-1:0]      run_data,
     output logic      [    MSG_LEN_W-1:0]      run_len,
     output logic      [MSG_MAX_BYTES-1:0]      run_stops,
@@ -47,9 +55,7 @@ module pfh_fx_msg_buffers_wrap
 );
 
   pfh_cfg_if #(.NUM_FEEDS(NUM_FEEDS)) cfg ();
-  pfh_msg_if msg ();
 
-  // Drive configuration, only the slot settings are read
   for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_feed
     assign cfg.feed[feed] = '0;
   end
@@ -62,33 +68,37 @@ module pfh_fx_msg_buffers_wrap
   assign cfg.mt_wr_index = '0;
   assign cfg.mt_wr_entry = '0;
 
-  // Connect the message input
-  assign msg.valid       = msg_valid;
-  assign msg_ready       = msg.ready;
-  assign msg.meta        = msg_meta;
-  assign msg.data        = msg_data;
-
   pfh_fx_msg_buffers #(
-      .BUFFERS(BUFFERS)
+      .BUFFERS (BUFFERS),
+      .CONTEXTS(CONTEXTS)
   ) u_buffers (
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg          (cfg),
-      .msg          (msg),
-      .exec_free    (exec_free),
-      .lookup_en    (lookup_en),
-      .lookup_addr  (lookup_addr),
-      .lookup_data  (lookup_data),
-      .lookup_stolen(lookup_stolen),
+      .msg_valid    (msg_valid),
+      .msg_ready    (msg_ready),
+      .msg_meta     (msg_meta),
+      .msg_data     (msg_data),
+      .jt_write     (jt_write),
+      .jt_addr      (jt_addr),
+      .jt_data      (jt_data),
+      .running      (running),
+      .e1_valid     (e1_valid),
+      .step_last    (step_last),
+      .seq_op       (seq_op),
+      .fetch_stolen (fetch_stolen),
+      .taken        (taken),
+      .free_ctx     (free_ctx),
+      .ctx_valid    (ctx_valid),
       .start_ready  (start_ready),
       .start_unknown(start_unknown),
       .start_pc     (start_pc),
-      .start_meta   (start_meta),
-      .start_type   (start_type),
-      .start_go     (start_go),
-      .start_run    (start_run),
-      .start_error  (start_error),
-      .run_done     (run_done),
+      .start_bank   (start_bank),
+      .start_slot   (start_slot),
+      .room_now     (room_now),
+      .room_at_start(room_at_start),
+      .alloc_meta   (alloc_meta),
+      .alloc_type   (alloc_type),
       .run_data     (run_data),
       .run_len      (run_len),
       .run_stops    (run_stops),

@@ -579,13 +579,23 @@ Open design work:
   gap compares added about 8,400 cells. The gap table keeps 16 entries of
   64-bit first and stop sequences and 32-bit deadlines in flops, because
   the tracker reads every entry in parallel.
-- The field-extraction engine is 117,703 cells in the large build, above
+- The field-extraction engine is 118,995 cells in the large build, above
   the 60,000 cells of a unit laid out whole. `make pnr` lays it out as its
   parts (see `syn/README.rst`), and about 39,000 cells of its gathers,
-  finders and own logic are laid out by no target. After synthesis
-  and after the floorplan step its microcode macro address pins keep
-  +210 ps, under the 10% margin, because one gate drives 44 macro pins
-  without a buffer.
+  finders and own logic are laid out by no target. After synthesis its
+  microcode macro address pins keep +186 ps, under the 10% margin, because
+  one gate drives 44 macro pins without a buffer, and the microcode store
+  alone misses its split budget by 528 ps on the same gate, +169 ps once
+  the floorplan step has buffered it.
+  After synthesis every other engine part meets its split budgets (see
+  `syn/README.rst`). `make pnr-pfh_fx_ucode_store` stops in clock tree
+  synthesis, because the clock reaches its 44 macros late while its port
+  delays count from the ideal clock (setup −843 ps at
+  `fetch_data`, hold −662 ps at the macro addresses, hold repair at its
+  buffer limit). `make pnr-pfh_fx_msg_buffers` stops there too, on hold
+  from its inputs into flops and the jump table macros (−294 ps left when
+  the repair reached its buffer limit). The other engine parts have not
+  been laid out.
 
 Not built or not run yet: the gate-level test of a synthesized netlist,
 the reset check from X, layout of any unit but the ingress filter, the

@@ -11,9 +11,10 @@ create_clock -name core_clk -period $clock_period [get_ports $clock_port]
 # out alone fits the clock once both sign off. A port launched from a register
 # or a FIFO's state (configuration, gap table, request queue head, verdict
 # room, packet starts, head flags, first blocks, link writes, store reads,
-# handbacks, end reports, and inside the tracker the age matrix and pick, the
-# feed state and the commit summary) leaves a fifth of the period to its
-# driver. Every other port is split evenly, and a path from an input straight
+# handbacks, end reports, the dispatched message, the engine's run state,
+# buffer room and converter stages, and inside the tracker the age matrix and
+# pick, the feed state and the commit summary) leaves a fifth of the period to
+# its driver. Every other port is split evenly, and a path from an input straight
 # to an output gets no time of its own.
 set data_inputs [delete_from_list [all_inputs] [get_ports $clock_port]]
 set even_share [expr {0.5 * $clock_period}]
@@ -49,9 +50,17 @@ set registered_ports [dict create \
   pfh_store_writer_wrap   {link_req link_from link_to} \
   pfh_store_reader_wrap   {read_req read_blk blink_req blink_blk handback_*} \
   pfh_store_banks_wrap    {read_req read_blk} \
-  pfh_fx_fetch_wrap       {step_limit} \
-  pfh_fx_msg_buffers_wrap {cfg_*} \
-  pfh_fx_engine_wrap      {cfg_*} \
+  pfh_fx_fetch_wrap       {step_limit ctx_valid running e1_valid step_last e1_pc next_valid
+                           next_pc run_bank run_slot run_ctx free_ctx alloc_*} \
+  pfh_fx_ucode_store_wrap {running e1_valid step_last e1_pc next_valid next_pc run_bank
+                           run_slot free_ctx ctx_valid room_now room_at_start} \
+  pfh_fx_msg_buffers_wrap {cfg_* msg_valid msg_meta msg_data running e1_valid step_last
+                           free_ctx ctx_valid room_now room_at_start} \
+  pfh_fx_converter_wrap   {in_* length early_valid early_tag out_valid out_value out_error
+                           out_tag} \
+  pfh_fx_results_wrap     {conv_* alloc_valid alloc_ctx alloc_unknown ctx_valid} \
+  pfh_fx_engine_wrap      {cfg_* msg_valid msg_meta msg_data} \
+  pfh_engine_dispatch_wrap {out_valid out_meta out_data} \
   pfh_hdr_decoder_wrap    {cfg_* in_start_valid in_start head_valid head_tail_done
                            head_frame_error head_next_valid} \
   pfh_line_fifo_wrap      {verdict_room in_start_valid in_start} \

@@ -324,6 +324,7 @@ module pfh_seq_tracker
       (!end_rep.report.from_store || end_rep.report.out_of_order);
 
   // Job selection in the load stage
+  logic ref_stale;
   logic start_end;
   logic start_event;
   logic start_lost;
@@ -343,7 +344,7 @@ module pfh_seq_tracker
       if (lost_valid) start_lost = (queue_count < QUEUE_CNT_W'(QUEUE_DEPTH));
       else if (queue_room && (ev_q != EV_NONE)) start_event = 1'b1;
       else if (queue_room && sel_valid && eligible[sel_pos] && !sel_overtaken && !fencing &&
-               !ev_hold)
+               !ev_hold && !ref_stale)
         start_packet = 1'b1;
     end
   end
@@ -912,6 +913,13 @@ module pfh_seq_tracker
       .push0_cmd(push0_cmd),
       .push1_cmd(push1_cmd)
   );
+
+  // Skip packets for one cycle after a session opens, starts to change or switches. The selection
+  // registered its extension reference in the commit cycle, from the old session's pointer.
+  always_ff @(posedge clk) begin
+    if (!rst_n) ref_stale <= 1'b0;
+    else ref_stale <= session_open || new_open || session_switch;
+  end
 
   // Append in-order stores and stored fills of the oldest gap to the newest queued drain
   logic extend_request;

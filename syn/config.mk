@@ -45,9 +45,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Size the floorplan
 # Give the feed flush a fixed die, because its few cells at the usual utilization would
 # make a die too small for its 238 ports
+# Give the tracker's order part a fixed die too, because its 3,201 ports need more
+# than twice the 1,428 pin positions of the die that its cells make
 ifeq ($(UNIT),pfh_feed_flush)
 export DIE_AREA  = 0 0 30 30
 export CORE_AREA = 2.16 2.16 27.84 27.84
+else ifeq ($(UNIT),pfh_seq_order)
+export DIE_AREA  = 0 0 80 80
+export CORE_AREA = 2.16 2.16 77.84 77.84
 else
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
